@@ -1,0 +1,4 @@
+Loop processor
+--------------
+
+This section is written with the loop processor.

@@ -1,0 +1,4 @@
+Measurements
+------------
+
+This section is written with the measurement unit.

@@ -1,4 +1,474 @@
 Loop processor
 --------------
 
-This section is written with the loop processor.
+One loop processor serves every channel. It takes the dump and latch events
+of both engines, sums dumps into integrations, runs the discriminators and
+loop filters at the end of each complete integration, and writes new carrier
+and code words back to the scheduler. Latch events leave it as latch records
+for the measurement unit, carrying the channel's status as it stood after the
+channel's previous events. Everything below is integer arithmetic. A right
+shift written ``>>>`` is arithmetic and rounds toward minus infinity (floor),
+``>>`` is the same on a value that cannot be negative, and ``sat_n(v)``
+limits v to the n-bit two's complement range. Products and sums are exact
+unless a width is named.
+
+Events and ordering
+~~~~~~~~~~~~~~~~~~~
+
+Each engine's events enter a FIFO of eight entries. One event issues per
+cycle at most, taken from the two FIFO heads in round-robin order. An event
+issues only when no earlier event of its channel is still in the pipeline, so
+the events of one channel are handled strictly in the order the engines
+emitted them, and a latch always sees the state written by the dump before
+it. Every event retires exactly 44 cycles after the cycle in which it
+issues. In its retire cycle a dump pulses ``retire_valid`` and, if it
+completed an integration, also ``upd_valid`` with the new words; a latch pulses ``retire_valid`` and the
+latch record on ``lfg_latch_if``. A channel's next event can issue in the
+cycle after the retire.
+
+The FIFOs cannot fill. An engine emits at most one dump and one latch per
+burst, a burst takes at least 64 cycles, and a channel's first event of a
+burst never waits for the scoreboard (the scheduler issues the burst only
+after the previous one retired). The second event of a burst waits at most
+44 cycles plus a few cycles of arbitration, so a FIFO holds at most four
+events. A checker assertion holds this in simulation.
+
+A loop init (``lfg_loop_init_if``) takes the same path. It issues when the
+channel has no event queued or in the pipeline, and ``ack`` pulses in its
+retire cycle. Inits issue ahead of waiting events.
+
+State per channel
+~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``acc[k]``
+     - 10 x 32
+     - Coherent sums of the ten dump values, k as in the dump event
+   * - ``cnt``
+     - 5
+     - Periods summed into ``acc`` (saturates at 31)
+   * - ``acc_ok``
+     - 1
+     - The integration in ``acc`` started on a boundary with nothing skipped
+   * - ``last_bank``
+     - 1
+     - Bank of the last dump
+   * - ``prev_i``, ``prev_q``, ``prev_ok``
+     - 16, 16, 1
+     - Normalized prompt of the last complete integration, for the FLL
+   * - ``prompt_i``, ``prompt_q``
+     - 24, 24
+     - Coherent prompt of the last complete integration, ``sat_24``
+   * - ``sign``, ``sign_ok``
+     - 1, 1
+     - Sign of the last dump's prompt I
+   * - ``hist[b]``
+     - 20 x 8
+     - Bit-sync histogram, saturating at 255
+   * - ``bs_found``, ``bs_phase``
+     - 1, 5
+     - Bit sync found and the bin that found it
+   * - ``F``
+     - 40
+     - Carrier frequency integrator, cycles per sample times 2^40
+   * - ``R``
+     - 40
+     - Frequency rate integrator, change of ``F`` per integration times 2^16
+   * - ``C``
+     - 40
+     - Code frequency integrator, chips per sample times 2^40, without aiding
+   * - ``base``
+     - 32
+     - Carrier word at the loop init, the zero of the code aiding
+   * - ``pli``
+     - 16
+     - Phase-lock indicator, mean absolute phase error in 2^-16 cycle
+   * - ``lock``
+     - 3
+     - Phase lock, signal present and side-peak flags (record bits 0, 1, 3)
+   * - ``sp_cnt``
+     - 4
+     - Side-peak counter
+   * - ``slips``
+     - 16
+     - Slip count, wrapping
+   * - ``s2``, ``s4``, ``n``
+     - 24, 40, 8
+     - C/N0 moment sums and the count in the current window
+   * - ``cn0``
+     - 16
+     - Last C/N0 estimate, dB-Hz times 256
+
+A channel that was never initialized since reset reads as all zeros.
+
+Configuration registers
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Each channel has two banks of these registers. APB reads and writes reach
+the shadow bank (the one not active in ``lfg_bank_if``). Every event uses the
+bank it carries. When ``flip_valid`` names a channel, the new active bank is
+copied into the shadow once none of that channel's events is queued or in the
+pipeline; until the copy is written, writes to that channel's loop registers
+answer PSLVERR. Unlisted bits read as zero and ignore writes. A write whose
+merged value breaks a rule in the table answers PSLVERR and changes nothing.
+Offsets 0xc0-0xdf answer PSLVERR.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Description
+   * - 0x80
+     - LOOP_CFG
+     - RW
+     - 0x0502
+     - Bits 1:0 PLL order (1 to 3, 0 answers PSLVERR), bit 2 component
+       (0 data, 1 pilot), bits 6:4 integration length code, bits 10:8 bit
+       length code, bits 13:12 bit phase source (0 software, 1 bit sync,
+       2 secondary code, 3 answers PSLVERR), bit 16 side-peak detection.
+       Length codes 0 to 5 mean 1, 2, 4, 5, 10 and 20 code periods, 6 and 7
+       answer PSLVERR. On the data component the integration length must
+       divide the bit length, or the write answers PSLVERR.
+   * - 0x84
+     - BIT_START
+     - RW
+     - 0
+     - Period number at which a data bit starts (software source)
+   * - 0x88
+     - PLL_K1
+     - RW
+     - 0
+     - PLL proportional gain: bits 15:0 K, bits 20:16 shift s
+   * - 0x8c
+     - PLL_K2
+     - RW
+     - 0
+     - PLL gain into ``F``, same layout
+   * - 0x90
+     - PLL_K3
+     - RW
+     - 0
+     - PLL gain into ``R``, same layout
+   * - 0x94
+     - FLL_K1
+     - RW
+     - 0
+     - FLL gain into ``F``, same layout
+   * - 0x98
+     - FLL_K2
+     - RW
+     - 0
+     - FLL gain into ``R``, same layout
+   * - 0x9c
+     - DLL_K1
+     - RW
+     - 0
+     - DLL proportional gain, same layout
+   * - 0xa0
+     - DLL_K2
+     - RW
+     - 0
+     - DLL gain into ``C``, same layout
+   * - 0xa4
+     - AID
+     - RW
+     - 0x00080000
+     - Carrier aiding: bits 15:0 ratio A, bits 20:16 shift (8 to 31, lower
+       values answer PSLVERR)
+   * - 0xa8
+     - LOCK_CFG
+     - RW
+     - 3
+     - Bits 2:0 smoothing shift of the phase-lock indicator
+   * - 0xac
+     - LOCK_THR
+     - RW
+     - 0x0a3d051f
+     - Bits 15:0 lock-on level, bits 31:16 lock-off level (must not be below
+       the lock-on level)
+   * - 0xb0
+     - CN0_CFG
+     - RW
+     - 0x40
+     - Bits 3:0 prompt shift, bits 6:4 window w (1 to 7, the window is 2^w
+       integrations; 0 answers PSLVERR)
+   * - 0xb4
+     - CN0_OFFSET
+     - RW
+     - 0x1e00
+     - Bits 15:0 signed offset in dB times 256, normally -10 log10(T)
+   * - 0xb8
+     - CN0_THR
+     - RW
+     - 0x20002300
+     - Bits 15:0 signal-present on level, bits 31:16 off level (must not be
+       above the on level), dB-Hz times 256
+   * - 0xbc
+     - BS_THR
+     - RW
+     - 16
+     - Bits 7:0 bit-sync count threshold, 1 to 255
+
+Coherent summing
+~~~~~~~~~~~~~~~~
+
+Integrations are whole code periods and start where the period number,
+counted from the bit start, is a multiple of the integration length. For a
+dump of period p (the period that ended) with sums ``x[k]``, bank and partial
+flag, the processor uses the bit start S and the length N:
+
+* software source: S = BIT_START and N from the integration length code;
+* secondary code source: S = 0 (software numbers periods so that period 0
+  starts the secondary code) and N as above;
+* bit sync source: S = ``bs_phase`` and N as above once ``bs_found`` is set,
+  and S = 0, N = 1 before.
+
+The dump then computes:
+
+.. code-block:: text
+
+   boundary = ((p + 1 - S) mod 2^32) mod N == 0
+   acc'     = partial ? 0 : acc + x            (32-bit, per k)
+   cnt'     = min(cnt + 1, 31)
+   complete = boundary and acc_ok and not partial and cnt' == N
+   if boundary:  acc, cnt, acc_ok = 0, 0, 1
+   else:         acc, cnt, acc_ok = acc', cnt', acc_ok and not partial
+
+A complete dump runs the discriminators on ``acc'``. Every other dump only
+updates the sums and the bit-sync histogram, so a partial dump and the rest
+of its integration never reach the loops. On the data component N divides
+the bit length, so an integration never spans a bit edge. S, N and the bank
+come from the configuration bank in the dump event, and the bank changes
+only at a boundary of both lengths. The first dump that carries a different
+bank from ``last_bank`` clears the FLL history (``prev_ok`` is treated as 0
+for it), and every dump sets ``last_bank``.
+
+Bit sync
+~~~~~~~~
+
+Let B be the bit length in periods and P_I the prompt I value of the dump.
+For every dump that is not partial, with the bit sync source and
+``bs_found`` clear, the bin b = p mod B counts one when the channel was in
+phase lock before the dump, ``sign_ok`` is set and the sign of P_I differs
+from ``sign``. The bin saturates at 255. When the count reaches BS_THR,
+``bs_found`` is set and ``bs_phase`` = b, and the histogram stops. Every
+non-partial dump sets ``sign`` to the sign of P_I and ``sign_ok``, and a
+partial dump clears ``sign_ok``. With a 20-period bit only bins 0 to 19 are
+used.
+
+Normalization and powers
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A complete dump scales its ten coherent sums with one shift. Let m be the OR
+over k of ``acc'[k] ^ (acc'[k] >>> 31)`` and len(m) the position of its top
+set bit plus one (0 for m = 0). The shift is e = max(0, len(m) - 14) and
+``v[k] = acc'[k] >>> e``, so every v lies in -2^14 to 2^14 - 1. The tap
+powers are ``W_t = v[2t]^2 + v[2t+1]^2`` for taps t = VE, E, P, L, VL.
+
+Discriminators
+~~~~~~~~~~~~~~
+
+**CORDIC.** ``atan(x, y)`` runs on 32-bit signed values of magnitude below
+2^29. If x < 0, the inputs are negated and z starts at 2^31 in four-quadrant
+mode or 0 in two-quadrant mode; otherwise z starts at 0. If x and y are then
+both 0, the result is z. Otherwise both are shifted left by 28 - (len(m) - 1),
+where m = x OR (y ^ (y >>> 31)), and 16 iterations follow for i = 0 to 15:
+
+.. code-block:: text
+
+   if y >= 0:  x, y, z = x + (y >>> i), y - (x >>> i), z + A[i]
+   else:       x, y, z = x - (y >>> i), y + (x >>> i), z - A[i]
+   A[i] = round(atan(2^-i) * 2^32 / (2 * pi))
+
+z is kept modulo 2^32 and read as a signed angle in cycles times 2^32. The
+magnitude in x is not used, so the CORDIC gain needs no correction. The error
+against the exact angle is below 2^15 (about 8 x 10^-6 cycle).
+
+**PLL.** ``theta_p = atan(acc'[P_I], acc'[P_Q])``, two-quadrant (Costas) on the
+data component and four-quadrant on the pilot. The phase error is
+``e_p = theta_p >>> 16``, in 2^-16 cycle.
+
+**FLL.** With ``(a, b)`` the previous normalized prompt (``prev_i``,
+``prev_q``) and ``(c, d) = (v[P_I], v[P_Q])``, ``cross = a*d - b*c`` and
+``dot = a*c + b*d``. If the FLL history is valid,
+``e_f = atan(dot, cross) >>> 16`` in the same quadrant mode as the PLL, else
+``e_f = 0``. After the dump ``prev_i, prev_q = c, d`` and ``prev_ok = 1``. A
+boundary dump that is not complete clears ``prev_ok``.
+
+**DLL.** The normalized early-minus-late power ``D = (W_E - W_L) / (W_E + W_L)``
+is formed with a reciprocal:
+
+.. code-block:: text
+
+   den = W_E + W_L;  num = W_E - W_L;  if den == 0: e_c = 0
+   k   = len(den) - 1
+   dn  = den shifted to [2^14, 2^15): den << (14 - k) or den >> (k - 14)
+   nn  = num shifted by the same amount (>>> when shifting right)
+   r0  = RECIP[dn[13:8]],  RECIP[i] = round(2^23 / (129 + 2 i)), i = 0..63
+   t   = (2^31 - dn * r0) >> 15
+   r1  = min((r0 * t) >> 15, 65535)
+   e_c = clamp((nn * r1) >>> 15, -32767, 32767)
+
+``e_c`` is D in units of 2^-15. On BPSK with early-late spacing 2d the code
+error is about ``e_c * (1 - d) / 2^16`` chips.
+
+**Side peak.** With side-peak detection set, a complete dump counts ``sp_cnt``
+up (to 15) when ``W_VE > W_P`` or ``W_VL > W_P`` and down (to 0) otherwise.
+The side-peak flag sets when ``sp_cnt`` reaches 15 and clears when it reaches
+0. With detection off, both are 0.
+
+Loop filters
+~~~~~~~~~~~~
+
+A coefficient register holds K (unsigned) and s, and its term for an error e
+is ``(e * K) >>> s``, a 32-bit value. Write t1, t2, t3 for the PLL_K1, K2 and
+K3 terms of ``e_p``, g1 and g2 for the FLL terms of ``e_f``, and c1, c2 for
+the DLL terms of ``e_c``. A complete dump updates, with ``sat40`` on each
+integrator:
+
+.. code-block:: text
+
+   order 3:  R = sat40(R + t3 + g2)
+             F = sat40(F + (R >>> 16) + t2 + g1)      (R already updated)
+   order 2:  F = sat40(F + t2 + g1)
+   order 1:  F = sat40(F + g1)
+   car_fw  = sat40(F + t1) >>> 8
+   C       = sat40(C + c2)
+   aid     = ((car_fw - base) * A) >>> shift       (car_fw - base modulo 2^32, signed)
+   code_fw = clamp((C + aid + c1) >>> 8, 0, 0x44000000)
+
+The new words go to the scheduler and apply from the block after the one
+that held the dump. In order 1 and 2, R keeps its value.
+
+Software derives the registers from the loop noise bandwidth B_n (Hz), the
+integration time T (s) and the sample rate f_s = 40.92 MHz, with
+u = 2^24 / f_s. Every value ``G`` below is realized as ``K / 2^s`` with K
+below 2^16 and s as small as that allows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Order 1
+     - Order 2
+     - Order 3
+   * - PLL_K1
+     - w u, w = 4 B_n
+     - 1.414 w u, w = B_n / 0.53
+     - 2.4 w u, w = B_n / 0.7845
+   * - PLL_K2
+     - unused
+     - w^2 T u
+     - 1.1 w^2 T u
+   * - PLL_K3
+     - unused
+     - unused
+     - w^3 T^2 u 2^16
+   * - FLL_K1
+     - v u, v = 4 B_f
+     - v u, v = 4 B_f
+     - 1.414 v u, v = B_f / 0.53
+   * - FLL_K2
+     - unused
+     - unused
+     - v^2 T u 2^16
+
+For the DLL with bandwidth B_c, gain q (chips of code error per unit of D,
+(1 - d) / 2 on BPSK) and w = B_c / 0.53, DLL_K1 is 1.414 w q u 2 and DLL_K2
+is w^2 T q u 2. AID is 2^8 times the ratio of chip rate to carrier
+frequency (for L1 C/A, 1 / 1540 gives A = 43577 with shift 18).
+
+As an example, a third-order 10 Hz PLL at 1 ms has w = 12.75, so PLL_K1 =
+30.6 u = 12.54 (K = 51376, s = 12), PLL_K2 = 0.0733 (K = 38420, s = 19) and
+PLL_K3 = 55.65 (K = 56988, s = 10). A first-order FLL of 10 Hz at 1 ms has
+FLL_K1 = 16.40 (K = 33587, s = 11); at 1 ms its Costas discriminator spans
+plus or minus 250 Hz, which covers a 200 Hz pull-in.
+
+Lock, slips and C/N0
+~~~~~~~~~~~~~~~~~~~~
+
+A complete dump updates the phase-lock indicator,
+``pli = pli + ((|e_p| - pli) >>> LK)`` with LK from LOCK_CFG. Phase lock sets
+when ``pli`` is at or below the lock-on level and clears when it is above the
+lock-off level. Each clearing of phase lock adds one to ``slips`` and pulses
+``lock_lost_valid`` with the channel in the retire cycle.
+
+The C/N0 estimate uses the moments of the prompt power over 2^w complete
+integrations. With shift c from CN0_CFG:
+
+.. code-block:: text
+
+   a   = sat16(acc'[P_I] >>> c);  b = sat16(acc'[P_Q] >>> c)
+   pw  = min((a*a + b*b) >> 8, 65535)
+   s2 += pw;  s4 += pw*pw;  n += 1
+   when n >= 2^w:
+     m2 = s2 >> w;  m4 = s4 >> w;  X = 2*m2*m2 - m4
+     if X <= 0:       cn0 = 0
+     else:
+       Pd = SQRT16(X);  Pn = 16*m2 - Pd
+       if Pn <= 0:    cn0 = 65535
+       else:          cn0 = clamp((((LOG2(Pd) - LOG2(Pn)) >>> 8) * 12330 >>> 12) + CN0_OFFSET, 0, 65535)
+     s2, s4, n = 0, 0, 0
+
+``SQRT16(X)`` is 16 sqrt(X) from a table with linear interpolation. Let k =
+len(X) - 1 and j = floor((k - 14) / 2); ``y = X >> 2j`` (or ``X << -2j``) lies in
+2^14 to 2^16 - 1. With i = y[15:10] and f = y[9:0],
+``q = Q[i] + (((Q[i+1] - Q[i]) * f) >> 10)``, and the result is
+``q << (j - 4)`` or ``q >> (4 - j)``. The table is
+``Q[i] = round(256 sqrt(1024 i))`` for i = 16 to 64.
+
+``LOG2(Y)`` is log2(Y) times 2^16. Let k = len(Y) - 1 and y = Y shifted so
+its top bit is bit 15 (``Y << (15 - k)`` or ``Y >> (k - 15)``); with i = y[14:9]
+and f = y[8:0] it is ``k * 2^16 + G[i] + (((G[i+1] - G[i]) * f) >> 9)``, with
+``G[i] = round(2^16 log2(1 + i / 64))`` for i = 0 to 64. The constant 12330 is
+round(2^12 x 10 log10 2), so cn0 is dB-Hz times 256.
+
+The signal-present flag sets when a new estimate is at or above the on level
+and clears when one is below the off level. The lock flags in latch records
+are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Flag
+   * - 0
+     - Phase lock
+   * - 1
+     - Signal present
+   * - 2
+     - Bit phase known (bit sync found, or a software or secondary-code source)
+   * - 3
+     - Side peak suspected
+
+Latch records
+~~~~~~~~~~~~~
+
+A latch event produces one ``obs_t``: the channel and the latch event's
+fields unchanged, ``prompt_i`` and ``prompt_q`` of the last complete
+integration, ``cn0``, the four lock flags and ``slips``, all as left by the
+channel's earlier events. A dump and a latch on the same sample are seen in
+that order, so the latch includes that dump.
+
+Loop init and snapshots
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A loop init for channel c with words (car_fw, code_fw) sets
+``F = car_fw * 2^8``, ``C = code_fw * 2^8``, ``base = car_fw``, ``pli = 16384``
+and clears every other field. The first dump after a start or restore is
+partial, so the loops restart on the first whole integration.
+
+The loop state image carried in the restore slot and in snapshot records is
+the pair of words alone, which the channel state image already holds. A
+restore or rollback rebuilds the integrators from them through the loop
+init. The rate integrator, the sums, lock state, bit sync and C/N0 start from
+zero again, so a restored channel reports no phase lock until its indicator
+settles.

@@ -1,0 +1,93 @@
+// Vectoring CORDIC, 16 iterations, angle in cycles times 2^32
+//
+// The inputs are folded into the right half plane (adding half a cycle in
+// four-quadrant mode), shifted up so the larger one has its top bit at 28,
+// and rotated onto the x axis one iteration per stage. The magnitude is
+// dropped, so the CORDIC gain never needs correcting.
+module lfg_loop_cordic
+  import lfg_loop_pkg::*;
+  import lfg_loop_tables_pkg::*;
+(
+    input  logic              clk,
+    input  logic [AngleW-1:0] x,
+    input  logic [AngleW-1:0] y,
+    input  logic              four_quadrant,
+    output logic [AngleW-1:0] angle
+);
+
+  localparam int unsigned Iterations = 16;
+  localparam int unsigned TopBit = 28;
+
+  typedef struct packed {
+    logic signed [AngleW-1:0] x;
+    logic signed [AngleW-1:0] y;
+    logic [AngleW-1:0]        z;
+    logic                     zero;
+  } vec_t;
+
+  vec_t fold_q;
+  vec_t norm_q;
+  vec_t iter_q [Iterations];
+
+  // Fold into the right half plane
+  always_ff @(posedge clk) begin
+    if ($signed(x) < 0) begin
+      fold_q.x <= -$signed(x);
+      fold_q.y <= -$signed(y);
+      fold_q.z <= four_quadrant ? 32'h8000_0000 : 32'd0;
+    end else begin
+      fold_q.x <= $signed(x);
+      fold_q.y <= $signed(y);
+      fold_q.z <= 32'd0;
+    end
+    fold_q.zero <= 1'b0;
+  end
+
+  // Normalize
+  logic [AngleW-1:0] magnitude_bits;
+  logic [       6:0] length;
+  logic [       4:0] up_shift;
+
+  always_comb begin
+    magnitude_bits = fold_q.x | (fold_q.y ^ {AngleW{fold_q.y[AngleW-1]}});
+    length = bit_length(64'(magnitude_bits));
+    up_shift = (length == 0) ? 5'd0 : 5'(TopBit + 1 - length);
+  end
+
+  always_ff @(posedge clk) begin
+    norm_q.x <= fold_q.x <<< up_shift;
+    norm_q.y <= fold_q.y <<< up_shift;
+    norm_q.z <= fold_q.z;
+    norm_q.zero <= (fold_q.x == 0) && (fold_q.y == 0);
+  end
+
+  // Iterations
+  for (genvar i = 0; i < Iterations; i++) begin : g_iter
+    vec_t step_in;
+    if (i == 0) begin : g_first
+      assign step_in = norm_q;
+    end else begin : g_next
+      assign step_in = iter_q[i-1];
+    end
+
+    always_ff @(posedge clk) begin
+      iter_q[i].zero <= step_in.zero;
+      if (step_in.zero) begin
+        iter_q[i].x <= step_in.x;
+        iter_q[i].y <= step_in.y;
+        iter_q[i].z <= step_in.z;
+      end else if (step_in.y >= 0) begin
+        iter_q[i].x <= step_in.x + (step_in.y >>> i);
+        iter_q[i].y <= step_in.y - (step_in.x >>> i);
+        iter_q[i].z <= step_in.z + atan_step(4'(i));
+      end else begin
+        iter_q[i].x <= step_in.x - (step_in.y >>> i);
+        iter_q[i].y <= step_in.y + (step_in.x >>> i);
+        iter_q[i].z <= step_in.z - atan_step(4'(i));
+      end
+    end
+  end
+
+  assign angle = iter_q[Iterations-1].z;
+
+endmodule

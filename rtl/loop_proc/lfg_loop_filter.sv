@@ -1,0 +1,269 @@
+// Carrier and code loop filters with 40-bit saturating integrators
+//
+// The gain terms are formed first, then the rate, frequency and code
+// integrators are updated with their 40-bit adds split over two stages each.
+// The carrier word comes from the frequency integrator plus the proportional
+// term, and the code word from the code integrator plus the carrier aiding and
+// the DLL proportional term. Nineteen stages, state passes unchanged for an
+// event that did not complete an integration.
+module lfg_loop_filter
+  import lfg_pkg::*;
+  import lfg_loop_pkg::*;
+(
+    input  logic                clk,
+    input  logic                complete,
+    input  logic   [       1:0] order,
+    input  logic   [  ErrW-1:0] err_phase,
+    input  logic   [  ErrW-1:0] err_freq,
+    input  logic   [  ErrW-1:0] err_code,
+    input  cfg_b_t              cfg,
+    input  logic   [IntegW-1:0] freq,
+    input  logic   [IntegW-1:0] rate,
+    input  logic   [IntegW-1:0] code,
+    input  logic   [ FreqW-1:0] base,
+    output logic   [IntegW-1:0] freq_next,
+    output logic   [IntegW-1:0] rate_next,
+    output logic   [IntegW-1:0] code_next,
+    output logic   [ FreqW-1:0] car_fw,
+    output logic   [ FreqW-1:0] code_fw
+);
+
+  localparam int unsigned Stages = BackLatency;
+  localparam int unsigned LowW = 20;
+  localparam int unsigned NumTerms = 7;
+  localparam logic signed [33:0] CodeWordLimit = 34'($unsigned(CodeWordMax));
+
+  typedef enum int unsigned {
+    TERM_PLL1 = 0,
+    TERM_PLL2 = 1,
+    TERM_PLL3 = 2,
+    TERM_FLL1 = 3,
+    TERM_FLL2 = 4,
+    TERM_DLL1 = 5,
+    TERM_DLL2 = 6
+  } term_e;
+
+  typedef logic signed [IntegW:0] wide_t;
+
+  typedef struct packed {
+    logic                            complete;
+    logic [1:0]                      order;
+    logic [NumTerms-1:0][31:0]       term;
+    logic [NumTerms-1:0][ShiftW-1:0] shift;
+    logic [ShiftW-1:0]               aid_shift;
+    logic [CoefW-1:0]                aid_ratio;
+    logic [IntegW-1:0]               freq;
+    logic [IntegW-1:0]               rate;
+    logic [IntegW-1:0]               code;
+    logic [FreqW-1:0]                base;
+    logic [32:0]                     rate_in;
+    logic [32:0]                     freq_in;
+    logic [LowW:0]                   low;
+    logic [LowW:0]                   low_code;
+    logic [IntegW-1:0]               rate_new;
+    logic [IntegW-1:0]               freq_new;
+    logic [IntegW-1:0]               code_new;
+    logic [34:0]                     freq_sum;
+    logic [FreqW-1:0]                car;
+    logic [31:0]                     doppler;
+    logic [31:0]                     part_high;
+    logic [31:0]                     part_low;
+    logic [47:0]                     aid_product;
+    logic [IntegW:0]                 aid_sum;
+    logic [IntegW+1:0]               code_sum;
+    logic [FreqW-1:0]                code_word;
+  } stage_t;
+
+  stage_t stage_q[Stages];
+  stage_t next[Stages];
+
+  // Saturate a 41-bit sum to 40 bits
+  function automatic logic [IntegW-1:0] sat40(input logic [IntegW:0] value);
+    if (value[IntegW] != value[IntegW-1]) begin
+      return {value[IntegW], {(IntegW - 1) {~value[IntegW]}}};
+    end
+    return value[IntegW-1:0];
+  endfunction
+
+  // Upper half of a split add, signed operands given at 41 bits
+  function automatic logic [IntegW:0] add_high(input logic [IntegW:0] a, input logic [IntegW:0] b,
+                                               input logic [LowW:0] low);
+    logic [IntegW-LowW:0] upper;
+    upper = a[IntegW:LowW] + b[IntegW:LowW] + (IntegW - LowW + 1)'(low[LowW]);
+    return {upper, low[LowW-1:0]};
+  endfunction
+
+  always_comb begin
+    logic signed [    31:0] products[NumTerms];
+    coef_t                  coefs   [NumTerms];
+    logic signed [ErrW-1:0] errors  [NumTerms];
+
+    coefs[TERM_PLL1] = cfg.pll_k1;
+    coefs[TERM_PLL2] = cfg.pll_k2;
+    coefs[TERM_PLL3] = cfg.pll_k3;
+    coefs[TERM_FLL1] = cfg.fll_k1;
+    coefs[TERM_FLL2] = cfg.fll_k2;
+    coefs[TERM_DLL1] = cfg.dll_k1;
+    coefs[TERM_DLL2] = cfg.dll_k2;
+    errors[TERM_PLL1] = err_phase;
+    errors[TERM_PLL2] = err_phase;
+    errors[TERM_PLL3] = err_phase;
+    errors[TERM_FLL1] = err_freq;
+    errors[TERM_FLL2] = err_freq;
+    errors[TERM_DLL1] = err_code;
+    errors[TERM_DLL2] = err_code;
+
+    // Products, with the shifts kept for the next stage
+    next[0] = '0;
+    next[0].complete = complete;
+    next[0].order = order;
+    for (int t = 0; t < NumTerms; t++) begin
+      products[t] = errors[t] * $signed({1'b0, coefs[t].k});
+      next[0].term[t] = products[t];
+      next[0].shift[t] = coefs[t].s;
+    end
+    next[0].aid_shift = cfg.aid_shift;
+    next[0].aid_ratio = cfg.aid_ratio;
+    next[0].freq = freq;
+    next[0].rate = rate;
+    next[0].code = code;
+    next[0].base = base;
+
+    // Terms
+    next[1] = stage_q[0];
+    for (int t = 0; t < NumTerms; t++) begin
+      next[1].term[t] = $signed(stage_q[0].term[t]) >>> stage_q[0].shift[t];
+    end
+
+    // Integrator inputs, code integrator low half
+    next[2] = stage_q[1];
+    next[2].rate_in = 33'($signed(stage_q[1].term[TERM_PLL3])) +
+        33'($signed(stage_q[1].term[TERM_FLL2]));
+    next[2].freq_in = 33'(stage_q[1].order >= 2'd2 ? $signed(stage_q[1].term[TERM_PLL2]) : 32'sd0) +
+        33'($signed(stage_q[1].term[TERM_FLL1]));
+    next[2].low_code = stage_q[1].code[LowW-1:0] + stage_q[1].term[TERM_DLL2][LowW-1:0];
+
+    // Code integrator, rate integrator low half
+    next[3] = stage_q[2];
+    next[3].code_new = sat40(
+      add_high(
+        wide_t'($signed(
+            stage_q[2].code
+        )),
+        wide_t'($signed(
+            stage_q[2].term[TERM_DLL2]
+        )),
+        stage_q[2].low_code)
+    );
+    next[3].low = stage_q[2].rate[LowW-1:0] + stage_q[2].rate_in[LowW-1:0];
+
+    // Rate integrator
+    next[4] = stage_q[3];
+    if (stage_q[3].order == 2'd3) begin
+      next[4].rate_new = sat40(
+        add_high(
+          wide_t'($signed(stage_q[3].rate)), wide_t'($signed(stage_q[3].rate_in)), stage_q[3].low)
+      );
+    end else begin
+      next[4].rate_new = stage_q[3].rate;
+    end
+
+    // Frequency integrator input
+    next[5] = stage_q[4];
+    next[5].freq_sum = 35'($signed(stage_q[4].freq_in)) +
+        35'(stage_q[4].order == 2'd3 ? $signed(stage_q[4].rate_new[IntegW-1:16]) : 24'sd0);
+
+    // Frequency integrator
+    next[6] = stage_q[5];
+    next[6].low = stage_q[5].freq[LowW-1:0] + stage_q[5].freq_sum[LowW-1:0];
+    next[7] = stage_q[6];
+    next[7].freq_new = sat40(
+      add_high(
+        wide_t'($signed(stage_q[6].freq)), wide_t'($signed(stage_q[6].freq_sum)), stage_q[6].low)
+    );
+
+    // Carrier word
+    next[8] = stage_q[7];
+    next[8].low = stage_q[7].freq_new[LowW-1:0] + stage_q[7].term[TERM_PLL1][LowW-1:0];
+    next[9] = stage_q[8];
+    begin
+      logic [IntegW-1:0] carrier;
+      carrier = sat40(
+        add_high(
+          wide_t'($signed(
+              stage_q[8].freq_new
+          )),
+          wide_t'($signed(
+              stage_q[8].term[TERM_PLL1]
+          )),
+          stage_q[8].low)
+      );
+      next[9].car = carrier[IntegW-1:IntegW-FreqW];
+    end
+
+    // Carrier aiding
+    next[10] = stage_q[9];
+    next[10].doppler = stage_q[9].car - stage_q[9].base;
+    next[11] = stage_q[10];
+    next[11].part_high = $signed(stage_q[10].doppler[31:16]) *
+        $signed({1'b0, stage_q[10].aid_ratio});
+    next[11].part_low = stage_q[10].doppler[15:0] * stage_q[10].aid_ratio;
+    next[12] = stage_q[11];
+    next[12].aid_product = {
+      32'($signed(stage_q[11].part_high) + $signed({1'b0, stage_q[11].part_low[31:16]})),
+      stage_q[11].part_low[15:0]
+    };
+    next[13] = stage_q[12];
+    next[13].aid_sum = (IntegW + 1)'($signed(stage_q[12].aid_product) >>> stage_q[12].aid_shift);
+
+    // Code word
+    next[14] = stage_q[13];
+    next[14].low = stage_q[13].aid_sum[LowW-1:0] + stage_q[13].term[TERM_DLL1][LowW-1:0];
+    next[15] = stage_q[14];
+    next[15].aid_sum = add_high(stage_q[14].aid_sum, wide_t'($signed(stage_q[14].term[TERM_DLL1])),
+                                stage_q[14].low);
+    next[16] = stage_q[15];
+    next[16].low = stage_q[15].code_new[LowW-1:0] + stage_q[15].aid_sum[LowW-1:0];
+    next[17] = stage_q[16];
+    begin
+      logic [IntegW+1:0] upper_a;
+      logic [IntegW+1:0] upper_b;
+      logic [IntegW-LowW+1:0] upper;
+      upper_a = {{2{stage_q[16].code_new[IntegW-1]}}, stage_q[16].code_new};
+      upper_b = {stage_q[16].aid_sum[IntegW], stage_q[16].aid_sum};
+      upper = upper_a[IntegW+1:LowW] + upper_b[IntegW+1:LowW]
+          + (IntegW - LowW + 2)'(stage_q[16].low[LowW]);
+      next[17].code_sum = {upper, stage_q[16].low[LowW-1:0]};
+    end
+    next[18] = stage_q[17];
+    begin
+      logic signed [33:0] scaled;
+      scaled = 34'($signed(stage_q[17].code_sum) >>> 8);
+      if (scaled < 0) begin
+        next[18].code_word = '0;
+      end else if (scaled > CodeWordLimit) begin
+        next[18].code_word = CodeWordMax;
+      end else begin
+        next[18].code_word = scaled[FreqW-1:0];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < Stages; s++) begin
+      stage_q[s] <= next[s];
+    end
+  end
+
+  // Outputs
+  always_comb begin
+    stage_t last;
+    last = stage_q[Stages-1];
+    freq_next = last.complete ? last.freq_new : last.freq;
+    rate_next = last.complete ? last.rate_new : last.rate;
+    code_next = last.complete ? last.code_new : last.code;
+    car_fw = last.car;
+    code_fw = last.code_word;
+  end
+
+endmodule

@@ -1,0 +1,232 @@
+// Loop processor private types and helpers
+package lfg_loop_pkg;
+  import lfg_pkg::*;
+
+  typedef enum logic [1:0] {
+    LOOP_DUMP  = 2'd0,
+    LOOP_LATCH = 2'd1,
+    LOOP_INIT  = 2'd2
+  } loop_kind_e;
+
+  typedef enum logic [1:0] {
+    BIT_SOFTWARE  = 2'd0,
+    BIT_SYNC      = 2'd1,
+    BIT_SECONDARY = 2'd2
+  } bit_src_e;
+
+  localparam int unsigned SumW = 32;
+  localparam int unsigned NormW = 16;
+  localparam int unsigned IntegW = 40;
+  localparam int unsigned AngleW = 32;
+  localparam int unsigned ErrW = 16;
+  localparam int unsigned HistBins = 20;
+  localparam int unsigned HistW = 8;
+  localparam int unsigned LenCodeW = 3;
+  localparam int unsigned CoefW = 16;
+  localparam int unsigned ShiftW = 5;
+  localparam int unsigned PliW = 16;
+  localparam int unsigned S2W = 24;
+  localparam int unsigned S4W = 40;
+  localparam int unsigned WinCountW = 8;
+  localparam int unsigned SpCountW = 4;
+  localparam int unsigned LatchBufDepth = 8;
+  localparam int unsigned EvtFifoDepth = 8;
+  localparam int unsigned NormLimit = 14;
+  localparam int unsigned AidShiftMin = 8;
+  localparam logic [PliW-1:0] PliInit = 16'd16384;
+  localparam int unsigned PromptIdx = 2 * TAP_P;
+
+  // Pipeline timing, in cycles after the issue cycle
+  localparam int unsigned StageFrontOut = 7;
+  localparam int unsigned CordicLatency = 18;
+  localparam int unsigned RecipLatency = 7;
+  localparam int unsigned StageBack = StageFrontOut + CordicLatency;
+  localparam int unsigned BackLatency = 19;
+  localparam int unsigned StageRetire = StageBack + BackLatency;
+  localparam int unsigned StageStateAWrite = 4;
+
+  typedef struct packed {
+    logic                sp_en;
+    bit_src_e            bit_src;
+    logic [LenCodeW-1:0] bit_len;
+    logic [LenCodeW-1:0] int_len;
+    comp_e               comp;
+    logic [1:0]          order;
+  } loop_cfg_t;
+
+  // Configuration read at issue
+  typedef struct packed {
+    loop_cfg_t   loop;
+    logic [31:0] bit_start;
+    logic [7:0]  bs_thr;
+    logic [3:0]  cn0_shift;
+    logic [2:0]  cn0_win;
+  } cfg_a_t;
+
+  typedef struct packed {
+    logic [CoefW-1:0]  k;
+    logic [ShiftW-1:0] s;
+  } coef_t;
+
+  // Configuration read at the filters
+  typedef struct packed {
+    coef_t             pll_k1;
+    coef_t             pll_k2;
+    coef_t             pll_k3;
+    coef_t             fll_k1;
+    coef_t             fll_k2;
+    coef_t             dll_k1;
+    coef_t             dll_k2;
+    logic [CoefW-1:0]  aid_ratio;
+    logic [ShiftW-1:0] aid_shift;
+    logic [2:0]        lock_shift;
+    logic [15:0]       lock_on;
+    logic [15:0]       lock_off;
+    logic [15:0]       cn0_offset;
+    logic [15:0]       cn0_on;
+    logic [15:0]       cn0_off;
+  } cfg_b_t;
+
+  // Front state, read at issue and written four cycles later
+  typedef struct packed {
+    logic [NumSums-1:0][SumW-1:0]   acc;
+    logic [4:0]                     cnt;
+    logic                           acc_ok;
+    logic                           last_bank;
+    logic [NormW-1:0]               prev_i;
+    logic [NormW-1:0]               prev_q;
+    logic                           prev_ok;
+    logic [AccW-1:0]                prompt_i;
+    logic [AccW-1:0]                prompt_q;
+    logic                           sign;
+    logic                           sign_ok;
+    logic [HistBins-1:0][HistW-1:0] hist;
+    logic                           bs_found;
+    logic [4:0]                     bs_phase;
+  } state_a_t;
+
+  // Loop state, read before the filters and written at retire
+  typedef struct packed {
+    logic [IntegW-1:0]    freq;
+    logic [IntegW-1:0]    rate;
+    logic [IntegW-1:0]    code;
+    logic [FreqW-1:0]     base;
+    logic [PliW-1:0]      pli;
+    logic                 plock;
+    logic                 present;
+    logic                 side;
+    logic [SpCountW-1:0]  sp_cnt;
+    logic [SlipW-1:0]     slips;
+    logic [S2W-1:0]       s2;
+    logic [S4W-1:0]       s4;
+    logic [WinCountW-1:0] n;
+    logic [Cn0W-1:0]      cn0;
+  } state_b_t;
+
+  // Latch event parked while it passes the pipeline
+  typedef struct packed {
+    latch_core_t     core;
+    logic [AccW-1:0] prompt_i;
+    logic [AccW-1:0] prompt_q;
+    logic            bit_known;
+  } latch_park_t;
+
+  localparam cfg_a_t CfgAReset = '{
+      loop: '{
+          sp_en: 1'b0,
+          bit_src: BIT_SOFTWARE,
+          bit_len: 3'd5,
+          int_len: 3'd0,
+          comp: COMP_DATA,
+          order: 2'd2
+      },
+      bit_start: 32'd0,
+      bs_thr: 8'd16,
+      cn0_shift: 4'd0,
+      cn0_win: 3'd4
+  };
+
+  localparam cfg_b_t CfgBReset = '{
+      pll_k1: '0,
+      pll_k2: '0,
+      pll_k3: '0,
+      fll_k1: '0,
+      fll_k2: '0,
+      dll_k1: '0,
+      dll_k2: '0,
+      aid_ratio: '0,
+      aid_shift: 5'd8,
+      lock_shift: 3'd3,
+      lock_on: 16'h051f,
+      lock_off: 16'h0a3d,
+      cn0_offset: 16'h1e00,
+      cn0_on: 16'h2300,
+      cn0_off: 16'h2000
+  };
+
+  // Code periods per length code
+  function automatic logic [4:0] len_periods(input logic [LenCodeW-1:0] code);
+    case (code)
+      3'd0: return 5'd1;
+      3'd1: return 5'd2;
+      3'd2: return 5'd4;
+      3'd3: return 5'd5;
+      3'd4: return 5'd10;
+      default: return 5'd20;
+    endcase
+  endfunction
+
+  // Integration length divides bit length, indexed [int code][bit code]
+  function automatic logic len_divides(input logic [LenCodeW-1:0] int_code,
+                                       input logic [LenCodeW-1:0] bit_code);
+    logic [5:0] row;
+    case (int_code)
+      3'd0: row = 6'b111111;
+      3'd1: row = 6'b110110;
+      3'd2: row = 6'b100100;
+      3'd3: row = 6'b111000;
+      3'd4: row = 6'b110000;
+      3'd5: row = 6'b100000;
+      default: row = 6'b000000;
+    endcase
+    return (bit_code <= 3'd5) ? row[bit_code] : 1'b0;
+  endfunction
+
+  // Residue modulo 5 through nibble sums, since 16 is 1 modulo 5
+  function automatic logic [2:0] mod5(input logic [31:0] value);
+    logic [6:0] nibbles;
+    logic [4:0] folded;
+    nibbles = '0;
+    for (int i = 0; i < 8; i++) begin
+      nibbles = nibbles + 7'(value[4*i+:4]);
+    end
+    folded = 5'(nibbles[3:0]) + 5'(nibbles[6:4]);
+    if (folded >= 5'd20) folded = folded - 5'd20;
+    if (folded >= 5'd10) folded = folded - 5'd10;
+    if (folded >= 5'd5) folded = folded - 5'd5;
+    return folded[2:0];
+  endfunction
+
+  // Residue modulo one of the six period lengths
+  function automatic logic [4:0] mod_len(input logic [31:0] value, input logic [LenCodeW-1:0] code);
+    case (code)
+      3'd0: return 5'd0;
+      3'd1: return {4'd0, value[0]};
+      3'd2: return {3'd0, value[1:0]};
+      3'd3: return {2'd0, mod5(value)};
+      3'd4: return {1'b0, mod5({1'b0, value[31:1]}), value[0]};
+      default: return {mod5({2'b0, value[31:2]}), value[1:0]};
+    endcase
+  endfunction
+
+  // Position of the top set bit plus one, 0 for 0
+  function automatic logic [6:0] bit_length(input logic [63:0] value);
+    logic [6:0] length;
+    length = '0;
+    for (int i = 0; i < 64; i++) begin
+      if (value[i]) length = 7'(i + 1);
+    end
+    return length;
+  endfunction
+
+endpackage

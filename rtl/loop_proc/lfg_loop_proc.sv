@@ -1,0 +1,488 @@
+// Time-shared loop processor for every channel of both engines
+//
+// Events from the two engines queue in one FIFO each and issue one per cycle
+// into a fixed pipeline, with a per-channel scoreboard that holds an event
+// until its channel's previous event has retired. The front stages sum dumps
+// into integrations, two CORDICs and a reciprocal form the discriminators,
+// and the back stages run the filters, lock and C/N0 before the loop state is
+// written and the event retires 44 cycles after it issued.
+module lfg_loop_proc
+  import lfg_pkg::*;
+  import lfg_loop_pkg::*;
+(
+    input  logic                             clk,
+    input  logic                             rst_n,
+           lfg_evt_if.loop                   evt0,
+           lfg_evt_if.loop                   evt1,
+           lfg_loop_upd_if.loop              upd,
+           lfg_latch_if.loop                 latch,
+           lfg_loop_init_if.loop             init,
+           lfg_bank_if.unit                  bank,
+           lfg_reg_if.unit                   regs,
+    output logic                             lock_lost_valid,
+    output logic                 [ChanW-1:0] lock_lost_chan
+);
+
+  localparam int unsigned ParkPtrW = $clog2(LatchBufDepth);
+
+  typedef struct packed {
+    logic             valid;
+    loop_kind_e       kind;
+    logic             src;
+    logic [ChanW-1:0] chan;
+    logic             bank;
+  } ctl_t;
+
+  typedef struct packed {
+    logic [1:0] order;
+    logic       side_enable;
+    logic [2:0] window;
+  } back_cfg_t;
+
+  // Event FIFOs
+  logic                        head_valid[NumEngines];
+  evt_kind_e                   head_kind [NumEngines];
+  logic      [      ChanW-1:0] head_chan [NumEngines];
+  logic                        head_bank [NumEngines];
+  logic                        pop       [NumEngines];
+  evt_t                        pop_evt   [NumEngines];
+  logic      [NumChannels-1:0] queued    [NumEngines];
+  logic      [            3:0] fifo_count[NumEngines];
+  logic                        fifo_full [NumEngines];
+
+  lfg_loop_evt_fifo u_fifo0 (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push      (evt0.valid),
+      .push_evt  (evt0.evt),
+      .head_valid(head_valid[0]),
+      .head_kind (head_kind[0]),
+      .head_chan (head_chan[0]),
+      .head_bank (head_bank[0]),
+      .pop       (pop[0]),
+      .pop_evt   (pop_evt[0]),
+      .queued    (queued[0]),
+      .count     (fifo_count[0]),
+      .full      (fifo_full[0])
+  );
+
+  lfg_loop_evt_fifo u_fifo1 (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push      (evt1.valid),
+      .push_evt  (evt1.evt),
+      .head_valid(head_valid[1]),
+      .head_kind (head_kind[1]),
+      .head_chan (head_chan[1]),
+      .head_bank (head_bank[1]),
+      .pop       (pop[1]),
+      .pop_evt   (pop_evt[1]),
+      .queued    (queued[1]),
+      .count     (fifo_count[1]),
+      .full      (fifo_full[1])
+  );
+
+  // Scoreboard and issue
+  state_b_t                   state_b_next;
+  logic     [NumChannels-1:0] busy_q;
+  logic     [NumChannels-1:0] chan_valid_q;
+  logic     [NumChannels-1:0] plock_q;
+  logic     [NumChannels-1:0] queued_any;
+  logic                       init_busy_q;
+  logic                       rr_q;
+  logic                       a_port_busy;
+  logic                       head_ok      [   NumEngines];
+  logic                       init_ok;
+  ctl_t                       issue;
+  ctl_t                       ctl_q        [1:StageRetire];
+  ctl_t                       retire_ctl;
+
+  assign queued_any = queued[0] | queued[1];
+  assign retire_ctl = ctl_q[StageRetire];
+
+  function automatic logic chan_flag(input logic [NumChannels-1:0] flags,
+                                     input logic [ChanW-1:0] chan);
+    return (32'(chan) < NumChannels) ? flags[ChanIdxW'(chan)] : 1'b0;
+  endfunction
+
+  always_comb begin
+    for (int e = 0; e < NumEngines; e++) begin
+      head_ok[e] = head_valid[e] && !chan_flag(busy_q, head_chan[e]);
+    end
+    init_ok = init.req && !init_busy_q && (32'(init.chan) < NumChannels) &&
+        !chan_flag(busy_q, init.chan) && !chan_flag(queued_any, init.chan);
+
+    issue = '0;
+    pop[0] = 1'b0;
+    pop[1] = 1'b0;
+    if (!a_port_busy) begin
+      if (init_ok) begin
+        issue = '{valid: 1'b1, kind: LOOP_INIT, src: 1'b0, chan: init.chan, bank: 1'b0};
+      end else if (head_ok[rr_q] || head_ok[!rr_q]) begin
+        issue.valid = 1'b1;
+        issue.src = head_ok[rr_q] ? rr_q : !rr_q;
+        issue.kind = (head_kind[issue.src] == EVT_LATCH) ? LOOP_LATCH : LOOP_DUMP;
+        issue.chan = head_chan[issue.src];
+        issue.bank = head_bank[issue.src];
+        pop[issue.src] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      busy_q <= '0;
+      chan_valid_q <= '0;
+      plock_q <= '0;
+      init_busy_q <= 1'b0;
+      rr_q <= 1'b0;
+      for (int s = 1; s <= StageRetire; s++) begin
+        ctl_q[s] <= '0;
+      end
+    end else begin
+      ctl_q[1] <= issue;
+      for (int s = 2; s <= StageRetire; s++) begin
+        ctl_q[s] <= ctl_q[s-1];
+      end
+      if (issue.valid && issue.kind != LOOP_INIT) begin
+        rr_q <= !issue.src;
+      end
+      if (issue.valid && issue.kind == LOOP_INIT) begin
+        init_busy_q <= 1'b1;
+      end
+      if (retire_ctl.valid && retire_ctl.kind == LOOP_INIT) begin
+        init_busy_q <= 1'b0;
+        chan_valid_q[ChanIdxW'(retire_ctl.chan)] <= 1'b1;
+      end
+      if (retire_ctl.valid) begin
+        busy_q[ChanIdxW'(retire_ctl.chan)] <= 1'b0;
+      end
+      if (issue.valid) begin
+        busy_q[ChanIdxW'(issue.chan)] <= 1'b1;
+      end
+      if (retire_ctl.valid && retire_ctl.kind != LOOP_LATCH) begin
+        plock_q[ChanIdxW'(retire_ctl.chan)] <= state_b_next.plock;
+      end
+    end
+  end
+
+  // Configuration banks
+  cfg_a_t cfg_a;
+  cfg_b_t cfg_b;
+  logic [NumChannels-1:0] copy_pending;
+
+  lfg_loop_cfg u_cfg (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .regs        (regs),
+      .bank        (bank),
+      .chan_active (busy_q | queued_any),
+      .pipe_a_req  (issue.valid),
+      .pipe_a_bank (issue.bank),
+      .pipe_a_chan (issue.chan),
+      .cfg_a       (cfg_a),
+      .a_port_busy (a_port_busy),
+      .pipe_b_req  (ctl_q[StageBack-1].valid),
+      .pipe_b_bank (ctl_q[StageBack-1].bank),
+      .pipe_b_chan (ctl_q[StageBack-1].chan),
+      .cfg_b       (cfg_b),
+      .copy_pending(copy_pending)
+  );
+
+  // Front state RAM
+  state_a_t state_a_raw;
+  state_a_t state_a;
+  state_a_t state_a_next;
+  ctl_t     front_ctl;
+  ctl_t     write_a_ctl;
+  evt_t     front_evt;
+
+  assign front_ctl = ctl_q[1];
+  assign write_a_ctl = ctl_q[StageStateAWrite];
+  assign front_evt = front_ctl.src ? pop_evt[1] : pop_evt[0];
+  assign state_a = chan_flag(chan_valid_q, front_ctl.chan) ? state_a_raw : '0;
+
+  lfg_ram_2p #(
+      .DEPTH(NumChannels),
+      .WIDTH($bits(state_a_t))
+  ) u_state_a (
+      .clk    (clk),
+      .rd_en  (issue.valid),
+      .rd_addr(ChanIdxW'(issue.chan)),
+      .rd_data(state_a_raw),
+      .wr_en  (write_a_ctl.valid && (write_a_ctl.kind != LOOP_LATCH)),
+      .wr_addr(ChanIdxW'(write_a_ctl.chan)),
+      .wr_data(state_a_next)
+  );
+
+  // Front
+  logic            complete;
+  logic            fll_ok;
+  logic            four_quadrant;
+  logic [SumW-1:0] prompt_i;
+  logic [SumW-1:0] prompt_q;
+  logic [    31:0] cross_prod;
+  logic [    31:0] dot_prod;
+  logic [    30:0] num;
+  logic [    29:0] den;
+  logic [    15:0] power;
+  logic            side_hit;
+
+  lfg_loop_front u_front (
+      .clk          (clk),
+      .kind         (front_ctl.kind),
+      .bank         (front_ctl.bank),
+      .dump         (front_evt.p.dump),
+      .state        (state_a),
+      .cfg          (cfg_a),
+      .plock        (chan_flag(plock_q, front_ctl.chan)),
+      .state_next   (state_a_next),
+      .complete     (complete),
+      .fll_ok       (fll_ok),
+      .four_quadrant(four_quadrant),
+      .prompt_i     (prompt_i),
+      .prompt_q     (prompt_q),
+      .cross_prod   (cross_prod),
+      .dot_prod     (dot_prod),
+      .num          (num),
+      .den          (den),
+      .power        (power),
+      .side_hit     (side_hit)
+  );
+
+  // Discriminators
+  logic [AngleW-1:0] phase_angle;
+  logic [AngleW-1:0] freq_angle;
+  logic [  ErrW-1:0] code_disc;
+  logic [  ErrW-1:0] code_disc_back;
+
+  lfg_loop_cordic u_cordic_phase (
+      .clk          (clk),
+      .x            (prompt_i),
+      .y            (prompt_q),
+      .four_quadrant(four_quadrant),
+      .angle        (phase_angle)
+  );
+
+  lfg_loop_cordic u_cordic_freq (
+      .clk          (clk),
+      .x            (dot_prod),
+      .y            (cross_prod),
+      .four_quadrant(four_quadrant),
+      .angle        (freq_angle)
+  );
+
+  lfg_loop_recip u_recip (
+      .clk (clk),
+      .num (num),
+      .den (den),
+      .disc(code_disc)
+  );
+
+  lfg_loop_delay #(
+      .WIDTH(ErrW),
+      .DEPTH(StageBack - StageFrontOut - RecipLatency)
+  ) u_code_delay (
+      .clk(clk),
+      .d  (code_disc),
+      .q  (code_disc_back)
+  );
+
+  // Flags and configuration carried to the back stages
+  typedef struct packed {
+    logic        complete;
+    logic        fll_ok;
+    logic [15:0] power;
+    logic        side_hit;
+  } front_flags_t;
+
+  front_flags_t front_flags;
+  front_flags_t back_flags;
+  back_cfg_t    front_cfg;
+  back_cfg_t    back_cfg;
+
+  assign front_flags = '{complete: complete, fll_ok: fll_ok, power: power, side_hit: side_hit};
+  assign front_cfg = '{
+          order: cfg_a.loop.order,
+          side_enable: cfg_a.loop.sp_en,
+          window: cfg_a.cn0_win
+      };
+
+  lfg_loop_delay #(
+      .WIDTH($bits(front_flags_t)),
+      .DEPTH(CordicLatency)
+  ) u_flag_delay (
+      .clk(clk),
+      .d  (front_flags),
+      .q  (back_flags)
+  );
+
+  lfg_loop_delay #(
+      .WIDTH($bits(back_cfg_t)),
+      .DEPTH(StageBack - 1)
+  ) u_cfg_delay (
+      .clk(clk),
+      .d  (front_cfg),
+      .q  (back_cfg)
+  );
+
+  // Loop state RAM
+  ctl_t                back_ctl;
+  state_b_t            state_b_raw;
+  state_b_t            state_b;
+  state_b_t            state_b_write;
+  logic     [ErrW-1:0] err_phase;
+  logic     [ErrW-1:0] err_freq;
+
+  assign back_ctl  = ctl_q[StageBack];
+  assign state_b   = chan_flag(chan_valid_q, back_ctl.chan) ? state_b_raw : '0;
+  assign err_phase = phase_angle[AngleW-1:AngleW-ErrW];
+  assign err_freq  = back_flags.fll_ok ? freq_angle[AngleW-1:AngleW-ErrW] : '0;
+
+  lfg_ram_2p #(
+      .DEPTH(NumChannels),
+      .WIDTH($bits(state_b_t))
+  ) u_state_b (
+      .clk    (clk),
+      .rd_en  (ctl_q[StageBack-1].valid),
+      .rd_addr(ChanIdxW'(ctl_q[StageBack-1].chan)),
+      .rd_data(state_b_raw),
+      .wr_en  (retire_ctl.valid && (retire_ctl.kind != LOOP_LATCH)),
+      .wr_addr(ChanIdxW'(retire_ctl.chan)),
+      .wr_data(state_b_write)
+  );
+
+  // Back
+  logic     [IntegW-1:0] freq_next;
+  logic     [IntegW-1:0] rate_next;
+  logic     [IntegW-1:0] code_next;
+  logic     [ FreqW-1:0] car_fw;
+  logic     [ FreqW-1:0] code_fw;
+  state_b_t              status_next;
+  logic                  status_lock_lost;
+  logic                  retire_complete;
+
+  lfg_loop_filter u_filter (
+      .clk      (clk),
+      .complete (back_flags.complete),
+      .order    (back_cfg.order),
+      .err_phase(err_phase),
+      .err_freq (err_freq),
+      .err_code (code_disc_back),
+      .cfg      (cfg_b),
+      .freq     (state_b.freq),
+      .rate     (state_b.rate),
+      .code     (state_b.code),
+      .base     (state_b.base),
+      .freq_next(freq_next),
+      .rate_next(rate_next),
+      .code_next(code_next),
+      .car_fw   (car_fw),
+      .code_fw  (code_fw)
+  );
+
+  lfg_loop_status u_status (
+      .clk        (clk),
+      .complete   (back_flags.complete),
+      .err_phase  (err_phase),
+      .power      (back_flags.power),
+      .side_hit   (back_flags.side_hit),
+      .side_enable(back_cfg.side_enable),
+      .window     (back_cfg.window),
+      .cfg        (cfg_b),
+      .state      (state_b),
+      .state_next (status_next),
+      .lock_lost  (status_lock_lost)
+  );
+
+  lfg_loop_delay #(
+      .WIDTH(1),
+      .DEPTH(BackLatency)
+  ) u_complete_delay (
+      .clk(clk),
+      .d  (back_flags.complete),
+      .q  (retire_complete)
+  );
+
+  always_comb begin
+    state_b_next = status_next;
+    state_b_next.freq = freq_next;
+    state_b_next.rate = rate_next;
+    state_b_next.code = code_next;
+    state_b_write = state_b_next;
+    if (retire_ctl.kind == LOOP_INIT) begin
+      state_b_write = '0;
+      state_b_write.freq = {init.words.car_fw, 8'd0};
+      state_b_write.code = {init.words.code_fw, 8'd0};
+      state_b_write.base = init.words.car_fw;
+      state_b_write.pli = PliInit;
+    end
+  end
+
+  // Parked latch events
+  latch_park_t                park_in;
+  latch_park_t                park_out;
+  logic        [ParkPtrW-1:0] park_wr_q;
+  logic        [ParkPtrW-1:0] park_rd_q;
+  logic                       park_push;
+  logic                       park_pop;
+
+  assign park_push = front_ctl.valid && (front_ctl.kind == LOOP_LATCH);
+  assign park_pop = ctl_q[StageRetire-1].valid && (ctl_q[StageRetire-1].kind == LOOP_LATCH);
+  assign park_in = '{
+          core: front_evt.p.latch.core,
+          prompt_i: state_a.prompt_i,
+          prompt_q: state_a.prompt_q,
+          bit_known: (cfg_a.loop.bit_src != BIT_SYNC) || state_a.bs_found
+      };
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      park_wr_q <= '0;
+      park_rd_q <= '0;
+    end else begin
+      if (park_push) park_wr_q <= park_wr_q + 1'b1;
+      if (park_pop) park_rd_q <= park_rd_q + 1'b1;
+    end
+  end
+
+  lfg_ram_2p #(
+      .DEPTH(LatchBufDepth),
+      .WIDTH($bits(latch_park_t))
+  ) u_park (
+      .clk    (clk),
+      .rd_en  (park_pop),
+      .rd_addr(park_rd_q),
+      .rd_data(park_out),
+      .wr_en  (park_push),
+      .wr_addr(park_wr_q),
+      .wr_data(park_in)
+  );
+
+  // Retire
+  always_comb begin
+    upd.upd_valid = retire_ctl.valid && (retire_ctl.kind == LOOP_DUMP) && retire_complete;
+    upd.upd.chan = retire_ctl.chan;
+    upd.upd.words.car_fw = car_fw;
+    upd.upd.words.code_fw = code_fw;
+    upd.retire_valid = retire_ctl.valid && (retire_ctl.kind != LOOP_INIT);
+    upd.retire_chan = retire_ctl.chan;
+
+    latch.valid = retire_ctl.valid && (retire_ctl.kind == LOOP_LATCH);
+    latch.obs.chan = retire_ctl.chan;
+    latch.obs.core = park_out.core;
+    latch.obs.prompt_i = park_out.prompt_i;
+    latch.obs.prompt_q = park_out.prompt_q;
+    latch.obs.cn0 = state_b_next.cn0;
+    latch.obs.lock = {
+      state_b_next.side, park_out.bit_known, state_b_next.present, state_b_next.plock
+    };
+    latch.obs.slips = state_b_next.slips;
+
+    init.ack = retire_ctl.valid && (retire_ctl.kind == LOOP_INIT);
+
+    lock_lost_valid = retire_ctl.valid && (retire_ctl.kind == LOOP_DUMP) && status_lock_lost;
+    lock_lost_chan = retire_ctl.chan;
+  end
+
+endmodule

@@ -1,0 +1,78 @@
+// Assertions on the loop processor: FIFO space, scoreboard order, retirement and bounds
+module lfg_loop_proc_checker
+  import lfg_pkg::*;
+  import lfg_loop_pkg::*;
+(
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic                         push0,
+    input logic                         push1,
+    input logic                         full0,
+    input logic                         full1,
+    input logic                         issue_valid,
+    input loop_kind_e                   issue_kind,
+    input logic       [      ChanW-1:0] issue_chan,
+    input logic       [NumChannels-1:0] busy,
+    input logic                         retire_valid,
+    input logic       [      ChanW-1:0] retire_chan,
+    input logic                         upd_valid,
+    input logic       [      ChanW-1:0] upd_chan,
+    input logic       [      FreqW-1:0] upd_code_fw,
+    input logic                         park_push,
+    input logic                         park_pop,
+    input logic                         latch_valid
+);
+
+  // The event FIFOs never refuse an event
+  a_fifo0_space :
+  assert property (@(posedge clk) disable iff (!rst_n) push0 |-> !full0);
+  a_fifo1_space :
+  assert property (@(posedge clk) disable iff (!rst_n) push1 |-> !full1);
+
+  // An event issues only when its channel has nothing in the pipeline
+  a_scoreboard :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issue_valid |-> (32'(issue_chan) < NumChannels) && !busy[ChanIdxW'(issue_chan)]);
+
+  // Every dump and latch retires exactly once, a fixed time after it issued
+  a_retire_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issue_valid && (issue_kind != LOOP_INIT) |-> ##StageRetire retire_valid
+      && (retire_chan == $past(
+      issue_chan, StageRetire
+  )));
+
+  a_retire_issued :
+  assert property (@(posedge clk) disable iff (!rst_n) retire_valid |-> $past(
+      issue_valid, StageRetire
+  ) && ($past(
+      issue_kind, StageRetire
+  ) != LOOP_INIT));
+
+  // A loop update belongs to the event retiring with it
+  a_upd_with_retire :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      upd_valid |-> retire_valid && (retire_chan == upd_chan) && !latch_valid);
+
+  // Code word clamp
+  a_code_word_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) upd_valid |-> upd_code_fw <= CodeWordMax);
+
+  // Parked latches never overrun their buffer
+  int unsigned parked;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      parked <= 0;
+    end else begin
+      parked <= parked + 32'(park_push) - 32'(park_pop);
+    end
+  end
+
+  a_park_space :
+  assert property (@(posedge clk) disable iff (!rst_n) park_push |-> parked < LatchBufDepth);
+
+  a_park_order :
+  assert property (@(posedge clk) disable iff (!rst_n) park_pop |-> parked > 0 || park_push);
+
+endmodule

@@ -1,0 +1,3 @@
+-f rtl/loop_proc/loop_proc.f
+rtl/loop_proc/lfg_loop_proc_checker.sv
+rtl/loop_proc/lfg_loop_proc_bind.sv

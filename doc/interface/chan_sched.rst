@@ -1,3 +1,177 @@
+Channel scheduler
+~~~~~~~~~~~~~~~~~
+
+The scheduler shares the two engines among the tracking channels. It keeps a
+lag per channel, picks each engine's next channel round robin, prefetches that
+burst one ahead while the engine runs the current one, and writes the engine
+state back when the burst ends. It also stamps the sequencer's requests with
+their effective block and halts channels that fall out of the ring.
+
+Lag and block numbers
+^^^^^^^^^^^^^^^^^^^^^
+
+Every channel that is starting or tracking has a lag, the number of complete
+blocks it has not yet issued. All lags increment on each ``blk_done`` (both
+bands complete together) and a channel's lag decrements when its burst is
+issued. The block of the next burst is therefore
+``last completed block + 1 - lag`` and its ring slot is the last completed
+slot minus ``lag - 1``, wrapped into 0 to 159. We never keep a block number per
+channel.
+
+A start sets the lag to -1 at the stamp (0 when a block completes in the same
+cycle), so the lag becomes 0 when block B_eff begins and the first burst is
+B_eff. A channel whose lag reaches 158 halts as overrun in that cycle. The
+LAG register reads a negative lag as 0.
+
+Issue order
+^^^^^^^^^^^
+
+A channel is ready for engine e when all of these hold:
+
+* its state is starting or tracking and its lag is above zero;
+* its active configuration selects engine e (CFG bit 1);
+* it is in flight on neither engine;
+* its event count is zero (see below);
+* it is not held at its stamped block;
+* the sequencer is not reading or writing its context.
+
+Each engine has a pointer. The next channel is the lowest ready channel at or
+above the pointer, or the lowest ready channel when there is none above it.
+After an issue the pointer moves to the channel after the issued one. A
+channel is issued only while the engine's prefetch slot is empty, which it is
+from the cycle after the engine accepts a descriptor. Issue order between the
+two engines is free.
+
+A ready channel is issued within (channels on its engine) x 68 cycles plus 200
+cycles, provided each engine accepts a finished descriptor as the engine
+section requires. Cycles in which an idle engine refuses a finished
+descriptor do not count. A round-robin turn costs one burst slot, and the
+200 cycles cover the prefetch latency (about 50 cycles with a window returned
+in 32 cycles) and the pick. The checker asserts this bound for every channel
+and the throughput test measures the load below it.
+
+Prefetch and descriptor
+^^^^^^^^^^^^^^^^^^^^^^^
+
+The descriptor merges the three parts of the context:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Source
+   * - ``chan``, ``bank``, ``block``
+     - Control fields. ``bank`` is the channel's active bank at issue.
+   * - ``st``
+     - Engine-state RAM, as written by the last write-back or context write
+   * - ``words``
+     - Loop-word RAM, as written by the last loop update or context write
+   * - ``spacing``, ``boc``
+     - Active bank of the scheduler's configuration (SPACING, CFG mode 1)
+   * - ``latch``, ``latch_off``
+     - Epoch table (below)
+   * - ``window``
+     - Response of the engine's window generator
+   * - samples
+     - Ring words ``8 x slot`` to ``8 x slot + 7`` of the band in CFG bit 0
+
+The window request carries the channel, the active bank, ``st.code`` as the
+base and ``advance = (st.code_frac + 512 x words.code_fw) >> 32``, truncated
+to 8 bits (at most 137 for the specification's largest code word). Exactly one
+window request per engine is outstanding at a time.
+
+The latch is placed when one valid entry of the epoch table has
+``index == st.next_epoch`` and a tick inside the block
+(``tick >> 9 == block``), at ``latch_off = tick mod 512``. The table is read
+once per burst, after the block and the context are known. An entry must still
+be in the table when the channel reaches its block, which holds while the
+epoch period is longer than a third of the channel's lag in ticks
+(lag x 512 / 3). At 1 kHz (40,920 ticks) it holds for every lag below the
+overrun limit.
+
+Write-back and retirement
+^^^^^^^^^^^^^^^^^^^^^^^^^
+
+A write-back is held until the engine-state RAM's write port is free and
+written there. The channel leaves flight when that write lands. Each
+channel has a signed event count, which adds ``wb.events`` at the write-back
+and subtracts one at every ``retire_valid`` (so it can be negative while
+retires overtake the write-back). It stays between -2 and 2. A channel is
+ready again only with the count at zero, which is rule 2 of the ordering
+rules. Loop updates are written into the loop-word RAM in the cycle they
+arrive, ahead of any other writer.
+
+Stamps and holds
+^^^^^^^^^^^^^^^^
+
+``stamp_ack`` pulses one cycle after the request is taken, with
+``stamp_block`` and ``stamp_err``. B_eff is the last completed block plus 2.
+Every stamp is answered, and an error stamp has no effect. A stamp answers
+``stamp_err`` when:
+
+* the channel number is 96 or more (16 in the reduced build);
+* no block has completed since reset or since the last ``time_lost``;
+* ``time_lost`` pulses in the same cycle;
+* the channel already holds a stamped block;
+* the kind is commit (reconfiguration is not built);
+* a start names a channel that is starting, tracking or has a start pending;
+* a restore names an idle channel.
+
+An accepted stamp holds the channel before block B_eff. A start and a restore
+keep the hold until ``release_req``. A snapshot of a starting or tracking
+channel keeps it until its context read completes, and a snapshot of any
+other channel raises no hold. The stamp is readable in STAMP_LO and STAMP_HI.
+
+Context access
+^^^^^^^^^^^^^^
+
+``rd_req`` and ``wr_req`` are held until ``rd_valid`` or ``wr_ack``. Both wait
+until the channel is parked: no burst in flight, event count zero and, for a
+starting or tracking channel with a hold, standing at block B_eff. A snapshot
+therefore reads the state at the start of block B_eff and a restore writes
+it there. ``rd_valid`` comes three cycles after the channel parks when the read
+port is free. A write puts ``wr_state`` into the engine-state RAM and
+``wr_words`` into the loop-word RAM, then pulses ``wr_ack``.
+
+With ``wr_start`` set on a channel whose start stamp is pending, the channel
+becomes starting, its active bank flips and ``bank.flip_valid`` pulses one
+cycle after ``wr_ack``. A ``wr_start`` on a channel without a pending start
+writes the context and starts nothing. The state becomes tracking when the
+first burst issues. A ``release_req`` for a channel whose start stamp is still
+pending (no start write came) drops the start and reports a halt to the
+measurement unit.
+
+Membership and halts
+^^^^^^^^^^^^^^^^^^^^
+
+``member[c]`` is high while the channel has a start pending or is starting or
+tracking, and its lag is zero or more. It rises two cycles after the
+``blk_done`` that completes block B_eff - 1, so the measurement unit must
+sample it in the ``word_done`` cycle of an epoch tick or the cycle after. It
+falls in the cycle after a halt.
+
+A channel with a start pending, starting or tracking halts on CMD stop, on an
+overrun, on ``time_lost`` and on ``band_lost[b]`` when CFG bit 0 selects band
+b. A halt sets the state to halted, drops any hold and pending start and sets
+the lag to 0. A burst already issued still completes and is written back.
+Each halt is reported once on ``halt_valid``/``halt_chan``, lowest channel
+first, one per cycle, so after a ``time_lost`` the last report comes within
+96 cycles. ``chan_irq_set[c]`` pulses in the cycle after a sticky cause of
+channel c sets. A stop sets no cause.
+
+Configuration banks
+^^^^^^^^^^^^^^^^^^^
+
+CFG and SPACING exist in two banks per channel. Software reads and writes the
+shadow bank (the one not in ``bank.active``). When a start flips the active
+bank, the new active bank is copied into the shadow in the cycle of the
+``flip_valid`` pulse, and a CFG or SPACING write to that channel in that cycle
+answers PSLVERR. The engine choice and band are read from the active bank at
+every issue.
+
+Channel window registers
+^^^^^^^^^^^^^^^^^^^^^^^^
+
 .. list-table:: Scheduler part
    :header-rows: 1
 
@@ -9,22 +183,26 @@
    * - 0x00
      - CMD
      - WO
-     - 
-     - Bit 0 stop, bit 1 commit, bit 2 guarded commit
+     -
+     - Bit 0 stop. Bits 1 (commit) and 2 (guarded commit) answer PSLVERR and
+       have no effect, because reconfiguration is not built yet. A stop of
+       an idle or halted channel has no effect.
    * - 0x04
      - STATUS
      - RO, W1C
      - 0
      - Bits 2:0 state (0 idle, 1 starting, 2 tracking, 3 halted), bit 3
-       active bank, bit 4 engine in use, bit 5 commit pending, bit 6 guard
-       window open; sticky causes (W1C): bit 8 overrun, bit 9 time lost,
-       bit 10 band lost, bit 11 commit done, bit 12 commit aborted, bit 13
-       rollback, bit 14 guard passed, bit 15 loss of lock
+       active bank, bit 4 engine of the active bank, bit 5 commit pending
+       (0), bit 6 guard window open (0); sticky causes (W1C): bit 8 overrun,
+       bit 9 time lost, bit 10 band lost, bit 11 commit done, bit 12 commit
+       aborted, bit 13 rollback, bit 14 guard passed, bit 15 loss of lock.
+       Bits 11 to 14 stay 0 until reconfiguration exists. A write clears the
+       cause bits written as one and ignores the rest.
    * - 0x08
      - STAMP_LO
      - RO
      - 0
-     - Last B_eff stamp, bits 31:0
+     - Last B_eff stamp of the channel, bits 31:0
    * - 0x0c
      - STAMP_HI
      - RO
@@ -40,14 +218,81 @@
      - SPACING
      - RW
      - 16,384
-     - Tap spacing d in 2^-16 chip, 3,277 to 32,768
+     - Tap spacing d in 2^-16 chip, 3,277 to 32,768 (others answer PSLVERR)
    * - 0x18
      - LAG
      - RO
      - 0
-     - Blocks complete and not yet processed
+     - Blocks complete and not yet issued
    * - 0x1c
      - NEXT_EPOCH
      - RO
      - 0
-     - Index of the channel's next epoch
+     - Index of the channel's next epoch, from the engine state
+
+Offsets 0x20 to 0x3f answer PSLVERR. Status bits 7 and 16 to 31 read 0.
+
+Scheduler global page
+^^^^^^^^^^^^^^^^^^^^^
+
+A read of CYCLES returns the free-running cycle count and, in the same cycle,
+copies the four engine counters into the registers that BUSY0 to BURSTS1 read,
+so one CYCLES read followed by those reads gives a consistent set. A busy
+fraction is BUSYn / CYCLES after a clear.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Description
+   * - 0x1000
+     - CYCLES
+     - RO
+     - 0
+     - Core cycles since reset or the last clear
+   * - 0x1004
+     - BUSY0
+     - RO
+     - 0
+     - Cycles with engine 0 ``busy``, as captured by the last CYCLES read
+   * - 0x1008
+     - BUSY1
+     - RO
+     - 0
+     - Same for engine 1
+   * - 0x100c
+     - BURSTS0
+     - RO
+     - 0
+     - Bursts issued to engine 0, as captured by the last CYCLES read
+   * - 0x1010
+     - BURSTS1
+     - RO
+     - 0
+     - Same for engine 1
+   * - 0x1014
+     - MAX_LAG
+     - RO
+     - 0
+     - Largest lag of a channel at the issue of its burst, or 158 after an
+       overrun
+   * - 0x1018
+     - CTRL
+     - WO
+     -
+     - Bit 0 clears CYCLES and the four engine counters, bit 1 clears
+       MAX_LAG. A count in the clearing cycle is kept.
+
+Other offsets of the page answer PSLVERR. Every access is answered in the
+cycle after it is taken, STAMP reads one cycle later and NEXT_EPOCH reads
+when the context read port grants them (within a few cycles).
+
+Reset
+^^^^^
+
+A core reset returns every channel to idle with lag 0, clears holds, causes,
+counters and both configuration banks, and drops any prefetched descriptor.
+The first register access after reset is answered normally.

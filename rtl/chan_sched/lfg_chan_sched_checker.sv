@@ -1,0 +1,278 @@
+// Assertions on the channel scheduler, bound into lfg_chan_sched
+module lfg_chan_sched_checker
+  import lfg_pkg::*;
+  import lfg_chan_sched_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Control and context
+    input logic [ NumEngines-1:0][NumChannels-1:0] inflight,
+    input logic [ NumEngines-1:0][NumChannels-1:0] ready,
+    input logic [ NumEngines-1:0]                  issue,
+    input logic [ NumEngines-1:0][      ChanW-1:0] pick_chan,
+    input logic [ NumEngines-1:0]                  wb_land,
+    input logic [ NumEngines-1:0][      ChanW-1:0] wb_land_chan,
+    input logic [NumChannels-1:0][  EvtCountW-1:0] evt_count,
+    input logic [NumChannels-1:0][      LagSW-1:0] lag,
+    input logic [NumChannels-1:0][            2:0] chan_state,
+    input logic [NumChannels-1:0]                  engine_sel,
+    input logic [ NumEngines-1:0]                  eng_wr_wb,
+    input logic                                    eng_wr_seq,
+    input logic                                    loop_wr_upd,
+    input logic                                    loop_wr_seq,
+
+    // Engines
+    input logic        [NumEngines-1:0]            desc_valid,
+    input logic        [NumEngines-1:0]            desc_ready,
+    input burst_desc_t [NumEngines-1:0]            desc,
+    input logic        [NumEngines-1:0]            engine_busy,
+    input logic        [NumEngines-1:0]            wb_valid,
+    input logic        [NumEngines-1:0][ChanW-1:0] wb_chan,
+
+    // Window generators and ring ports
+    input logic      [NumEngines-1:0]                chip_req_valid,
+    input logic      [NumEngines-1:0]                chip_req_ready,
+    input chip_req_t [NumEngines-1:0]                chip_req,
+    input logic      [NumEngines-1:0]                chip_rsp_valid,
+    input logic      [NumEngines-1:0]                ring_req,
+    input logic      [NumEngines-1:0]                ring_gnt,
+    input logic      [NumEngines-1:0][RingAddrW-1:0] ring_addr,
+
+    // Sequencer and register bus
+    input logic stamp_req,
+    input logic stamp_ack,
+    input logic wr_req,
+    input logic wr_ack,
+    input logic rd_req,
+    input logic rd_valid,
+    input logic reg_req,
+    input logic reg_ack
+);
+
+  localparam int unsigned SlotCycles = 68;
+  localparam int unsigned LatencyCycles = 200;
+  localparam int unsigned WaitW = 20;
+  localparam int unsigned RegTimeout = 64;
+  localparam logic [LagSW-1:0] LagMax = LagSW'(LagOverrun);
+
+  // The testbench reads this count, so an assertion failure also fails the test
+  int unsigned failures = 0;
+  logic [NumEngines-1:0] refused;
+
+  // One channel is never in flight on both engines
+  assert property (@(posedge clk) disable iff (!rst_n) (inflight[0] & inflight[1]) == '0)
+  else begin
+    failures++;
+    $error("channel in flight on both engines");
+  end
+
+  // One writer per part of the context in any cycle
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({eng_wr_wb, eng_wr_seq}))
+  else begin
+    failures++;
+    $error("engine-state RAM has two writers in one cycle");
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({loop_wr_upd, loop_wr_seq}))
+  else begin
+    failures++;
+    $error("loop-word RAM has two writers in one cycle");
+  end
+
+  for (genvar engine = 0; engine < NumEngines; engine++) begin : g_engine
+    // Write-backs come only for a burst in flight on that engine
+    assert property (@(posedge clk) disable iff (!rst_n)
+        wb_valid[engine] |-> (wb_chan[engine] < ChanW'(NumChannels)) &&
+                             inflight[engine][wb_chan[engine]])
+    else begin
+      failures++;
+      $error("engine %0d write-back for channel %0d not in flight", engine, wb_chan[engine]);
+    end
+
+    // An issued channel is not in flight anywhere
+    assert property (@(posedge clk) disable iff (!rst_n)
+        issue[engine] |-> !inflight[0][pick_chan[engine]] && !inflight[1][pick_chan[engine]])
+    else begin
+      failures++;
+      $error("engine %0d issued channel %0d while in flight", engine, pick_chan[engine]);
+    end
+
+    // Descriptor handshake
+    assert property (@(posedge clk) disable iff (!rst_n)
+        desc_valid[engine] && !desc_ready[engine] |=> desc_valid[engine] && $stable(
+        desc[engine]
+    ))
+    else begin
+      failures++;
+      $error("engine %0d descriptor dropped or changed before acceptance", engine);
+    end
+
+    // Window request handshake and one request outstanding
+    assert property (@(posedge clk) disable iff (!rst_n)
+        chip_req_valid[engine] && !chip_req_ready[engine] |=>
+        chip_req_valid[engine] && $stable(
+        chip_req[engine]
+    ))
+    else begin
+      failures++;
+      $error("engine %0d window request dropped or changed", engine);
+    end
+
+    // Ring reads hold the address until granted
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ring_req[engine] && !ring_gnt[engine] |=> ring_req[engine] && $stable(
+        ring_addr[engine]
+    ))
+    else begin
+      failures++;
+      $error("engine %0d ring read dropped or changed", engine);
+    end
+
+    assert property (@(posedge clk) disable iff (!rst_n) ring_req[engine] |->
+        ring_addr[engine] < RingAddrW'(RingWords))
+    else begin
+      failures++;
+      $error("engine %0d ring address out of the ring", engine);
+    end
+
+    logic [1:0] chip_outstanding;
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        chip_outstanding <= '0;
+      end else begin
+        chip_outstanding <= chip_outstanding + 2'(chip_req_valid[engine] && chip_req_ready[engine])
+            - 2'(chip_rsp_valid[engine]);
+      end
+    end
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        chip_rsp_valid[engine] |-> chip_outstanding != '0)
+    else begin
+      failures++;
+      $error("engine %0d window response without a request", engine);
+    end
+
+    assert property (@(posedge clk) disable iff (!rst_n) chip_outstanding <= 2'd1)
+    else begin
+      failures++;
+      $error("engine %0d has more than one window request outstanding", engine);
+    end
+
+    // Service bound: a ready channel issues within (channels on its engine) x 68 + 200 cycles.
+    // Cycles in which an idle engine refuses a finished descriptor are the engine's
+    // doing and are not counted.
+    assign refused[engine] = desc_valid[engine] && !desc_ready[engine] && !engine_busy[engine];
+
+    logic [WaitW-1:0] bound;
+    always_comb begin
+      bound = WaitW'(LatencyCycles);
+      for (int chan = 0; chan < NumChannels; chan++) begin
+        if ((engine_sel[chan] == 1'(engine)) && ((chan_state[chan] == CHAN_STARTING) ||
+                                                 (chan_state[chan] == CHAN_TRACKING))) begin
+          bound = bound + WaitW'(SlotCycles);
+        end
+      end
+    end
+
+    for (genvar chan = 0; chan < NumChannels; chan++) begin : g_chan
+      logic [WaitW-1:0] waited;
+      always_ff @(posedge clk) begin
+        if (!rst_n || !ready[engine][chan] ||
+            (issue[engine] && (pick_chan[engine] == ChanW'(chan)))) begin
+          waited <= '0;
+        end else if ((waited != '1) && !refused[engine]) begin
+          waited <= waited + 1'b1;
+        end
+      end
+
+      assert property (@(posedge clk) disable iff (!rst_n) waited <= bound)
+      else begin
+        failures++;
+        $error("channel %0d ready on engine %0d for %0d cycles", chan, engine, waited);
+      end
+
+      // In-flight flags are set only by an issue and cleared only by a landed write-back
+      assert property (@(posedge clk) disable iff (!rst_n) $rose(
+          inflight[engine][chan]
+      ) |-> $past(
+          issue[engine] && (pick_chan[engine] == ChanW'(chan))
+      ))
+      else begin
+        failures++;
+        $error("channel %0d in flight without an issue", chan);
+      end
+
+      assert property (@(posedge clk) disable iff (!rst_n) $fell(
+          inflight[engine][chan]
+      ) |-> $past(
+          wb_land[engine] && (wb_land_chan[engine] == ChanW'(chan))
+      ))
+      else begin
+        failures++;
+        $error("channel %0d left flight without a write-back", chan);
+      end
+    end
+  end
+
+  // Per-channel bounds
+  for (genvar chan = 0; chan < NumChannels; chan++) begin : g_bounds
+    assert property (@(posedge clk) disable iff (!rst_n) ($signed(
+        evt_count[chan]
+    ) >= -2) && ($signed(
+        evt_count[chan]
+    ) <= 2))
+    else begin
+      failures++;
+      $error("channel %0d event count %0d out of range", chan, $signed(evt_count[chan]));
+    end
+
+    assert property (@(posedge clk) disable iff (!rst_n) ($signed(
+        lag[chan]
+    ) >= -1) && ($signed(
+        lag[chan]
+    ) <= $signed(
+        LagMax
+    )))
+    else begin
+      failures++;
+      $error("channel %0d lag %0d out of range", chan, $signed(lag[chan]));
+    end
+  end
+
+  // Sequencer handshakes
+  assert property (@(posedge clk) disable iff (!rst_n) stamp_ack |-> stamp_req ##1 !stamp_ack)
+  else begin
+    failures++;
+    $error("stamp answered without a request");
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) wr_ack |-> wr_req ##1 !wr_ack)
+  else begin
+    failures++;
+    $error("context write answered without a request");
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) rd_valid |-> rd_req ##1 !rd_valid)
+  else begin
+    failures++;
+    $error("context read answered without a request");
+  end
+
+  // Register bus answers within 64 cycles
+  logic [6:0] reg_wait;
+  always_ff @(posedge clk) begin
+    if (!rst_n || !reg_req || reg_ack) begin
+      reg_wait <= '0;
+    end else begin
+      reg_wait <= reg_wait + 1'b1;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) reg_wait < 7'(RegTimeout))
+  else begin
+    failures++;
+    $error("register access not answered in %0d cycles", RegTimeout);
+  end
+
+endmodule

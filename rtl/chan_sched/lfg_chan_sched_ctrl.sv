@@ -1,0 +1,465 @@
+// Per-channel control fields of the scheduler
+//
+// Every small per-channel field lives here in flops: state, lag, hold, the
+// in-flight flags, the signed event count and the sticky causes. Each engine's
+// ready vector is formed from them and registered for the picker, and a pick
+// is confirmed against the live ready bit before it issues. Stamps, halts, the
+// start and release of a channel and the membership seen by the measurement
+// unit are decided here too, since they all act on the same fields.
+module lfg_chan_sched_ctrl
+  import lfg_pkg::*;
+  import lfg_chan_sched_pkg::*;
+#(
+    parameter int unsigned Channels = NumChannels
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Ring writer
+    input  logic                 blk_done,
+    input  logic [   BlockW-1:0] blk_num,
+    input  logic [RingSlotW-1:0] blk_slot,
+    input  logic                 time_lost,
+    input  logic [ NumBands-1:0] band_lost,
+    output logic [   BlockW-1:0] blk_last,
+    output logic [RingSlotW-1:0] slot_last,
+
+    // Active configuration
+    input logic [Channels-1:0] engine_sel,
+    input logic [Channels-1:0] band_sel,
+
+    // Picks and issues
+    input  logic [NumEngines-1:0]               pick_valid,
+    input  logic [NumEngines-1:0][   ChanW-1:0] pick_chan,
+    output logic [NumEngines-1:0]               issue,
+    output logic [NumEngines-1:0][   LagSW-1:0] issue_lag,
+    output logic [NumEngines-1:0][Channels-1:0] ready,
+
+    // Write-back and retire
+    input logic [NumEngines-1:0]              wb_valid,
+    input logic [NumEngines-1:0][  ChanW-1:0] wb_chan,
+    input logic [NumEngines-1:0][EventsW-1:0] wb_events,
+    input logic [NumEngines-1:0]              wb_land,
+    input logic [NumEngines-1:0][  ChanW-1:0] wb_land_chan,
+    input logic                               retire_valid,
+    input logic [     ChanW-1:0]              retire_chan,
+
+    // Stamps
+    input  logic                     stamp_req,
+    input  stamp_kind_e              stamp_kind,
+    input  logic        [ ChanW-1:0] stamp_chan,
+    output logic                     stamp_ack,
+    output logic                     stamp_err,
+    output logic        [BlockW-1:0] stamp_block,
+
+    // Sequencer context access
+    input  logic [Channels-1:0] ctx_lock,
+    output logic [Channels-1:0] parked,
+    input  logic                start_valid,
+    input  logic [   ChanW-1:0] start_chan,
+    input  logic                release_valid,
+    input  logic [   ChanW-1:0] release_chan,
+    input  logic                snap_done_valid,
+    input  logic [   ChanW-1:0] snap_done_chan,
+
+    // Software and loop processor
+    input logic              stop_valid,
+    input logic [ ChanW-1:0] stop_chan,
+    input logic              lock_lost_valid,
+    input logic [ ChanW-1:0] lock_lost_chan,
+    input logic              cause_clear_valid,
+    input logic [ ChanW-1:0] cause_clear_chan,
+    input logic [CauseW-1:0] cause_clear_bits,
+
+    // Views for registers and checks
+    output logic [  Channels-1:0][          2:0] state,
+    output logic [  Channels-1:0][    LagSW-1:0] lag,
+    output logic [  Channels-1:0][   CauseW-1:0] causes,
+    output logic [  Channels-1:0]                active,
+    output logic [NumEngines-1:0][ Channels-1:0] inflight,
+    output logic [  Channels-1:0][EvtCountW-1:0] evt_count,
+    output logic                                 overrun_any,
+
+    // Measurement unit, interrupts and banks
+    output logic [Channels-1:0] member,
+    output logic                halt_valid,
+    output logic [   ChanW-1:0] halt_chan,
+    output logic [Channels-1:0] irq_set,
+    output logic                flip_valid,
+    output logic [   ChanW-1:0] flip_chan
+);
+
+  localparam int unsigned AddrW = (Channels > 1) ? $clog2(Channels) : 1;
+  localparam logic [LagSW-1:0] LagOverrunS = LagSW'(LagOverrun);
+  localparam logic [LagSW-1:0] LagMinusOne = '1;
+
+  // Channel fields
+  logic [  Channels-1:0][          2:0] state_q;
+  logic [  Channels-1:0]                armed_q;
+  logic [  Channels-1:0][    LagSW-1:0] lag_q;
+  logic [  Channels-1:0]                hold_q;
+  logic [  Channels-1:0][          1:0] hold_kind_q;
+  logic [  Channels-1:0][HoldDistW-1:0] dist_q;
+  logic [NumEngines-1:0][ Channels-1:0] inflight_q;
+  logic [  Channels-1:0][EvtCountW-1:0] evc_q;
+  logic [  Channels-1:0][   CauseW-1:0] causes_q;
+  logic [  Channels-1:0]                active_q;
+  logic [  Channels-1:0]                halt_pend_q;
+  logic [  Channels-1:0]                member_q;
+  logic [  Channels-1:0]                irq_q;
+  logic [NumEngines-1:0][ Channels-1:0] ready_q;
+
+  // Ring position
+  logic                                 blk_seen_q;
+  logic [    BlockW-1:0]                blk_last_q;
+  logic [    BlockW-1:0]                beff_q;
+  logic [ RingSlotW-1:0]                slot_last_q;
+
+  // Per-channel events of this cycle
+  logic [NumEngines-1:0][ Channels-1:0] ready_live;
+  logic [NumEngines-1:0][ Channels-1:0] issue_hit;
+  logic [NumEngines-1:0][ Channels-1:0] land_hit;
+  logic [  Channels-1:0]                issue_any;
+  logic [  Channels-1:0]                picked_now;
+  logic [  Channels-1:0]                counting;
+  logic [  Channels-1:0][    LagSW-1:0] lag_step;
+  logic [  Channels-1:0][EvtCountW-1:0] evc_next;
+  logic [  Channels-1:0]                overrun;
+  logic [  Channels-1:0]                halt;
+  logic [  Channels-1:0][   CauseW-1:0] cause_set;
+  logic [  Channels-1:0]                abandon;
+  logic [  Channels-1:0]                start_hit;
+
+  // Stamp decision
+  logic                                 stamp_ack_q;
+  logic                                 stamp_err_q;
+  logic [    BlockW-1:0]                stamp_block_q;
+  logic                                 stamp_clash;
+  logic                                 stamp_take;
+  logic                                 stamp_bad;
+  logic                                 stamp_ok;
+  logic                                 stamp_in_range;
+  logic [     AddrW-1:0]                stamp_index;
+
+  // Halt report
+  logic                                 halt_valid_q;
+  logic [     ChanW-1:0]                halt_chan_q;
+  logic [     ChanW-1:0]                halt_first;
+  logic [  Channels-1:0]                halt_pending;
+  logic                                 flip_valid_q;
+  logic [     ChanW-1:0]                flip_chan_q;
+  logic                                 overrun_any_q;
+
+  function automatic logic [ChanW-1:0] lowest(input logic [Channels-1:0] vector);
+    logic [ChanW-1:0] index;
+    index = '0;
+    for (int bit_index = Channels - 1; bit_index >= 0; bit_index--) begin
+      if (vector[bit_index]) begin
+        index = ChanW'(bit_index);
+      end
+    end
+    return index;
+  endfunction
+
+  function automatic logic lag_positive(input logic [LagSW-1:0] value);
+    return !value[LagSW-1] && (value != '0);
+  endfunction
+
+  // Counting and ready
+  always_comb begin
+    for (int chan = 0; chan < Channels; chan++) begin
+      counting[chan] = armed_q[chan] || (state_q[chan] == CHAN_STARTING) ||
+          (state_q[chan] == CHAN_TRACKING);
+      for (int engine = 0; engine < NumEngines; engine++) begin
+        ready_live[engine][chan] = ((state_q[chan] == CHAN_STARTING) ||
+                                    (state_q[chan] == CHAN_TRACKING)) &&
+            lag_positive(lag_q[chan]) && !inflight_q[0][chan] && !inflight_q[1][chan] &&
+            (evc_q[chan] == '0) && !(hold_q[chan] && (dist_q[chan] == '0)) && !ctx_lock[chan] &&
+            (engine_sel[chan] == (engine != 0));
+      end
+    end
+  end
+
+  // Issue confirmation
+  always_comb begin
+    for (int engine = 0; engine < NumEngines; engine++) begin
+      issue[engine] = 1'b0;
+      issue_lag[engine] = '0;
+      if (pick_chan[engine] < ChanW'(Channels)) begin
+        issue[engine] = pick_valid[engine] && ready_live[engine][pick_chan[engine][AddrW-1:0]];
+        issue_lag[engine] = lag_q[pick_chan[engine][AddrW-1:0]];
+      end
+    end
+  end
+
+  // Per-channel hits
+  always_comb begin
+    for (int chan = 0; chan < Channels; chan++) begin
+      picked_now[chan] = 1'b0;
+      for (int engine = 0; engine < NumEngines; engine++) begin
+        issue_hit[engine][chan] = issue[engine] && (pick_chan[engine] == ChanW'(chan));
+        land_hit[engine][chan] = wb_land[engine] && (wb_land_chan[engine] == ChanW'(chan));
+        picked_now[chan] = picked_now[chan] ||
+            (pick_valid[engine] && (pick_chan[engine] == ChanW'(chan)));
+      end
+      issue_any[chan] = issue_hit[0][chan] || issue_hit[1][chan];
+    end
+  end
+
+  // Lag, overrun and halts
+  always_comb begin
+    for (int chan = 0; chan < Channels; chan++) begin
+      lag_step[chan] = lag_q[chan] + LagSW'(blk_done && counting[chan]) - LagSW'(issue_any[chan]);
+      overrun[chan] = counting[chan] && (lag_step[chan] == LagOverrunS);
+
+      cause_set[chan] = '0;
+      cause_set[chan][CauseOverrun] = overrun[chan];
+      cause_set[chan][CauseTimeLost] = counting[chan] && time_lost;
+      cause_set[chan][CauseBandLost] = counting[chan] && band_lost[band_sel[chan]];
+      cause_set[chan][CauseLockLost] = lock_lost_valid && (lock_lost_chan == ChanW'(chan));
+
+      halt[chan] = counting[chan] && ((stop_valid && (stop_chan == ChanW'(chan))) ||
+                                      overrun[chan] || time_lost || band_lost[band_sel[chan]]);
+
+      // A release without a start write drops the start
+      abandon[chan] = release_valid && (release_chan == ChanW'(chan)) && armed_q[chan] &&
+          !halt[chan];
+      start_hit[chan] = start_valid && (start_chan == ChanW'(chan)) && armed_q[chan] && !halt[chan];
+    end
+  end
+
+  // Event count
+  always_comb begin
+    for (int chan = 0; chan < Channels; chan++) begin
+      evc_next[chan] = evc_q[chan];
+      for (int engine = 0; engine < NumEngines; engine++) begin
+        if (wb_valid[engine] && (wb_chan[engine] == ChanW'(chan))) begin
+          evc_next[chan] = evc_next[chan] + EvtCountW'(wb_events[engine]);
+        end
+      end
+      if (retire_valid && (retire_chan == ChanW'(chan))) begin
+        evc_next[chan] = evc_next[chan] - 1'b1;
+      end
+    end
+  end
+
+  // Parking: no burst in flight, every event retired, and any hold reached
+  always_comb begin
+    for (int chan = 0; chan < Channels; chan++) begin
+      parked[chan] = !inflight_q[0][chan] && !inflight_q[1][chan] && (evc_q[chan] == '0) &&
+          !picked_now[chan] && !(hold_q[chan] && counting[chan] && (dist_q[chan] != '0));
+    end
+  end
+
+  // Stamp decision
+  assign stamp_in_range = (stamp_chan < ChanW'(Channels));
+  assign stamp_index = stamp_in_range ? stamp_chan[AddrW-1:0] : '0;
+
+  always_comb begin
+    stamp_clash = 1'b0;
+    for (int engine = 0; engine < NumEngines; engine++) begin
+      stamp_clash = stamp_clash || (pick_valid[engine] && (pick_chan[engine] == stamp_chan));
+    end
+  end
+
+  always_comb begin
+    stamp_bad = !stamp_in_range || !blk_seen_q || time_lost || hold_q[stamp_index] ||
+        (stamp_kind == STAMP_COMMIT);
+    if (stamp_kind == STAMP_START) begin
+      stamp_bad = stamp_bad || armed_q[stamp_index] ||
+          !((state_q[stamp_index] == CHAN_IDLE) || (state_q[stamp_index] == CHAN_HALTED));
+    end
+    if (stamp_kind == STAMP_RESTORE) begin
+      stamp_bad = stamp_bad || (state_q[stamp_index] == CHAN_IDLE);
+    end
+  end
+
+  assign stamp_take = stamp_req && !stamp_ack_q && !stamp_clash;
+  assign stamp_ok   = stamp_take && !stamp_bad;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stamp_ack_q   <= 1'b0;
+      stamp_err_q   <= 1'b0;
+      stamp_block_q <= '0;
+    end else begin
+      stamp_ack_q <= stamp_take;
+      stamp_err_q <= stamp_take && stamp_bad;
+      if (stamp_take) begin
+        stamp_block_q <= beff_q;
+      end
+    end
+  end
+
+  // Ring position
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      blk_seen_q  <= 1'b0;
+      blk_last_q  <= '0;
+      beff_q      <= '0;
+      slot_last_q <= '0;
+    end else begin
+      if (time_lost) begin
+        blk_seen_q <= 1'b0;
+      end else if (blk_done) begin
+        blk_seen_q <= 1'b1;
+      end
+      if (blk_done) begin
+        blk_last_q  <= blk_num;
+        beff_q      <= blk_num + BlockW'(2);
+        slot_last_q <= blk_slot;
+      end
+    end
+  end
+
+  // Channel fields
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state_q     <= '0;
+      armed_q     <= '0;
+      lag_q       <= '0;
+      hold_q      <= '0;
+      hold_kind_q <= '0;
+      dist_q      <= '0;
+      inflight_q  <= '0;
+      evc_q       <= '0;
+      causes_q    <= '0;
+      active_q    <= '0;
+      halt_pend_q <= '0;
+      member_q    <= '0;
+      irq_q       <= '0;
+      ready_q     <= '0;
+    end else begin
+      ready_q <= ready_live;
+      for (int chan = 0; chan < Channels; chan++) begin
+        // In flight and events
+        for (int engine = 0; engine < NumEngines; engine++) begin
+          if (issue_hit[engine][chan]) begin
+            inflight_q[engine][chan] <= 1'b1;
+          end else if (land_hit[engine][chan]) begin
+            inflight_q[engine][chan] <= 1'b0;
+          end
+        end
+        evc_q[chan] <= evc_next[chan];
+
+        // State
+        if (halt[chan]) begin
+          state_q[chan] <= CHAN_HALTED;
+        end else if (start_hit[chan]) begin
+          state_q[chan] <= CHAN_STARTING;
+        end else if (issue_any[chan] && (state_q[chan] == CHAN_STARTING)) begin
+          state_q[chan] <= CHAN_TRACKING;
+        end
+
+        // Lag
+        if (halt[chan] || abandon[chan]) begin
+          lag_q[chan] <= '0;
+        end else if (stamp_ok && (stamp_kind == STAMP_START) && (stamp_index == AddrW'(chan))) begin
+          lag_q[chan] <= LagMinusOne + LagSW'(blk_done);
+        end else if (counting[chan]) begin
+          lag_q[chan] <= lag_step[chan];
+        end
+
+        // Start arming
+        if (halt[chan] || start_hit[chan] || abandon[chan]) begin
+          armed_q[chan] <= 1'b0;
+        end else if (stamp_ok && (stamp_kind == STAMP_START) && (stamp_index == AddrW'(chan))) begin
+          armed_q[chan] <= 1'b1;
+        end
+
+        // Hold of block B_eff
+        if (halt[chan]) begin
+          hold_q[chan] <= 1'b0;
+        end else if (stamp_ok && (stamp_index == AddrW'(chan))) begin
+          hold_kind_q[chan] <= stamp_kind[1:0];
+          dist_q[chan] <= '0;
+          if (stamp_kind == STAMP_START) begin
+            hold_q[chan] <= 1'b1;
+          end else if (counting[chan]) begin
+            hold_q[chan] <= 1'b1;
+            dist_q[chan] <= lag_q[chan][HoldDistW-1:0] + 1'b1;
+          end else begin
+            hold_q[chan] <= (stamp_kind == STAMP_RESTORE);
+          end
+        end else if (release_valid && (release_chan == ChanW'(chan))) begin
+          hold_q[chan] <= 1'b0;
+        end else if (snap_done_valid && (snap_done_chan == ChanW'(chan)) &&
+                     (hold_kind_q[chan] == HOLD_SNAPSHOT)) begin
+          hold_q[chan] <= 1'b0;
+        end else if (issue_any[chan] && (dist_q[chan] != '0)) begin
+          dist_q[chan] <= dist_q[chan] - 1'b1;
+        end
+
+        // Sticky causes, a hardware set wins over a clear
+        if (cause_clear_valid && (cause_clear_chan == ChanW'(chan))) begin
+          causes_q[chan] <= (causes_q[chan] & ~cause_clear_bits) | cause_set[chan];
+        end else begin
+          causes_q[chan] <= causes_q[chan] | cause_set[chan];
+        end
+        irq_q[chan] <= |cause_set[chan];
+
+        // Active bank
+        if (start_hit[chan]) begin
+          active_q[chan] <= !active_q[chan];
+        end
+
+        // Membership and halt report
+        member_q[chan] <= counting[chan] && !lag_q[chan][LagSW-1] && !halt[chan] && !abandon[chan];
+        if (halt[chan] || abandon[chan]) begin
+          halt_pend_q[chan] <= 1'b1;
+        end else if (halt_valid_q && (halt_chan_q == ChanW'(chan))) begin
+          halt_pend_q[chan] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Halt report, one channel per cycle. A bit reported in this cycle is
+  // cleared next cycle, so the encoder skips it now to avoid a double report.
+  always_comb begin
+    halt_pending = halt_pend_q;
+    if (halt_valid_q && (halt_chan_q < ChanW'(Channels))) begin
+      halt_pending[halt_chan_q[AddrW-1:0]] = 1'b0;
+    end
+    halt_first = lowest(halt_pending);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      halt_valid_q  <= 1'b0;
+      halt_chan_q   <= '0;
+      flip_valid_q  <= 1'b0;
+      flip_chan_q   <= '0;
+      overrun_any_q <= 1'b0;
+    end else begin
+      halt_valid_q <= (halt_pending != '0);
+      halt_chan_q  <= halt_first;
+      flip_valid_q <= |start_hit;
+      if (|start_hit) begin
+        flip_chan_q <= start_chan;
+      end
+      overrun_any_q <= |overrun;
+    end
+  end
+
+  assign blk_last    = blk_last_q;
+  assign slot_last   = slot_last_q;
+  assign ready       = ready_q;
+  assign stamp_ack   = stamp_ack_q;
+  assign stamp_err   = stamp_err_q;
+  assign stamp_block = stamp_block_q;
+  assign state       = state_q;
+  assign lag         = lag_q;
+  assign causes      = causes_q;
+  assign active      = active_q;
+  assign inflight    = inflight_q;
+  assign evt_count   = evc_q;
+  assign overrun_any = overrun_any_q;
+  assign member      = member_q;
+  assign halt_valid  = halt_valid_q;
+  assign halt_chan   = halt_chan_q;
+  assign irq_set     = irq_q;
+  assign flip_valid  = flip_valid_q;
+  assign flip_chan   = flip_chan_q;
+
+endmodule

@@ -1,0 +1,353 @@
+// One-burst-ahead prefetch for one engine
+//
+// For an issued channel we derive the block number and ring slot from the lag,
+// read the context, split the chip advance over two adds, ask the engine's
+// window generator for the window and read the block's eight ring words, with
+// these steps overlapped. The latch is placed from the epoch table once the
+// block and next epoch are known, and the finished descriptor is held for the
+// engine. A new issue is taken only after the engine has accepted it.
+module lfg_chan_sched_prefetch
+  import lfg_pkg::*;
+  import lfg_chan_sched_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Issue
+    input  logic                 issue,
+    input  logic [    ChanW-1:0] issue_chan,
+    input  logic [     LagW-1:0] issue_lag,
+    input  logic [   BlockW-1:0] blk_last,
+    input  logic [RingSlotW-1:0] slot_last,
+    input  logic                 issue_bank,
+    input  logic                 issue_band,
+    input  logic                 issue_boc,
+    input  logic [ SpacingW-1:0] issue_spacing,
+    output logic                 idle,
+
+    // Context read
+    output logic                    ctx_req,
+    output logic        [ChanW-1:0] ctx_chan,
+    input  logic                    ctx_gnt,
+    input  logic                    ctx_valid,
+    input  eng_state_t              ctx_state,
+    input  loop_words_t             ctx_words,
+
+    // Window generator
+    output logic         chip_req_valid,
+    output chip_req_t    chip_req,
+    input  logic         chip_req_ready,
+    input  logic         chip_rsp_valid,
+    input  chip_window_t chip_rsp,
+
+    // Ring
+    output logic                 ring_req,
+    output logic                 ring_band,
+    output logic [RingAddrW-1:0] ring_addr,
+    input  logic                 ring_gnt,
+    input  logic                 ring_rvalid,
+    input  logic [    WordW-1:0] ring_rdata,
+
+    // Epoch table
+    input epoch_entry_t [OpenEpochs-1:0] epochs,
+
+    // Engine
+    output logic           desc_valid,
+    output burst_desc_t    desc,
+    output burst_samples_t samples,
+    input  logic           desc_ready
+);
+
+  localparam int unsigned WordCountW = WordInBlockW + 1;
+  localparam int unsigned FracShift = SampleInBlockW;
+  localparam int unsigned FwLowW = FreqW - FracShift;
+  localparam logic [RingSlotW-1:0] RingBlocksSlot = RingSlotW'(RingBlocks);
+  localparam logic [WordCountW-1:0] WordsAll = WordCountW'(WordsPerBlock);
+
+  // Captured at issue
+  logic                                busy_q;
+  logic           [         ChanW-1:0] chan_q;
+  logic                                bank_q;
+  logic                                band_q;
+  logic                                boc_q;
+  logic           [      SpacingW-1:0] spacing_q;
+  logic           [          LagW-1:0] behind_q;
+  logic           [        BlockW-1:0] blk_last_q;
+  logic           [     RingSlotW-1:0] slot_last_q;
+
+  // Block and slot
+  logic                                geom1_q;
+  logic                                geom2_q;
+  logic                                geom_done_q;
+  logic           [  SampleInBlockW:0] blk_low_q;
+  logic           [       RingSlotW:0] slot_diff_q;
+  logic           [        BlockW-1:0] block_q;
+  logic           [     RingSlotW-1:0] slot_q;
+
+  // Context and advance
+  logic                                ctx_req_q;
+  logic                                ctx_done_q;
+  eng_state_t                          state_q;
+  loop_words_t                         words_q;
+  logic                                adv1_q;
+  logic                                adv2_q;
+  logic                                adv_done_q;
+  logic                                adv_carry_q;
+  logic           [       WinOffW-1:0] advance_q;
+  logic           [       CodeFracW:0] frac_sum;
+  logic           [       WinOffW-1:0] advance_sum;
+
+  // Window
+  logic                                chip_pend_q;
+  logic                                chip_wait_q;
+  logic                                chip_done_q;
+  chip_window_t                        window_q;
+
+  // Ring words
+  logic           [    WordCountW-1:0] word_sent_q;
+  logic           [    WordCountW-1:0] word_recv_q;
+  burst_samples_t                      samples_q;
+
+  // Latch
+  logic                                latch_done_q;
+  logic                                latch_q;
+  logic           [SampleInBlockW-1:0] latch_off_q;
+  logic           [    OpenEpochs-1:0] epoch_match;
+  logic           [SampleInBlockW-1:0] match_off;
+
+  logic                                handover;
+
+  assign handover = desc_valid && desc_ready;
+
+  // Issue capture
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      busy_q <= 1'b0;
+    end else if (issue) begin
+      busy_q <= 1'b1;
+    end else if (handover) begin
+      busy_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue) begin
+      chan_q      <= issue_chan;
+      bank_q      <= issue_bank;
+      band_q      <= issue_band;
+      boc_q       <= issue_boc;
+      spacing_q   <= issue_spacing;
+      behind_q    <= issue_lag - 1'b1;
+      blk_last_q  <= blk_last;
+      slot_last_q <= slot_last;
+    end
+  end
+
+  // Block and ring slot, block = last completed - (lag - 1), split in two steps
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      geom1_q     <= 1'b0;
+      geom2_q     <= 1'b0;
+      geom_done_q <= 1'b0;
+    end else begin
+      geom1_q <= issue;
+      geom2_q <= geom1_q;
+      if (issue || handover) begin
+        geom_done_q <= 1'b0;
+      end else if (geom2_q) begin
+        geom_done_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (geom1_q) begin
+      blk_low_q   <= {1'b0, blk_last_q[SampleInBlockW-1:0]} - (SampleInBlockW + 1)'(behind_q);
+      slot_diff_q <= {1'b0, slot_last_q} - (RingSlotW + 1)'(behind_q);
+    end
+    if (geom2_q) begin
+      block_q <= {
+        blk_last_q[BlockW-1:SampleInBlockW] - (BlockW - SampleInBlockW)'(blk_low_q[SampleInBlockW]),
+        blk_low_q[SampleInBlockW-1:0]
+      };
+      slot_q <= slot_diff_q[RingSlotW] ? slot_diff_q[RingSlotW-1:0] + RingBlocksSlot :
+          slot_diff_q[RingSlotW-1:0];
+    end
+  end
+
+  // Context read
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ctx_req_q  <= 1'b0;
+      ctx_done_q <= 1'b0;
+    end else begin
+      if (issue) begin
+        ctx_req_q <= 1'b1;
+      end else if (ctx_gnt) begin
+        ctx_req_q <= 1'b0;
+      end
+      if (issue || handover) begin
+        ctx_done_q <= 1'b0;
+      end else if (ctx_valid) begin
+        ctx_done_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ctx_valid) begin
+      state_q <= ctx_state;
+      words_q <= ctx_words;
+    end
+  end
+
+  // Chip advance = (code_frac + 512 * code_fw) >> 32, low add first
+  assign frac_sum = {1'b0, state_q.code_frac} + {1'b0, words_q.code_fw[FwLowW-1:0], FracShift'(0)};
+  assign advance_sum = WinOffW'(words_q.code_fw[FreqW-1:FwLowW]) + WinOffW'(adv_carry_q);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      adv1_q     <= 1'b0;
+      adv2_q     <= 1'b0;
+      adv_done_q <= 1'b0;
+    end else begin
+      adv1_q <= ctx_valid;
+      adv2_q <= adv1_q;
+      if (issue || handover) begin
+        adv_done_q <= 1'b0;
+      end else if (adv2_q) begin
+        adv_done_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (adv1_q) begin
+      adv_carry_q <= frac_sum[CodeFracW];
+    end
+    if (adv2_q) begin
+      advance_q <= advance_sum;
+    end
+  end
+
+  // Window request
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      chip_pend_q <= 1'b0;
+      chip_wait_q <= 1'b0;
+      chip_done_q <= 1'b0;
+    end else begin
+      if (adv2_q) begin
+        chip_pend_q <= 1'b1;
+      end else if (chip_req_ready) begin
+        chip_pend_q <= 1'b0;
+      end
+      if (chip_pend_q && chip_req_ready) begin
+        chip_wait_q <= 1'b1;
+      end else if (chip_rsp_valid) begin
+        chip_wait_q <= 1'b0;
+      end
+      if (issue || handover) begin
+        chip_done_q <= 1'b0;
+      end else if (chip_wait_q && chip_rsp_valid) begin
+        chip_done_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (chip_wait_q && chip_rsp_valid) begin
+      window_q <= chip_rsp;
+    end
+  end
+
+  assign chip_req_valid = chip_pend_q;
+  always_comb begin
+    chip_req         = '0;
+    chip_req.chan    = chan_q;
+    chip_req.bank    = bank_q;
+    chip_req.base    = state_q.code;
+    chip_req.advance = advance_q;
+  end
+
+  // Ring words, requests on grants and data in order two cycles later
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      word_sent_q <= '0;
+      word_recv_q <= '0;
+    end else if (issue) begin
+      word_sent_q <= '0;
+      word_recv_q <= '0;
+    end else begin
+      if (ring_req && ring_gnt) begin
+        word_sent_q <= word_sent_q + 1'b1;
+      end
+      if (ring_rvalid) begin
+        word_recv_q <= word_recv_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ring_rvalid) begin
+      samples_q[word_recv_q[WordInBlockW-1:0]] <= ring_rdata;
+    end
+  end
+
+  assign ring_req  = busy_q && geom_done_q && (word_sent_q != WordsAll);
+  assign ring_band = band_q;
+  assign ring_addr = {slot_q, word_sent_q[WordInBlockW-1:0]};
+
+  // Latch placement from the open epochs
+  always_comb begin
+    match_off = '0;
+    for (int entry = OpenEpochs - 1; entry >= 0; entry--) begin
+      epoch_match[entry] = epochs[entry].valid && (epochs[entry].index == state_q.next_epoch) &&
+          (epochs[entry].tick[TickW-1:SampleInBlockW] == block_q);
+      if (epoch_match[entry]) begin
+        match_off = epochs[entry].tick[SampleInBlockW-1:0];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      latch_done_q <= 1'b0;
+    end else if (issue || handover) begin
+      latch_done_q <= 1'b0;
+    end else if (busy_q && geom_done_q && ctx_done_q) begin
+      latch_done_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (busy_q && geom_done_q && ctx_done_q && !latch_done_q) begin
+      latch_q     <= |epoch_match;
+      latch_off_q <= match_off;
+    end
+  end
+
+  // Descriptor
+  assign desc_valid = busy_q && ctx_done_q && adv_done_q && chip_done_q && latch_done_q &&
+      (word_recv_q == WordsAll);
+
+  always_comb begin
+    desc           = '0;
+    desc.chan      = chan_q;
+    desc.bank      = bank_q;
+    desc.block     = block_q;
+    desc.st        = state_q;
+    desc.words     = words_q;
+    desc.spacing   = spacing_q;
+    desc.boc       = boc_q;
+    desc.latch     = latch_q;
+    desc.latch_off = latch_off_q;
+    desc.window    = window_q;
+  end
+
+  assign samples  = samples_q;
+  assign idle     = !busy_q;
+  assign ctx_req  = ctx_req_q;
+  assign ctx_chan = chan_q;
+
+endmodule

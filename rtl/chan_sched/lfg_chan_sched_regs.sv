@@ -1,0 +1,476 @@
+// Scheduler registers, configuration banks and statistics
+//
+// We answer the scheduler part of every channel window and the scheduler's
+// global page. Both configuration banks of every channel sit here, the shadow
+// bank behind the window and the active bank feeding the control logic and
+// the prefetches. An access is taken in one cycle and answered in the next,
+// except that stamp reads wait one cycle for their RAM and next-epoch reads
+// wait for the context read port.
+module lfg_chan_sched_regs
+  import lfg_pkg::*;
+  import lfg_chan_sched_pkg::*;
+#(
+    parameter int unsigned Channels = NumChannels
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Register bus
+    input  logic                req,
+    input  logic                write,
+    input  logic [ApbAddrW-1:0] addr,
+    input  logic [    RegW-1:0] wdata,
+    input  logic [  RegW/8-1:0] wstrb,
+    output logic                ack,
+    output logic [    RegW-1:0] rdata,
+    output logic                err,
+
+    // Channel views
+    input logic [Channels-1:0][       2:0] state,
+    input logic [Channels-1:0][ LagSW-1:0] lag,
+    input logic [Channels-1:0][CauseW-1:0] causes,
+    input logic [Channels-1:0]             active,
+    input logic                            flip_valid,
+    input logic [   ChanW-1:0]             flip_chan,
+
+    // Stamps
+    input logic              stamp_write,
+    input logic [ ChanW-1:0] stamp_write_chan,
+    input logic [BlockW-1:0] stamp_write_block,
+
+    // Next epoch through the context read port
+    output logic              ctx_req,
+    output logic [ ChanW-1:0] ctx_chan,
+    input  logic              ctx_gnt,
+    input  logic              ctx_valid,
+    input  logic [EpochW-1:0] ctx_next_epoch,
+
+    // Commands to the control logic
+    output logic              stop_valid,
+    output logic [ ChanW-1:0] stop_chan,
+    output logic              cause_clear_valid,
+    output logic [ ChanW-1:0] cause_clear_chan,
+    output logic [CauseW-1:0] cause_clear_bits,
+
+    // Active configuration
+    output logic      [  Channels-1:0]            engine_sel,
+    output logic      [  Channels-1:0]            band_sel,
+    input  logic      [NumEngines-1:0][ChanW-1:0] pick_chan,
+    output chan_cfg_t [NumEngines-1:0]            pick_cfg,
+
+    // Statistics
+    input logic [NumEngines-1:0]            issue,
+    input logic [NumEngines-1:0][LagSW-1:0] issue_lag,
+    input logic [NumEngines-1:0]            engine_busy,
+    input logic                             overrun_any
+);
+
+  localparam int unsigned AddrW = (Channels > 1) ? $clog2(Channels) : 1;
+  localparam int unsigned ChanFieldW = 8;
+  localparam int unsigned CfgFieldW = 4;
+  localparam logic [RegW-1:0] SpacingLow = RegW'(SpacingMin);
+  localparam logic [RegW-1:0] SpacingHigh = RegW'(SpacingMax);
+  localparam logic [LagW-1:0] LagOverrunW = LagW'(LagOverrun);
+
+  // Configuration banks
+  chan_cfg_t [  Channels-1:0]               bank0_q;
+  chan_cfg_t [  Channels-1:0]               bank1_q;
+
+  // Access
+  logic                                     take;
+  logic                                     ack_q;
+  logic                                     err_q;
+  logic      [      RegW-1:0]               rdata_q;
+  logic                                     stamp_lo_q;
+  logic                                     stamp_hi_q;
+  logic                                     epoch_wait_q;
+  logic                                     epoch_asked_q;
+  logic                                     stamp_rd_valid;
+  logic      [    BlockW-1:0]               stamp_rd_data;
+  logic      [  Channels-1:0]               stamped_q;
+  logic                                     stamp_valid_q;
+
+  // Decode
+  logic                                     in_window;
+  logic                                     in_global;
+  logic      [ChanFieldW-1:0]               chan_field;
+  logic      [     ChanW-1:0]               chan;
+  logic      [     AddrW-1:0]               chan_index;
+  logic      [           7:0]               offset;
+  logic      [      RegW-1:0]               strobe_bits;
+  logic                                     shadow_bank;
+  chan_cfg_t                                shadow_cfg;
+  logic                                     copy_busy;
+  logic      [     AddrW-1:0]               flip_index;
+
+  // Statistics
+  logic      [  CounterW-1:0]               cycles_q;
+  logic      [NumEngines-1:0][CounterW-1:0] busy_q;
+  logic      [NumEngines-1:0][CounterW-1:0] bursts_q;
+  logic      [NumEngines-1:0][CounterW-1:0] busy_cap_q;
+  logic      [NumEngines-1:0][CounterW-1:0] bursts_cap_q;
+  logic      [      LagW-1:0]               max_lag_q;
+  logic      [      LagW-1:0]               max_lag_next;
+
+  // Access outcome
+  logic                                     acc_err;
+  logic      [      RegW-1:0]               acc_rdata;
+  logic                                     acc_stamp_lo;
+  logic                                     acc_stamp_hi;
+  logic                                     acc_epoch;
+  logic                                     acc_capture;
+  logic                                     acc_cfg_write;
+  logic                                     acc_spacing_write;
+  logic      [      RegW-1:0]               merged;
+  logic                                     acc_stop;
+  logic                                     acc_clear;
+  logic                                     acc_ctrl;
+
+  function automatic logic [RegW-1:0] merge_bytes(input logic [RegW-1:0] old_value,
+                                                  input logic [RegW-1:0] new_value,
+                                                  input logic [RegW-1:0] mask);
+    return (old_value & ~mask) | (new_value & mask);
+  endfunction
+
+  assign take = req && !ack_q && !epoch_wait_q;
+
+  // Address decode
+  always_comb begin
+    in_window  = (addr[ApbAddrW-1:ApbAddrW-4] == ChanWindowPage);
+    in_global  = (addr[ApbAddrW-1:8] == GlobalPage);
+    chan_field = addr[15:8];
+    chan       = chan_field[ChanW-1:0];
+    chan_index = AddrW'(chan);
+    offset     = addr[7:0];
+    if (chan_field >= ChanFieldW'(Channels)) begin
+      in_window = 1'b0;
+    end
+    for (int byte_index = 0; byte_index < RegW / 8; byte_index++) begin
+      strobe_bits[byte_index*8+:8] = {8{wstrb[byte_index]}};
+    end
+  end
+
+  assign shadow_bank = !active[chan_index];
+  assign shadow_cfg  = shadow_bank ? bank1_q[chan_index] : bank0_q[chan_index];
+  assign copy_busy   = flip_valid && (flip_chan == chan);
+  assign flip_index  = flip_chan[AddrW-1:0];
+
+  // Access decision
+  always_comb begin
+    acc_err           = 1'b0;
+    acc_rdata         = '0;
+    acc_stamp_lo      = 1'b0;
+    acc_stamp_hi      = 1'b0;
+    acc_epoch         = 1'b0;
+    acc_capture       = 1'b0;
+    acc_cfg_write     = 1'b0;
+    acc_spacing_write = 1'b0;
+    acc_stop          = 1'b0;
+    acc_clear         = 1'b0;
+    acc_ctrl          = 1'b0;
+    merged            = '0;
+
+    if (addr[1:0] != 2'b00) begin
+      acc_err = 1'b1;
+    end else if (in_window) begin
+      case (offset)
+        OffCmd: begin
+          if (!write) begin
+            acc_err = 1'b1;
+          end else if (wstrb[0] && (wdata[CmdCommit] || wdata[CmdGuarded])) begin
+            // Commits come with reconfiguration, which is not built
+            acc_err = 1'b1;
+          end else begin
+            acc_stop = wstrb[0] && wdata[CmdStop];
+          end
+        end
+        OffStatus: begin
+          if (write) begin
+            acc_clear = wstrb[1];
+          end else begin
+            acc_rdata[2:0] = state[chan_index];
+            acc_rdata[StatusBankBit] = active[chan_index];
+            acc_rdata[StatusEngineBit] = active[chan_index] ? bank1_q[chan_index].engine :
+                bank0_q[chan_index].engine;
+            acc_rdata[StatusCauseLsb+:CauseW] = causes[chan_index];
+          end
+        end
+        OffStampLo: begin
+          acc_err      = write;
+          acc_stamp_lo = !write;
+        end
+        OffStampHi: begin
+          acc_err      = write;
+          acc_stamp_hi = !write;
+        end
+        OffCfg: begin
+          merged = merge_bytes(RegW'({shadow_cfg.mode, shadow_cfg.engine, shadow_cfg.band}), wdata,
+                               strobe_bits);
+          if (write) begin
+            acc_err = copy_busy || (merged[3:2] == SigModeIllegal);
+            acc_cfg_write = !acc_err;
+          end else begin
+            acc_rdata[CfgFieldW-1:0] = {shadow_cfg.mode, shadow_cfg.engine, shadow_cfg.band};
+          end
+        end
+        OffSpacing: begin
+          merged = merge_bytes(RegW'(shadow_cfg.spacing), wdata, strobe_bits);
+          if (write) begin
+            acc_err = copy_busy || (merged < SpacingLow) || (merged > SpacingHigh);
+            acc_spacing_write = !acc_err;
+          end else begin
+            acc_rdata[SpacingW-1:0] = shadow_cfg.spacing;
+          end
+        end
+        OffLag: begin
+          acc_err = write;
+          acc_rdata[LagW-1:0] = lag[chan_index][LagSW-1] ? '0 : lag[chan_index][LagW-1:0];
+        end
+        OffNextEpoch: begin
+          acc_err   = write;
+          acc_epoch = !write;
+        end
+        default: acc_err = 1'b1;
+      endcase
+    end else if (in_global) begin
+      case (offset)
+        OffCycles: begin
+          acc_err     = write;
+          acc_capture = !write;
+          acc_rdata   = cycles_q;
+        end
+        OffBusy0: begin
+          acc_err   = write;
+          acc_rdata = busy_cap_q[0];
+        end
+        OffBusy1: begin
+          acc_err   = write;
+          acc_rdata = busy_cap_q[1];
+        end
+        OffBursts0: begin
+          acc_err   = write;
+          acc_rdata = bursts_cap_q[0];
+        end
+        OffBursts1: begin
+          acc_err   = write;
+          acc_rdata = bursts_cap_q[1];
+        end
+        OffMaxLag: begin
+          acc_err   = write;
+          acc_rdata = RegW'(max_lag_q);
+        end
+        OffCtrl: begin
+          acc_err  = !write;
+          acc_ctrl = write && wstrb[0];
+        end
+        default: acc_err = 1'b1;
+      endcase
+    end else begin
+      acc_err = 1'b1;
+    end
+  end
+
+  // Response
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ack_q         <= 1'b0;
+      err_q         <= 1'b0;
+      rdata_q       <= '0;
+      stamp_lo_q    <= 1'b0;
+      stamp_hi_q    <= 1'b0;
+      epoch_wait_q  <= 1'b0;
+      epoch_asked_q <= 1'b0;
+      ctx_chan      <= '0;
+    end else begin
+      ack_q      <= 1'b0;
+      stamp_lo_q <= 1'b0;
+      stamp_hi_q <= 1'b0;
+      if (take) begin
+        err_q   <= acc_err;
+        rdata_q <= acc_err ? '0 : acc_rdata;
+        if (!acc_err && acc_epoch) begin
+          epoch_wait_q  <= 1'b1;
+          epoch_asked_q <= 1'b0;
+          ctx_chan      <= chan;
+        end else begin
+          ack_q      <= 1'b1;
+          stamp_lo_q <= !acc_err && acc_stamp_lo;
+          stamp_hi_q <= !acc_err && acc_stamp_hi;
+        end
+      end else if (epoch_wait_q) begin
+        if (ctx_gnt) begin
+          epoch_asked_q <= 1'b1;
+        end
+        if (ctx_valid) begin
+          epoch_wait_q <= 1'b0;
+          rdata_q      <= RegW'(ctx_next_epoch);
+          ack_q        <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign ctx_req = epoch_wait_q && !epoch_asked_q;
+
+  always_comb begin
+    rdata = rdata_q;
+    if (stamp_lo_q) begin
+      rdata = stamp_rd_valid ? stamp_rd_data[RegW-1:0] : '0;
+    end else if (stamp_hi_q) begin
+      rdata = stamp_rd_valid ? RegW'(stamp_rd_data[BlockW-1:RegW]) : '0;
+    end
+  end
+
+  assign ack = ack_q;
+  assign err = err_q;
+
+  // Stamps, the RAM has no reset, so a flag per channel says a stamp exists
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stamped_q <= '0;
+    end else if (stamp_write && (stamp_write_chan < ChanW'(Channels))) begin
+      stamped_q[stamp_write_chan[AddrW-1:0]] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stamp_valid_q <= 1'b0;
+    end else if (take) begin
+      stamp_valid_q <= in_window && stamped_q[chan_index];
+    end
+  end
+
+  assign stamp_rd_valid = stamp_valid_q;
+
+  lfg_ram_2p #(
+      .DEPTH(Channels),
+      .WIDTH(BlockW)
+  ) u_stamp_ram (
+      .clk    (clk),
+      .rd_en  (take && (acc_stamp_lo || acc_stamp_hi)),
+      .rd_addr(chan_index),
+      .rd_data(stamp_rd_data),
+      .wr_en  (stamp_write && (stamp_write_chan < ChanW'(Channels))),
+      .wr_addr(stamp_write_chan[AddrW-1:0]),
+      .wr_data(stamp_write_block)
+  );
+
+  // Commands, registered
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stop_valid        <= 1'b0;
+      stop_chan         <= '0;
+      cause_clear_valid <= 1'b0;
+      cause_clear_chan  <= '0;
+      cause_clear_bits  <= '0;
+    end else begin
+      stop_valid        <= take && !acc_err && acc_stop;
+      cause_clear_valid <= take && !acc_err && acc_clear;
+      if (take) begin
+        stop_chan        <= chan;
+        cause_clear_chan <= chan;
+        cause_clear_bits <= wdata[StatusCauseLsb+:CauseW];
+      end
+    end
+  end
+
+  // Configuration banks: software writes the shadow, a flip copies the new
+  // active bank into the shadow
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int index = 0; index < Channels; index++) begin
+        bank0_q[index] <= CfgReset;
+        bank1_q[index] <= CfgReset;
+      end
+    end else begin
+      if (take && acc_cfg_write) begin
+        if (shadow_bank) begin
+          bank1_q[chan_index].band   <= merged[0];
+          bank1_q[chan_index].engine <= merged[1];
+          bank1_q[chan_index].mode   <= sig_mode_e'(merged[3:2]);
+        end else begin
+          bank0_q[chan_index].band   <= merged[0];
+          bank0_q[chan_index].engine <= merged[1];
+          bank0_q[chan_index].mode   <= sig_mode_e'(merged[3:2]);
+        end
+      end
+      if (take && acc_spacing_write) begin
+        if (shadow_bank) begin
+          bank1_q[chan_index].spacing <= merged[SpacingW-1:0];
+        end else begin
+          bank0_q[chan_index].spacing <= merged[SpacingW-1:0];
+        end
+      end
+      if (flip_valid && (flip_chan < ChanW'(Channels))) begin
+        if (active[flip_index]) begin
+          bank0_q[flip_index] <= bank1_q[flip_index];
+        end else begin
+          bank1_q[flip_index] <= bank0_q[flip_index];
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int index = 0; index < Channels; index++) begin
+      engine_sel[index] = active[index] ? bank1_q[index].engine : bank0_q[index].engine;
+      band_sel[index]   = active[index] ? bank1_q[index].band : bank0_q[index].band;
+    end
+    for (int engine = 0; engine < NumEngines; engine++) begin
+      pick_cfg[engine] = CfgReset;
+      if (pick_chan[engine] < ChanW'(Channels)) begin
+        pick_cfg[engine] = active[pick_chan[engine][AddrW-1:0]] ?
+            bank1_q[pick_chan[engine][AddrW-1:0]] : bank0_q[pick_chan[engine][AddrW-1:0]];
+      end
+    end
+  end
+
+  // Statistics, a clear stores the increment of the same cycle
+  always_comb begin
+    max_lag_next = max_lag_q;
+    if (take && acc_ctrl && wdata[CtrlClearMaxLag]) begin
+      max_lag_next = '0;
+    end
+    for (int engine = 0; engine < NumEngines; engine++) begin
+      if (issue[engine] && !issue_lag[engine][LagSW-1] &&
+          (issue_lag[engine][LagW-1:0] > max_lag_next)) begin
+        max_lag_next = issue_lag[engine][LagW-1:0];
+      end
+    end
+    if (overrun_any) begin
+      max_lag_next = LagOverrunW;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cycles_q     <= '0;
+      busy_q       <= '0;
+      bursts_q     <= '0;
+      busy_cap_q   <= '0;
+      bursts_cap_q <= '0;
+      max_lag_q    <= '0;
+    end else begin
+      max_lag_q <= max_lag_next;
+      if (take && acc_ctrl && wdata[CtrlClearCounters]) begin
+        cycles_q <= CounterW'(1);
+        for (int engine = 0; engine < NumEngines; engine++) begin
+          busy_q[engine]   <= CounterW'(engine_busy[engine]);
+          bursts_q[engine] <= CounterW'(issue[engine]);
+        end
+      end else begin
+        cycles_q <= cycles_q + 1'b1;
+        for (int engine = 0; engine < NumEngines; engine++) begin
+          busy_q[engine]   <= busy_q[engine] + CounterW'(engine_busy[engine]);
+          bursts_q[engine] <= bursts_q[engine] + CounterW'(issue[engine]);
+        end
+      end
+      if (take && acc_capture && !acc_err) begin
+        busy_cap_q   <= busy_q;
+        bursts_cap_q <= bursts_q;
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,7 @@
+rtl/meas/lfg_meas_pkg.sv
+rtl/meas/lfg_meas_mul.sv
+rtl/meas/lfg_meas_epoch.sv
+rtl/meas/lfg_meas_slots.sv
+rtl/meas/lfg_meas_seq.sv
+rtl/meas/lfg_meas_regs.sv
+rtl/meas/lfg_meas.sv

@@ -1,0 +1,3 @@
+-f rtl/meas/meas.f
+rtl/meas/lfg_meas_checker.sv
+rtl/meas/lfg_meas_bind.sv

@@ -1,7 +1,51 @@
-Sample input registers
-~~~~~~~~~~~~~~~~~~~~~~
+Sample input
+~~~~~~~~~~~~
 
-.. list-table::
+The sign bits of both bands are registered on every rising edge of
+``smp_clk``, and the tick counter advances by one per edge. A word is pushed
+into its band's FIFO after its 64th sample, tagged with the tick of its first
+sample, so words always start on a multiple of 64 ticks. After a
+sample-domain reset the first word has tag 0. A word that finds its FIFO full,
+or the core side in reset, is lost, and the core sees the gap in the tags.
+
+The ring writer takes one word from each band and writes the pair when both
+tags equal the expected tag, the previous tag plus 64. Word address
+``8 s + w`` of each ring holds word w of the block in ring slot s, where w is
+bits 8:6 of the tag. The slot counter starts at 0 after a core reset and
+moves on after the eighth word of a block. ``word_done`` pulses in the cycle
+after the write, with ``wr_tick`` already advanced, so a read granted in that
+cycle returns the new word.
+
+Any other tag makes the writer enter the time-lost state: ``time_lost``
+pulses, ``time_valid`` falls in the same cycle and ``band_lost[b]`` pulses as
+well when band b alone was out of sequence. The writer then discards words
+that do not start a block. When both bands hold a block-aligned word it
+discards the older one if the tags differ and restarts on them when they are
+equal. That pair is written as word 0 of the next slot in order (a slot left
+incomplete is reused), ``time_valid`` rises with its ``word_done``, and block
+numbers continue from its tag. A core reset leads to the same search without
+a ``time_lost`` pulse. Receiver time wraps at 2^48 without any of this, since
+2^48 - 64 followed by 0 is in sequence.
+
+As an example, a word lost on band 0 at tag 0x1240 gives a band 0 head of
+0x1280 against 0x1240 on band 1. The writer pulses ``time_lost`` and
+``band_lost[0]``, discards both bands up to tag 0x1400 and writes that pair
+as the first word of the next block, block 0xa.
+
+Each engine reads the rings through its own port. ``gnt`` is given in the
+cycle of the request when the port may go ahead, and ``rdata`` arrives with
+``rvalid`` exactly two cycles after ``gnt``. In a cycle in which the writer
+writes, no read is granted. Reads of different rings are granted together,
+and two reads of one ring are granted to the engines in turn.
+
+The sign-balance monitor counts, for each band, the samples with a positive
+sign-I (bit 0) and with a positive sign-Q among the words written to the
+ring. A window covers 2^N words. It starts at the core reset and again at any
+accepted write of BAL_CTRL, and the totals of the last complete window are
+held until the next window completes. A word written in the three cycles
+before such a write may be left out of both windows.
+
+.. list-table:: Sample input registers
    :header-rows: 1
 
    * - Offset
@@ -13,31 +57,40 @@ Sample input registers
      - BAL_CTRL
      - RW
      - 0x0a
-     - Bits 4:0 window length N, the window is 2^N words (N from 1 to 20;
-       other values answer PSLVERR)
+     - Bits 4:0 window length N, the window is 2^N words. N from 1 to 20;
+       other values answer PSLVERR and change nothing.
    * - 0x204
-     - BAL_L1
-     - RO
-     - 0
-     - Band 0 last window: bits 15:0 positive sign-I count / 2^(N-10)...
-       see below
-   * - 0x208
-     - BAL_L5
-     - RO
-     - 0
-     - Band 1, same layout
-   * - 0x20c
      - BAL_SEQ
      - RO
      - 0
-     - Number of windows completed, modulo 2^32
+     - Windows completed, modulo 2^32
+   * - 0x208
+     - BAL_I_L1
+     - RO
+     - 0
+     - Band 0 positive sign-I count of the last window
+   * - 0x20c
+     - BAL_Q_L1
+     - RO
+     - 0
+     - Band 0 positive sign-Q count
    * - 0x210
+     - BAL_I_L5
+     - RO
+     - 0
+     - Band 1 positive sign-I count
+   * - 0x214
+     - BAL_Q_L5
+     - RO
+     - 0
+     - Band 1 positive sign-Q count
+   * - 0x218
      - WORD_LOST
      - RO
      - 0
-     - Bits 15:0 band 0 and 31:16 band 1 lost-word counts, saturating
+     - Bits 15:0 band 0 and 31:16 band 1 counts of ``band_lost``
+       pulses, saturating
 
-The balance counts of one window are held as 32-bit totals in BAL_I_L1
-(0x214), BAL_Q_L1 (0x218), BAL_I_L5 (0x21c) and BAL_Q_L5 (0x220), all read-only;
-BAL_L1 and BAL_L5 hold the same counts scaled to 16 bits each (I in 15:0, Q
-in 31:16) by dropping N-10 low bits when N is above 10.
+The four counts of a window change together. Software that needs a
+consistent set reads BAL_SEQ before and after them. Any other offset in
+0x200-0x2ff answers PSLVERR.

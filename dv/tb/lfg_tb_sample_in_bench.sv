@@ -1,0 +1,677 @@
+// Sample input testbench: random samples in, ring contents read back through both ports
+`timescale 1ps / 1ps
+module lfg_tb_sample_in_bench
+  import lfg_pkg::*;
+#(
+    parameter logic [TickW-1:0] TickStart = '0
+);
+
+  localparam int ClkHalf = 1111;
+  localparam int SmpHalf = 12219;
+  localparam int ResetSmpCycles = 20;
+  localparam int CoreResetCycles = 400;
+  localparam int WatchdogCycles = 3_000_000;
+  localparam int SearchSpan = 40_000;
+  localparam logic [ApbAddrW-1:0] RegBase = 20'h00200;
+  localparam logic [ApbAddrW-1:0] BalCtrl = RegBase + 'h00;
+  localparam logic [ApbAddrW-1:0] BalSeq = RegBase + 'h04;
+  localparam logic [ApbAddrW-1:0] BalIL1 = RegBase + 'h08;
+  localparam logic [ApbAddrW-1:0] BalQL1 = RegBase + 'h0c;
+  localparam logic [ApbAddrW-1:0] BalIL5 = RegBase + 'h10;
+  localparam logic [ApbAddrW-1:0] BalQL5 = RegBase + 'h14;
+  localparam logic [ApbAddrW-1:0] WordLost = RegBase + 'h18;
+
+  // Clocks and resets
+  logic clk = 1'b0;
+  logic smp_clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic smp_rst_n = 1'b0;
+  longint cycle = 0;
+  int errors = 0;
+  string scenario;
+
+  initial forever #(ClkHalf) clk = ~clk;
+
+  initial begin
+    int phase;
+    phase = $urandom_range(0, 2 * SmpHalf - 1);
+    #(phase);
+    forever #(SmpHalf) smp_clk = ~smp_clk;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WatchdogCycles) begin
+      $error("watchdog: %0d cycles", cycle);
+      $display("TEST FAILED");
+      $fatal(1, "watchdog");
+    end
+  end
+
+  // Device
+  logic l1_i, l1_q, l5_i, l5_q;
+  logic [2:0] err_set;
+  logic [TickW-1:0] smp_tick;
+  lfg_ring_rd_if rd0 ();
+  lfg_ring_rd_if rd1 ();
+  lfg_ring_status_if status ();
+  lfg_reg_if reg_bus ();
+
+  lfg_sample_in #(
+      .TickStart(TickStart)
+  ) dut (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .smp_clk  (smp_clk),
+      .smp_rst_n(smp_rst_n),
+      .l1_i     (l1_i),
+      .l1_q     (l1_q),
+      .l5_i     (l5_i),
+      .l5_q     (l5_q),
+      .rd0      (rd0),
+      .rd1      (rd1),
+      .status   (status),
+      .reg_bus  (reg_bus),
+      .err_set  (err_set),
+      .smp_tick (smp_tick)
+  );
+
+  // Front-end model: random signs, one history entry per sampling position
+  bit [3:0] history[$];
+  int smp_release_edge[$];
+
+  always @(negedge smp_clk) begin
+    {l5_q, l5_i, l1_q, l1_i} <= 4'($urandom);
+  end
+
+  always @(posedge smp_clk) begin
+    history.push_back({l5_q, l5_i, l1_q, l1_i});
+  end
+
+  function automatic logic [WordW-1:0] expected_word(int position, int band);
+    logic [WordW-1:0] word;
+    for (int k = 0; k < SamplesPerWord; k++) begin
+      word[2*k]   = history[position+k][2*band];
+      word[2*k+1] = history[position+k][2*band+1];
+    end
+    return word;
+  endfunction
+
+  // Offset from tick to history position, one per sample-domain run
+  logic [TickW-1:0] edge_offset[int];
+  int run_id = 0;
+  bit smp_reset_seen = 1'b0;
+
+  function automatic int find_edge(logic [WordW-1:0] data, int band);
+    int last;
+    last = history.size() - SamplesPerWord;
+    for (int position = last; position >= 0 && position > last - SearchSpan; position--) begin
+      if (expected_word(position, band) == data) begin
+        return position;
+      end
+    end
+    return -1;
+  endfunction
+
+  function automatic void check_word(int run, int band, logic [TickW-1:0] tag,
+                                     logic [WordW-1:0] data, string where);
+    int position;
+    logic [TickW-1:0] position_tick;
+    if (!edge_offset.exists(run)) begin
+      position = find_edge(data, band);
+      if (position < 0) begin
+        $error("%s: band %0d tag %h matches no sample history", where, band, tag);
+        errors++;
+        return;
+      end
+      edge_offset[run] = TickW'(position) - tag;
+      $display("run %0d: tick %h is history position %0d", run, tag, position);
+      return;
+    end
+    position_tick = tag + edge_offset[run];
+    position = int'(position_tick);
+    if (position < 0 || position + SamplesPerWord > history.size()) begin
+      $error("%s: band %0d tag %h outside the history", where, band, tag);
+      errors++;
+    end else if (expected_word(position, band) != data) begin
+      $error("%s: band %0d tag %h data %h expected %h", where, band, tag, data, expected_word(
+             position, band));
+      errors++;
+    end
+  endfunction
+
+  // Status monitor
+  typedef struct {
+    int                   run;
+    logic [BlockW-1:0]    num;
+    logic [RingSlotW-1:0] slot;
+  } block_t;
+
+  typedef struct {
+    int                   run;
+    bit                   band;
+    logic [RingAddrW-1:0] addr;
+    logic [TickW-1:0]     tag;
+    longint               due;
+  } read_t;
+
+  read_t read_jobs[2][$];
+  bit read_open[2] = '{1'b0, 1'b0};
+  read_t in_flight[2][$];
+  int blocks_done = 0;
+  int words_done = 0;
+  int time_lost_count = 0;
+  int band_lost_count[2] = '{0, 0};
+  int err_set_count[3] = '{0, 0, 0};
+  int reads_checked = 0;
+  int wraps_seen = 0;
+  bit restart_seen = 1'b1;
+  bit block_seen = 1'b0;
+  logic [BlockW-1:0] last_block;
+  logic [RingSlotW-1:0] next_slot = '0;
+  logic [TickW-1:0] last_tick;
+  bit tick_seen = 1'b0;
+  logic [TickW-1:0] restart_tag;
+  logic [TickW-1:0] written_tags[$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      restart_seen = 1'b1;
+      tick_seen    = 1'b0;
+      next_slot    = '0;
+    end else begin
+      if (status.time_lost) begin
+        time_lost_count++;
+        restart_seen = 1'b1;
+        if (status.time_valid) begin
+          $error("time_valid high with time_lost");
+          errors++;
+        end
+      end
+      for (int band = 0; band < NumBands; band++) begin
+        if (status.band_lost[band]) band_lost_count[band]++;
+      end
+      for (int bit_index = 0; bit_index < 3; bit_index++) begin
+        if (err_set[bit_index]) err_set_count[bit_index]++;
+      end
+      if (err_set != {status.band_lost, status.time_lost}) begin
+        $error("err_set %b does not follow the status pulses", err_set);
+        errors++;
+      end
+      if (status.word_done) begin
+        logic [TickW-1:0] tag;
+        words_done++;
+        tag = status.wr_tick - TickW'(SamplesPerWord);
+        written_tags.push_back(tag);
+        if (!status.time_valid) begin
+          $error("word_done without time_valid");
+          errors++;
+        end
+        if (tick_seen && !restart_seen && tag != last_tick) begin
+          $error("wr_tick jumped from %h to %h", last_tick, status.wr_tick);
+          errors++;
+        end
+        if (restart_seen) begin
+          // The first word after a sample-domain reset starts a new run
+          if (smp_reset_seen) begin
+            smp_reset_seen = 1'b0;
+            run_id++;
+          end
+          if (tag[SampleInBlockW-1:0] != '0) begin
+            $error("restart at tag %h, not a block boundary", tag);
+            errors++;
+          end
+          restart_tag = tag;
+          block_seen  = 1'b0;
+        end
+        restart_seen = 1'b0;
+        tick_seen    = 1'b1;
+        last_tick    = status.wr_tick;
+      end
+      if (status.blk_done) begin
+        block_t block;
+        blocks_done++;
+        if (!status.word_done) begin
+          $error("blk_done without word_done");
+          errors++;
+        end
+        if (status.wr_tick != {status.blk_num + 1'b1, 9'd0}) begin
+          $error("blk_done: block %h with wr_tick %h", status.blk_num, status.wr_tick);
+          errors++;
+        end
+        if (block_seen && status.blk_num != last_block + 1'b1) begin
+          $error("block %h follows %h", status.blk_num, last_block);
+          errors++;
+        end
+        if (block_seen && status.blk_num == '0) wraps_seen++;
+        if (status.blk_slot != next_slot) begin
+          $error("block slot %0d, expected %0d", status.blk_slot, next_slot);
+          errors++;
+        end
+        next_slot  = (status.blk_slot == RingSlotW'(RingBlocks - 1)) ? '0 : status.blk_slot + 1'b1;
+        last_block = status.blk_num;
+        block_seen = 1'b1;
+        block.run  = run_id;
+        block.num  = status.blk_num;
+        block.slot = status.blk_slot;
+        queue_block(block);
+      end
+    end
+  end
+
+  function automatic void queue_block(block_t block);
+    for (int word = 0; word < WordsPerBlock; word++) begin
+      for (int band = 0; band < NumBands; band++) begin
+        read_t job;
+        int port;
+        job.run = block.run;
+        job.band = band[0];
+        job.addr = {block.slot, 3'(word)};
+        job.tag = {block.num, 9'd0} + TickW'(word * SamplesPerWord);
+        port = $urandom_range(0, 1);
+        read_jobs[port].push_back(job);
+      end
+    end
+  endfunction
+
+  // Two reads of one ring alternate between the engines
+  int last_winner = -1;
+  int conflicts = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      last_winner = -1;
+    end else if (rd0.req && rd1.req && rd0.band == rd1.band && (rd0.gnt || rd1.gnt)) begin
+      conflicts++;
+      if (rd0.gnt && rd1.gnt) begin
+        $error("both ports granted on ring %0d", rd0.band);
+        errors++;
+      end else if (last_winner == (rd0.gnt ? 0 : 1)) begin
+        $error("port %0d granted twice in a row on a shared ring", last_winner);
+        errors++;
+      end
+      last_winner = rd0.gnt ? 0 : 1;
+    end
+  end
+
+  // Engine read models
+  // A request is driven on the falling edge, and the grant is sampled a
+  // quarter cycle later, once the combinational grant has settled.
+  task automatic drive_port(int port, virtual lfg_ring_rd_if bus);
+    read_t current;
+    bit busy = 1'b0;
+    forever begin
+      @(negedge clk);
+      read_open[port] = busy;
+      if (!rst_n) begin
+        busy = 1'b0;
+        bus.req = 1'b0;
+        in_flight[port].delete();
+        continue;
+      end
+      if (bus.rvalid) begin
+        if (in_flight[port].size() == 0) begin
+          $error("port %0d: rvalid without a read", port);
+          errors++;
+        end else begin
+          read_t done;
+          done = in_flight[port].pop_front();
+          if (done.due != cycle) begin
+            $error("port %0d: data at cycle %0d, due %0d", port, cycle, done.due);
+            errors++;
+          end
+          check_word(done.run, done.band, done.tag, bus.rdata, $sformatf("port %0d", port));
+          reads_checked++;
+        end
+      end
+      if (!busy) begin
+        bus.req = 1'b0;
+        if (read_jobs[port].size() > 0 && $urandom_range(0, 3) == 0) begin
+          current  = read_jobs[port].pop_front();
+          busy     = 1'b1;
+          bus.req  = 1'b1;
+          bus.band = current.band;
+          bus.addr = current.addr;
+        end
+      end
+      #(ClkHalf / 2);
+      if (rst_n && busy && bus.gnt) begin
+        current.due = cycle + 2;
+        in_flight[port].push_back(current);
+        busy = 1'b0;
+      end
+    end
+  endtask
+
+  initial begin
+    rd0.req = 1'b0;
+    rd1.req = 1'b0;
+    fork
+      drive_port(0, rd0);
+      drive_port(1, rd1);
+    join_none
+  end
+
+  // Register bus
+  // Testbench drivers work on the falling edge, clear of the design's updates
+  task automatic reg_access(input bit write, input logic [ApbAddrW-1:0] addr,
+                            input logic [RegW-1:0] wdata, input logic [3:0] wstrb,
+                            output logic [RegW-1:0] rdata, output logic err);
+    int wait_cycles;
+    @(negedge clk);
+    reg_bus.req   = 1'b1;
+    reg_bus.write = write;
+    reg_bus.addr  = addr;
+    reg_bus.wdata = wdata;
+    reg_bus.wstrb = wstrb;
+    wait_cycles   = 0;
+    do begin
+      @(negedge clk);
+      wait_cycles++;
+      if (wait_cycles > 64) begin
+        $error("register %h: no ack in 64 cycles", addr);
+        errors++;
+        break;
+      end
+    end while (!reg_bus.ack);
+    rdata = reg_bus.rdata;
+    err   = reg_bus.err;
+    // The request stays up through the acknowledge cycle
+    @(negedge clk);
+    reg_bus.req = 1'b0;
+  endtask
+
+  task automatic expect_read(input logic [ApbAddrW-1:0] addr, input logic [RegW-1:0] value);
+    logic [RegW-1:0] rdata;
+    logic err;
+    reg_access(1'b0, addr, '0, '0, rdata, err);
+    if (err || rdata !== value) begin
+      $error("read %h: %h err %b, expected %h", addr, rdata, err, value);
+      errors++;
+    end
+  endtask
+
+  task automatic expect_write(input logic [ApbAddrW-1:0] addr, input logic [RegW-1:0] value,
+                              input logic [3:0] wstrb, input bit want_err);
+    logic [RegW-1:0] rdata;
+    logic err;
+    reg_access(1'b1, addr, value, wstrb, rdata, err);
+    if (err !== want_err) begin
+      $error("write %h = %h: err %b, expected %b", addr, value, err, want_err);
+      errors++;
+    end
+  endtask
+
+  task automatic expect_read_err(input logic [ApbAddrW-1:0] addr);
+    logic [RegW-1:0] rdata;
+    logic err;
+    reg_access(1'b0, addr, '0, '0, rdata, err);
+    if (err !== 1'b1) begin
+      $error("read %h: no error", addr);
+      errors++;
+    end
+  endtask
+
+  // Steps
+  task automatic wait_blocks(int count);
+    int target;
+    target = blocks_done + count;
+    while (blocks_done < target) @(posedge clk);
+  endtask
+
+  task automatic wait_word();
+    @(negedge clk);
+    while (!status.word_done) @(negedge clk);
+  endtask
+
+  task automatic reset_both();
+    rst_n     <= 1'b0;
+    smp_rst_n <= 1'b0;
+    repeat (ResetSmpCycles) @(posedge smp_clk);
+    if ($urandom_range(0, 1)) begin
+      @(posedge smp_clk);
+      smp_rst_n <= 1'b1;
+      smp_release_edge.push_back(history.size());
+      repeat ($urandom_range(0, 40)) @(posedge clk);
+      @(posedge clk);
+      rst_n <= 1'b1;
+    end else begin
+      @(posedge clk);
+      rst_n <= 1'b1;
+      repeat ($urandom_range(0, 40)) @(posedge clk);
+      @(posedge smp_clk);
+      smp_rst_n <= 1'b1;
+      smp_release_edge.push_back(history.size());
+    end
+  endtask
+
+  task automatic sample_reset();
+    smp_reset_seen = 1'b1;
+    @(posedge smp_clk);
+    smp_rst_n <= 1'b0;
+    repeat (ResetSmpCycles) @(posedge smp_clk);
+    smp_rst_n <= 1'b1;
+    smp_release_edge.push_back(history.size());
+  endtask
+
+  // Core reset with a register read in the first cycle after it ends
+  task automatic core_reset_then_read();
+    int wait_cycles;
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (CoreResetCycles + $urandom_range(0, 100)) @(negedge clk);
+    rst_n         = 1'b1;
+    reg_bus.req   = 1'b1;
+    reg_bus.write = 1'b0;
+    reg_bus.addr  = BalCtrl;
+    reg_bus.wdata = '0;
+    reg_bus.wstrb = '0;
+    wait_cycles   = 0;
+    do begin
+      @(negedge clk);
+      wait_cycles++;
+    end while (!reg_bus.ack && wait_cycles < 64);
+    if (!reg_bus.ack || reg_bus.err || reg_bus.rdata != 32'd10) begin
+      $error("first access after core reset: ack %b err %b data %h", reg_bus.ack, reg_bus.err,
+             reg_bus.rdata);
+      errors++;
+    end
+    @(negedge clk);
+    reg_bus.req = 1'b0;
+  endtask
+
+  // Drop one pushed word on the selected bands
+  logic [1:0] kept_bands;
+
+  task automatic lose_word(logic [1:0] bands);
+    kept_bands = ~bands;
+    @(negedge smp_clk);
+    while (dut.word_push == '0) @(negedge smp_clk);
+    force dut.word_push = kept_bands;
+    @(negedge smp_clk);
+    release dut.word_push;
+  endtask
+
+  // Balance windows of 2^log words, counted from a restart
+  task automatic check_balance(int log);
+    int first;
+    int windows_before;
+    logic [RegW-1:0] rdata;
+    logic err;
+    reg_access(1'b0, BalSeq, '0, '0, rdata, err);
+    windows_before = int'(rdata);
+    wait_word();
+    expect_write(BalCtrl, RegW'(log), 4'b0001, 1'b0);
+    first = written_tags.size();
+    for (int window = 0; window < 3; window++) begin
+      logic [RegW-1:0] expected[4];
+      while (written_tags.size() < first + (window + 1) * (1 << log)) @(posedge clk);
+      repeat (20) @(posedge clk);
+      expected = '{default: 0};
+      for (int word = 0; word < (1 << log); word++) begin
+        logic [TickW-1:0] tag;
+        int position;
+        tag = written_tags[first+window*(1<<log)+word];
+        position = int'(tag + edge_offset[run_id]);
+        for (int k = 0; k < SamplesPerWord; k++) begin
+          for (int part = 0; part < 4; part++) begin
+            if (!history[position+k][part]) expected[part]++;
+          end
+        end
+      end
+      expect_read(BalSeq, RegW'(windows_before + window + 1));
+      expect_read(BalIL1, expected[0]);
+      expect_read(BalQL1, expected[1]);
+      expect_read(BalIL5, expected[2]);
+      expect_read(BalQL5, expected[3]);
+    end
+  endtask
+
+  task automatic drain_reads();
+    int wait_cycles;
+    wait_cycles = 0;
+    while ((read_jobs[0].size() + read_jobs[1].size() + in_flight[0].size() + in_flight[1].size()) > 0
+           || read_open[0] || read_open[1]) begin
+      if (wait_cycles > 100_000) begin
+        $error("ring reads still open");
+        errors++;
+        break;
+      end
+      @(posedge clk);
+      wait_cycles++;
+    end
+  endtask
+
+  // Scenarios
+  initial begin
+    logic [RegW-1:0] rdata;
+    logic err;
+    int expected_lost;
+    int expected_band_lost[2];
+    expected_lost = 0;
+    expected_band_lost = '{0, 0};
+    reg_bus.req = 1'b0;
+    if (!$value$plusargs("scenario=%s", scenario)) scenario = "stream";
+    $display("scenario %s, TickStart %h", scenario, TickStart);
+
+    reset_both();
+
+    case (scenario)
+      "stream": begin
+        // Reset values and access types
+        expect_read(BalCtrl, 32'd10);
+        expect_read(BalSeq, 32'd0);
+        expect_read(BalIL1, 32'd0);
+        expect_read(BalQL1, 32'd0);
+        expect_read(BalIL5, 32'd0);
+        expect_read(BalQL5, 32'd0);
+        expect_read(WordLost, 32'd0);
+        expect_write(BalCtrl, 32'd0, 4'b1111, 1'b1);
+        expect_write(BalCtrl, 32'd21, 4'b1111, 1'b1);
+        expect_write(BalCtrl, 32'd31, 4'b1111, 1'b1);
+        expect_read(BalCtrl, 32'd10);
+        expect_write(BalCtrl, 32'd3, 4'b0000, 1'b0);
+        expect_read(BalCtrl, 32'd10);
+        expect_write(BalCtrl, 32'h0000_0114, 4'b0001, 1'b0);
+        expect_read(BalCtrl, 32'd20);
+        expect_write(BalSeq, 32'd1, 4'b1111, 1'b1);
+        expect_write(WordLost, 32'd1, 4'b1111, 1'b1);
+        expect_read_err(RegBase + 'h1c);
+        expect_read_err(RegBase + 'h80);
+        expect_read_err(RegBase + 'hfc);
+        wait_blocks(3);
+        check_balance(1);
+        check_balance(3);
+        wait_blocks(20);
+      end
+      "lost": begin
+        wait_blocks(4);
+        lose_word(2'b01);
+        expected_lost++;
+        expected_band_lost[0]++;
+        wait_blocks(4);
+        lose_word(2'b10);
+        expected_lost++;
+        expected_band_lost[1]++;
+        wait_blocks(4);
+        lose_word(2'b11);
+        expected_lost++;
+        wait_blocks(4);
+        expect_read(WordLost, 32'h0001_0001);
+      end
+      "resets": begin
+        wait_blocks(4);
+        sample_reset();
+        expected_lost++;
+        wait_blocks(5);
+        core_reset_then_read();
+        wait_blocks(5);
+        // A core reset soon after the sample-domain reset hides the backwards
+        // tag, because the first word after the sample reset needs about 700
+        // cycles to arrive. Later on, the core has seen it.
+        sample_reset();
+        if ($urandom_range(0, 1)) begin
+          repeat ($urandom_range(0, 300)) @(posedge clk);
+        end else begin
+          repeat ($urandom_range(2000, 3000)) @(posedge clk);
+          expected_lost++;
+        end
+        core_reset_then_read();
+        wait_blocks(5);
+        if (edge_offset.exists(1) && edge_offset.exists(0)) begin
+          // Tick 0 follows the release position by the same delay in every run
+          logic [TickW-1:0] delay0;
+          logic [TickW-1:0] delay1;
+          delay0 = edge_offset[0] - TickW'(smp_release_edge[0]);
+          delay1 = edge_offset[1] - TickW'(smp_release_edge[1]);
+          if (delay0 != delay1) begin
+            $error("tick 0 at %0d edges after release in run 0, %0d in run 1", delay0, delay1);
+            errors++;
+          end
+        end else begin
+          $error("runs not both seen");
+          errors++;
+        end
+      end
+      "wrap": begin
+        wait_blocks(40);
+        if (wraps_seen != 1) begin
+          $error("block number wrapped %0d times", wraps_seen);
+          errors++;
+        end
+      end
+      default: begin
+        $error("unknown scenario %s", scenario);
+        errors++;
+      end
+    endcase
+
+    drain_reads();
+    if (time_lost_count != expected_lost) begin
+      $error("time lost %0d times, expected %0d", time_lost_count, expected_lost);
+      errors++;
+    end
+    for (int band = 0; band < NumBands; band++) begin
+      if (band_lost_count[band] != expected_band_lost[band]) begin
+        $error("band %0d lost %0d times, expected %0d", band, band_lost_count[band],
+               expected_band_lost[band]);
+        errors++;
+      end
+    end
+    if (reads_checked < 16 * 10) begin
+      $error("only %0d ring reads checked", reads_checked);
+      errors++;
+    end
+    $display(
+        "%0d blocks, %0d words, %0d ring reads checked, %0d shared-ring conflicts, %0d time lost",
+        blocks_done, words_done, reads_checked, conflicts, time_lost_count);
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED (%0d errors)", errors);
+      $fatal(1, "sample input test failed");
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,2 @@
+rtl/regs/lfg_regs_checker.sv
+rtl/regs/lfg_regs_bind.sv

@@ -1,0 +1,2 @@
+rtl/sample_in/lfg_sample_in_checker.sv
+rtl/sample_in/lfg_sample_in_bind.sv

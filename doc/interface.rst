@@ -202,7 +202,9 @@ The sample domain holds the input registers, the two 64-sample packers, the
 48-bit tick counter, the write sides of the two sample FIFOs, the PPS input
 timestamp and the PPS output comparator. Everything else runs on ``clk``. Each
 raw reset passes through a reset synchronizer, and every flop uses the
-synchronized reset of its own domain synchronously.
+synchronized reset of its own domain synchronously. A raw reset must
+therefore be held low for at least four cycles of its own domain's clock,
+with that clock running, and it takes effect two cycles after it arrives.
 
 A reset of the sample domain alone zeroes the tick counter and empties the
 packers. The core sees the next word's tick tag out of sequence and enters the
@@ -331,8 +333,10 @@ chip before the window. The request carries the code state at the base (chip
 index, period number, secondary index, both LFSR states and both counts of
 chips since their last load) and the number of chips the base moves in the
 burst. The response carries the chips, whether and where a period starts
-inside the window, and the code state at the next base. A period starting at
-window offset 2 or less belongs to the previous burst and is not flagged.
+inside the window, and the code state at the next base. A period start at
+any window offset from 1 to 159 is flagged (a period is longer than the
+window, so there is at most one). A start at offset 0 is not flagged, since
+the base chip is then chip 0 of its period.
 
 Correlator arithmetic
 ---------------------
@@ -396,8 +400,12 @@ and never saturate (a 10 ms period cannot reach 2^23).
 Dump
 ~~~~
 
-When the window flags a period start at offset W (greater than 2), the dump
-sample is the first sample n of the burst with ``P(n) >> 32 >= W``. Samples
+When the window flags a period start at offset W, the dump sample is the
+sample n of the burst (0 to 511) with ``P(n-1) >> 32 < W <= P(n) >> 32``,
+where ``P(-1) = P(0) - code_fw`` is the prompt of the block's previous
+sample. A start that the prompt had already reached before the burst (W of 1,
+or W of 2 with ``code_frac >= code_fw``) was dumped by the previous burst, and
+one beyond ``P(511)`` is dumped by the next. Samples
 before it add into the ending period's sums, and the dump sample and those
 after it start the new period from zero. The dump event carries the ten sums,
 the number of the period that ended (the base period), the channel, the bank
@@ -413,7 +421,9 @@ prompt's period number, chip index within the period and code fraction, and
 the carrier and code words. The prompt's chip is ``base.chip + (P(L) >> 32)``
 in the base period, or ``(P(L) >> 32) - W`` in the next period when a period
 start at W has been passed. When the dump sample and the latch sample are the
-same, the dump event comes first.
+same, the dump event comes first. The same rule applies when the period
+start lies at or behind the prompt at the burst start, so the prompt's chip
+index is always below the code length.
 
 End of burst
 ~~~~~~~~~~~~
@@ -423,6 +433,8 @@ the code fraction is the low 32 bits of ``code_frac + 512 * code_fw``, and the
 base moves by ``(code_frac + 512 * code_fw) >> 32`` chips, which is the number
 the scheduler gave the window generator. The next epoch index increments when
 a latch was made. The engine writes this state back.
+
+.. include:: interface/corr_engine.rst
 
 Scheduling and ordering
 -----------------------

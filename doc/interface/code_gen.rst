@@ -16,17 +16,18 @@
      - CODE_LEN
      - RW
      - 1,023
-     - Primary code length in chips
+     - Primary code length in chips, 1,023 to 10,230
    * - 0x48
      - MEM_BASE
      - RW
      - 0
-     - Code RAM word address of chip 0
+     - Code RAM word address of chip 0, bits 9:0
    * - 0x4c-0x58
      - LFSR_A_FB, LFSR_A_OUT, LFSR_A_SEED, LFSR_A_RESET
      - RW
      - 0, 0, 0, 1,023
-     - Register A feedback mask, output mask, seed (13:0), reset length
+     - Register A feedback mask, output mask and seed (bits 13:0), and reset
+       length R (bits 13:0, 8 to 16,383)
    * - 0x5c-0x68
      - LFSR_B_FB, LFSR_B_OUT, LFSR_B_SEED, LFSR_B_RESET
      - RW
@@ -42,3 +43,133 @@
      - RW
      - 0
      - Secondary code bits, bit i of the code at bit i mod 32 of word i / 32
+       (SEC_CODE3 holds bits 99:96 in 3:0)
+
+Code generator registers
+^^^^^^^^^^^^^^^^^^^^^^^^
+
+The registers read and write the channel's shadow bank. A write merges the
+strobed bytes into the register and then checks the whole bank entry. It
+answers PSLVERR and changes nothing when a bit outside the register's field is
+set, when CODE_LEN, a reset length or SEC_LEN leaves its range, or when the
+source is memory and the code runs past the RAM end, that is MEM_BASE +
+ceil(CODE_LEN / 256) > 1,024. Because the check covers the entry, a memory code
+near the RAM end is best written as CODE_LEN, then MEM_BASE, then CODE_CFG. A
+reset length below 8 is refused because the generator makes eight chips a
+cycle and allows one reload per register in each group of eight.
+
+When a channel's bank flips, the unit copies the new active entry into the
+shadow. Until that copy is written (a few cycles, longer if many channels flip
+together), shadow writes of the channel answer PSLVERR, and a shadow read
+returns the old shadow entry. A write that is in progress when its channel
+flips also answers PSLVERR and has no effect. Reads never answer PSLVERR inside
+the part.
+
+A core reset returns every register of both banks to its reset value. The code
+RAM keeps its contents.
+
+Code RAM window
+^^^^^^^^^^^^^^^
+
+Addresses 0x20000 to 0x27fff map the code RAM as described under memory codes.
+A read returns the 32-bit slice of the RAM word. A write changes the bytes
+whose strobe is set and leaves the other 224 bits of the RAM word alone (the
+RAM wrapper reads the word and writes it back merged). Every aligned address
+of the window answers without error.
+
+Code state and the chip sequence
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The code state at a chip position holds the period number, the chip index
+within the period, the secondary index of that period, and for each register
+its state and its count of chips since its last load. The state gives the
+chip's value directly: for an LFSR code the primary chip is
+``parity(lfsr_a & OUT_A) ^ (combine & parity(lfsr_b & OUT_B))``, and for a
+memory code it is the RAM bit named by the chip index. The chip value is the
+primary chip XOR bit ``sec`` of the secondary code.
+
+One chip forward, the state changes as follows:
+
+#. If the chip is the last of the period, the next state is chip 0 of period
+   + 1, the secondary index moves on (back to 0 after SEC_LEN - 1), both
+   registers are loaded with their seeds and both counts are 0.
+#. Otherwise the chip index increments, and for each register, if its count
+   + 1 equals its reset length, the register is loaded with its seed and its
+   count is 0. If not, the register steps once (see LFSR codes) and its count
+   increments.
+
+Register B steps and reloads even when the combine bit is clear. For memory
+codes both register states and both counts are always 0. A state whose count
+is not below its reset length, or whose chip is not below the code length, is
+outside the contract.
+
+Chip window
+^^^^^^^^^^^
+
+A request carries the state at the window base and ``advance``, which must be
+below 160 (the largest code word moves the base 136 chips). The response
+carries:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - ``chips[j]``
+     - Chip value at position base + j, for j from 0 to 159, stepping the
+       state as above across any period end
+   * - ``wrap``
+     - 1 when the chip at some offset W from 1 to 159 is chip 0 of a period
+       (a base on chip 0 is not flagged)
+   * - ``wrap_off``
+     - That offset W when ``wrap`` is 1, otherwise 0
+   * - ``next``
+     - The full code state at base + ``advance``
+
+Since a period has at least 1,023 chips, at most one period starts inside a
+window. The chips after a period start carry the next secondary bit, and those
+before it the base period's bit.
+
+Each engine has its own window generator. Its ``req_ready`` is high only while
+it holds no request, so it takes one request at a time. A response comes at
+most 28 cycles after acceptance for an LFSR code and in about half that for a
+memory code, inside the interface's 32. The configuration entry is read
+from the bank named in the request in the first cycle or two after acceptance.
+An LFSR request spends four cycles finding the register's eight-chip matrix
+and then makes eight chips a cycle for 20 cycles. A memory request reads three
+RAM words (the base chip's word, the one after it and the code's first word).
+
+Seek
+^^^^
+
+For a seek request (chip c, secondary index s, period p, advance a of up to 40
+bits, bank b) the unit computes, from bank b of the channel, with L the code
+length and N the secondary length:
+
+* ``q = (c + a) / L`` and the new prompt chip ``k = (c + a) mod L``,
+* period ``p + q`` modulo 2^32 and secondary index ``(s + q) mod N``,
+* the base two chips behind the prompt: chip ``k - 2``, or, when k is below 2,
+  chip ``k + L - 2`` of period ``p + q - 1`` with the secondary index one
+  back (N - 1 after 0),
+* each register's count as the base chip modulo its reset length, and its
+  state as the seed stepped that many times. Memory codes answer 0 for both.
+
+The response is the state at the base. ``rsp_err`` is set, with a zero state,
+only for a channel number at or above ``NumChannels``. The division is long
+division, one quotient bit a cycle, and the register stepping makes eight
+chips a cycle, so a seek takes at most about 2,110 cycles. ``req_ready`` is high only while no seek is in
+progress.
+
+Resets and ordering
+^^^^^^^^^^^^^^^^^^^
+
+No request is taken while the core is in reset, from the first reset cycle
+on, and a request presented in the first cycle after reset is accepted one
+cycle later. A window or seek accepted before a reset gets no response.
+
+The two window generators, the seek path and the register window share one
+read port of the configuration RAM, in that order of priority. The window
+generators and the register window share the code RAM port the same way. A
+register access therefore waits a few cycles at most and always answers
+within the 64 cycles of the register bus. A code RAM write and a window read
+of the same word in one cycle give the old word to the window.

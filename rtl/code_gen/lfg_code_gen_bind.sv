@@ -1,0 +1,25 @@
+// Checker binding for the code generator
+bind lfg_code_gen lfg_code_gen_checker u_checker (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .chip0_req_valid(chip0.req_valid),
+    .chip0_req_ready(chip0.req_ready),
+    .chip0_req      (chip0.req),
+    .chip0_rsp_valid(chip0.rsp_valid),
+    .chip1_req_valid(chip1.req_valid),
+    .chip1_req_ready(chip1.req_ready),
+    .chip1_req      (chip1.req),
+    .chip1_rsp_valid(chip1.rsp_valid),
+    .seek_req_valid (seek.req_valid),
+    .seek_req_ready (seek.req_ready),
+    .seek_rsp_valid (seek.rsp_valid),
+    .reg_req        (reg_bus.req),
+    .reg_ack        (reg_bus.ack),
+    .cfg_req        (cfg_req),
+    .cfg_gnt        (cfg_gnt),
+    .cfg_wr_en      (cfg_wr_en),
+    .cfg_wr_addr    (cfg_wr_addr),
+    .code_req       (code_req),
+    .code_gnt       (code_gnt),
+    .code_ram_ready (code_ram_ready)
+);

@@ -1,0 +1,2 @@
+rtl/corr_engine/lfg_corr_engine_checker.sv
+rtl/corr_engine/lfg_corr_engine_bind.sv

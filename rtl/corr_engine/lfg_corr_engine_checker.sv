@@ -1,0 +1,248 @@
+// Bound checker of the correlator engine's burst and event ports
+//
+// We keep the accepted descriptors that are not yet written back (two at
+// most) and work out, from each descriptor alone, whether its burst must dump
+// and at which sample. Events are matched to their burst by channel.
+module lfg_corr_engine_checker
+  import lfg_pkg::*;
+#(
+    parameter int unsigned EngineId = 0
+) (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        desc_valid,
+    input logic        desc_ready,
+    input burst_desc_t desc,
+    input logic        wb_valid,
+    input burst_wb_t   wb,
+    input logic        busy,
+    input logic        evt_valid,
+    input evt_t        evt
+);
+
+  localparam int unsigned Depth = 2;
+  localparam int unsigned BurstCycles = GroupsPerBurst;
+  localparam int unsigned MaxIdle = 4;
+  localparam int unsigned MaxWbAge = 2 * GroupsPerBurst + 32;
+  localparam int unsigned AgeW = 9;
+  localparam int unsigned RunW = 8;
+  localparam int unsigned FracShift = 32;
+
+  // Sample whose prompt chip reaches the flagged period start while the
+  // previous sample's did not, with P(-1) = P(0) - code_fw
+  function automatic logic [SampleInBlockW:0] dump_sample(input burst_desc_t d);
+    logic [63:0] position;
+    logic [63:0] previous;
+    dump_sample = (SampleInBlockW + 1)'(SamplesPerBlock);
+    if (d.window.wrap) begin
+      for (int n = 0; n < SamplesPerBlock; n++) begin
+        position = (64'(WindowLead) << FracShift) + 64'(d.st.code_frac)
+            + 64'(n) * 64'(d.words.code_fw);
+        previous = position - 64'(d.words.code_fw);
+        if (((previous >> FracShift) < 64'(d.window.wrap_off))
+            && ((position >> FracShift) >= 64'(d.window.wrap_off))) begin
+          dump_sample = (SampleInBlockW + 1)'(n);
+        end
+      end
+    end
+  endfunction
+
+  logic accept;
+  assign accept = desc_valid && desc_ready;
+
+  // Outstanding bursts
+  logic [       Depth-1:0]                     used_q;
+  logic [       Depth-1:0]                     started_q;
+  logic [       Depth-1:0][         ChanW-1:0] chan_q;
+  logic [       Depth-1:0]                     want_dump_q;
+  logic [       Depth-1:0][  SampleInBlockW:0] dump_at_q;
+  logic [       Depth-1:0]                     want_latch_q;
+  logic [       Depth-1:0][SampleInBlockW-1:0] latch_at_q;
+  logic [       Depth-1:0]                     seen_dump_q;
+  logic [       Depth-1:0]                     seen_latch_q;
+  logic [       Depth-1:0][          AgeW-1:0] age_q;
+  logic                                        head_q;
+  logic                                        tail_q;
+  logic [        RunW-1:0]                     busy_run_q;
+  logic                                        busy_q;
+
+  logic                                        second;
+  logic                                        owned;
+  logic                                        owner;
+  logic [             1:0]                     unstarted;
+  logic [SampleInBlockW:0]                     incoming_dump;
+
+  always_comb begin
+    second = !head_q;
+    owner  = head_q;
+    owned  = 1'b0;
+    if (used_q[head_q] && chan_q[head_q] == evt.chan) begin
+      owner = head_q;
+      owned = 1'b1;
+    end else if (used_q[second] && chan_q[second] == evt.chan) begin
+      owner = second;
+      owned = 1'b1;
+    end
+    unstarted = 2'(used_q[0] && !started_q[0]) + 2'(used_q[1] && !started_q[1]);
+    incoming_dump = dump_sample(desc);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      used_q <= '0;
+      started_q <= '0;
+      seen_dump_q <= '0;
+      seen_latch_q <= '0;
+      head_q <= 1'b0;
+      tail_q <= 1'b0;
+      busy_run_q <= '0;
+      busy_q <= 1'b0;
+    end else begin
+      busy_q <= busy;
+      busy_run_q <= busy ? busy_run_q + RunW'(1) : '0;
+      for (int slot = 0; slot < Depth; slot++) begin
+        age_q[slot] <= used_q[slot] ? age_q[slot] + AgeW'(1) : '0;
+      end
+      if (busy && !busy_q) begin
+        started_q[(used_q[head_q]&&!started_q[head_q])?head_q : second] <= 1'b1;
+      end
+      if (evt_valid && owned) begin
+        if (evt.kind == EVT_DUMP) begin
+          seen_dump_q[owner] <= 1'b1;
+        end else begin
+          seen_latch_q[owner] <= 1'b1;
+        end
+      end
+      if (wb_valid) begin
+        used_q[head_q] <= 1'b0;
+        head_q <= !head_q;
+      end
+      if (accept) begin
+        used_q[tail_q] <= 1'b1;
+        started_q[tail_q] <= 1'b0;
+        chan_q[tail_q] <= desc.chan;
+        want_dump_q[tail_q] <= incoming_dump < (SampleInBlockW + 1)'(SamplesPerBlock);
+        dump_at_q[tail_q] <= incoming_dump;
+        want_latch_q[tail_q] <= desc.latch;
+        latch_at_q[tail_q] <= desc.latch_off;
+        seen_dump_q[tail_q] <= 1'b0;
+        seen_latch_q[tail_q] <= 1'b0;
+        age_q[tail_q] <= '0;
+        tail_q <= !tail_q;
+      end
+    end
+  end
+
+  // Descriptor handshake
+  a_desc_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      desc_valid && !desc_ready |=> desc_valid && $stable(
+      desc
+  ))
+  else $error("engine %0d: descriptor dropped or changed before it was taken", EngineId);
+
+  a_no_accept_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !desc_ready)
+  else $error("engine %0d: desc_ready during reset", EngineId);
+
+  a_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) accept |-> !used_q[tail_q])
+  else $error("engine %0d: third descriptor taken", EngineId);
+
+  a_code_word :
+  assert property (@(posedge clk) disable iff (!rst_n) accept |-> desc.words.code_fw <= CodeWordMax)
+  else $error("engine %0d: code word above the specification's limit", EngineId);
+
+  a_distinct_chan :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      accept |-> !(used_q[head_q] && chan_q[head_q] == desc.chan)
+              && !(used_q[second] && chan_q[second] == desc.chan))
+  else $error("engine %0d: channel %0d issued while in flight", EngineId, desc.chan);
+
+  // Write-back, exactly one per descriptor and after its events
+  a_wb_owner :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wb_valid |-> used_q[head_q] && wb.chan == chan_q[head_q])
+  else $error("engine %0d: write-back with no matching descriptor", EngineId);
+
+  a_wb_complete :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wb_valid |-> seen_dump_q[head_q] == want_dump_q[head_q]
+              && seen_latch_q[head_q] == want_latch_q[head_q]
+              && wb.events == 2'(want_dump_q[head_q]) + 2'(want_latch_q[head_q]))
+  else
+    $error("engine %0d: write-back of channel %0d before or without its events", EngineId, wb.chan);
+
+  a_wb_after_events :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wb_valid && evt_valid |-> !(owned && owner == head_q))
+  else $error("engine %0d: event in the write-back cycle", EngineId);
+
+  a_wb_latency :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      used_q[head_q] |-> age_q[head_q] <= AgeW'(MaxWbAge))
+  else $error("engine %0d: burst not written back in %0d cycles", EngineId, MaxWbAge);
+
+  a_known_control :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {desc_ready, wb_valid, busy, evt_valid}
+  ))
+  else $error("engine %0d: unknown value on a control port", EngineId);
+
+  a_known_wb :
+  assert property (@(posedge clk) disable iff (!rst_n) wb_valid |-> !$isunknown(wb))
+  else $error("engine %0d: unknown write-back field", EngineId);
+
+  a_known_evt :
+  assert property (@(posedge clk) disable iff (!rst_n) evt_valid |-> !$isunknown(evt))
+  else $error("engine %0d: unknown event field", EngineId);
+
+  // Events: owned, in burst order, at most one dump and one latch, and in sample order
+  a_evt_owner :
+  assert property (@(posedge clk) disable iff (!rst_n) evt_valid |-> owned)
+  else $error("engine %0d: event of channel %0d with no burst in flight", EngineId, evt.chan);
+
+  a_evt_later_burst :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      evt_valid && owned && owner == second |-> seen_dump_q[head_q] == want_dump_q[head_q]
+                                             && seen_latch_q[head_q] == want_latch_q[head_q])
+  else $error("engine %0d: event of the next burst before the current one finished", EngineId);
+
+  a_one_dump :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      evt_valid && owned && evt.kind == EVT_DUMP |-> want_dump_q[owner] && !seen_dump_q[owner])
+  else $error("engine %0d: unexpected or second dump", EngineId);
+
+  a_one_latch :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      evt_valid && owned && evt.kind == EVT_LATCH |-> want_latch_q[owner] && !seen_latch_q[owner])
+  else $error("engine %0d: unexpected or second latch", EngineId);
+
+  a_dump_before_latch :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      evt_valid && owned && evt.kind == EVT_LATCH && want_dump_q[owner]
+          && dump_at_q[owner] <= {1'b0, latch_at_q[owner]} |-> seen_dump_q[owner])
+  else $error("engine %0d: latch ahead of a dump at or before its sample", EngineId);
+
+  a_latch_before_dump :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      evt_valid && owned && evt.kind == EVT_DUMP && want_latch_q[owner]
+          && {1'b0, latch_at_q[owner]} < dump_at_q[owner] |-> seen_latch_q[owner])
+  else $error("engine %0d: dump ahead of an earlier latch", EngineId);
+
+  // Busy: 64 cycles per burst, and a waiting burst starts within four idle cycles
+  a_busy_run :
+  assert property (@(posedge clk) disable iff (!rst_n) busy_run_q <= RunW'(BurstCycles))
+  else $error("engine %0d: busy for more than %0d cycles", EngineId, BurstCycles);
+
+  a_busy_whole :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !busy && busy_q |-> busy_run_q == RunW'(BurstCycles))
+  else $error("engine %0d: busy run shorter than a burst", EngineId);
+
+  a_idle_gap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !busy && busy_q && unstarted != 2'd0 |-> ##[1:MaxIdle] busy)
+  else $error("engine %0d: more than %0d idle cycles with a burst waiting", EngineId, MaxIdle);
+
+endmodule

@@ -1,0 +1,364 @@
+// Carrier and code NCOs, tap positions and replica chips of the correlator engine
+//
+// The first stage steps the group base of both NCOs by eight samples a cycle.
+// The 32-bit phase and code fraction step in the cycle the group issues, and
+// the short high parts (cycles gained since the burst start, chip index)
+// follow a cycle later from the registered carry, in line with the group in
+// the second stage. The second stage forms the eight sample phases, the third
+// adds the tap offsets and the fourth picks the chips from the window. We
+// gather the latch state on the way, adding the 32-bit cycle count only in
+// the fourth stage.
+module lfg_corr_front
+  import lfg_pkg::*;
+  import lfg_corr_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Slots
+    input slot_t          [NumSlots-1:0] slots,
+    input burst_const_t   [NumSlots-1:0] consts,
+    input burst_samples_t [NumSlots-1:0] samples,
+
+    // Burst start and group issue
+    input logic              start,
+    input logic              start_tag,
+    input logic              s1_valid,
+    input logic              s1_first,
+    input logic              s1_last,
+    input logic              s1_tag,
+    input logic [GroupW-1:0] s1_group,
+
+    // Group leaving the fourth stage
+    output logic                                     s5_valid,
+    output logic                                     s5_first,
+    output logic                                     s5_last,
+    output logic                                     s5_tag,
+    output logic [     GroupBitsW-1:0]               s5_samples,
+    output logic [SamplesPerCycle-1:0][WipeIdxW-1:0] s5_wipe,
+    output logic [SamplesPerCycle-1:0][ NumTaps-1:0] s5_replica,
+    output logic [SamplesPerCycle-1:0]               s5_dump_side,
+    output logic                                     s5_latch,
+    output logic [          LaneW-1:0]               s5_lane,
+
+    // Latch state per slot
+    output latch_part_t [NumSlots-1:0] latch_parts
+);
+
+  localparam int unsigned NcoW = 32;
+  localparam int unsigned WindowSpan = 2 ** PosIntW;
+
+  // Stage 1: group bases
+  logic [       NcoW-1:0] car_phase_q;
+  logic                   car_carry_q;
+  logic [CycleDeltaW-1:0] cycle_delta_q;
+  logic [       NcoW-1:0] code_frac_q;
+  logic                   code_carry_q;
+  logic [    PosIntW-1:0] code_int_q;
+  logic [       NcoW-1:0] car_fw1;
+  logic [       MulHiW:0] car_step_hi;
+  logic [       NcoW-1:0] code_fw1;
+  logic [SampleBitsW-1:0] samples1;
+
+  assign car_fw1 = slots[s1_tag].words.car_fw;
+  assign code_fw1 = slots[s1_tag].words.code_fw;
+  assign car_step_hi = {car_fw1[NcoW-1], car_fw1[NcoW-1-:MulHiW]} + (MulHiW + 1)'(car_carry_q);
+  assign samples1 = samples[s1_tag];
+
+  always_ff @(posedge clk) begin
+    if (start) begin
+      car_phase_q  <= slots[start_tag].car_phase;
+      car_carry_q  <= 1'b0;
+      code_frac_q  <= slots[start_tag].code_frac;
+      code_carry_q <= 1'b0;
+    end else if (s1_valid) begin
+      {car_carry_q, car_phase_q}  <= {1'b0, car_phase_q} + {1'b0, car_fw1 << 3};
+      {code_carry_q, code_frac_q} <= {1'b0, code_frac_q} + {1'b0, code_fw1 << 3};
+    end
+  end
+
+  // The high parts trail the low words by one cycle
+  always_ff @(posedge clk) begin
+    if (s1_valid) begin
+      if (s1_first) begin
+        cycle_delta_q <= '0;
+        code_int_q <= PromptStart;
+      end else begin
+        cycle_delta_q <= cycle_delta_q
+            + {{(CycleDeltaW - MulHiW - 1) {car_step_hi[MulHiW]}}, car_step_hi};
+        code_int_q <= code_int_q + PosIntW'(code_fw1[NcoW-1-:MulHiW]) + PosIntW'(code_carry_q);
+      end
+    end
+  end
+
+  logic                  s2_valid_q;
+  logic                  s2_first_q;
+  logic                  s2_last_q;
+  logic                  s2_tag_q;
+  logic [    GroupW-1:0] s2_group_q;
+  logic [      NcoW-1:0] s2_phase_q;
+  logic [      NcoW-1:0] s2_frac_q;
+  logic [GroupBitsW-1:0] s2_samples_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s2_valid_q <= 1'b0;
+    end else begin
+      s2_valid_q <= s1_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s1_valid) begin
+      s2_first_q <= s1_first;
+      s2_last_q <= s1_last;
+      s2_tag_q <= s1_tag;
+      s2_group_q <= s1_group;
+      s2_phase_q <= car_phase_q;
+      s2_frac_q <= code_frac_q;
+      s2_samples_q <= samples1[GroupBitsW*s1_group+:GroupBitsW];
+    end
+  end
+
+  // Stage 2: sample phases and the latch lane
+  function automatic logic [WipeIdxW-1:0] wipe_index(input logic [NcoW-1:0] base,
+                                                     input logic [NcoW-1:0] offset);
+    return WipeIdxW'((base + offset) >> (NcoW - WipeIdxW));
+  endfunction
+
+  logic [SamplesPerCycle-1:0][    NcoW-1:0] code_sample;
+  logic [SamplesPerCycle-1:0]               code_sample_carry;
+  logic [SamplesPerCycle-1:0][WipeIdxW-1:0] wipe2;
+  logic                                     latch2;
+  logic [          LaneW-1:0]               lane2;
+  logic [           NcoW-1:0]               latch_phase2;
+  logic                                     latch_carry2;
+
+  always_comb begin
+    for (int lane = 0; lane < SamplesPerCycle; lane++) begin
+      wipe2[lane] = wipe_index(s2_phase_q, consts[s2_tag_q].car_lo[lane]);
+      {code_sample_carry[lane], code_sample[lane]} =
+          {1'b0, s2_frac_q} + {1'b0, consts[s2_tag_q].code_lo[lane]};
+    end
+    latch2 = slots[s2_tag_q].latch
+        && (s2_group_q == slots[s2_tag_q].latch_off[SampleInBlockW-1:LaneW]);
+    lane2 = slots[s2_tag_q].latch_off[LaneW-1:0];
+    {latch_carry2, latch_phase2} = {1'b0, s2_phase_q} + {1'b0, consts[s2_tag_q].latch_car_lo};
+  end
+
+  logic                                     s3_valid_q;
+  logic                                     s3_first_q;
+  logic                                     s3_last_q;
+  logic                                     s3_tag_q;
+  logic [     GroupBitsW-1:0]               s3_samples_q;
+  logic [SamplesPerCycle-1:0][WipeIdxW-1:0] s3_wipe_q;
+  logic [SamplesPerCycle-1:0][    NcoW-1:0] s3_code_q;
+  logic [SamplesPerCycle-1:0]               s3_code_carry_q;
+  logic [        PosIntW-1:0]               s3_int_q;
+  logic                                     s3_latch_q;
+  logic [          LaneW-1:0]               s3_lane_q;
+  logic [           NcoW-1:0]               s3_latch_phase_q;
+  logic                                     s3_latch_carry_q;
+  logic [    CycleDeltaW-1:0]               s3_latch_delta_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s3_valid_q <= 1'b0;
+    end else begin
+      s3_valid_q <= s2_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s2_valid_q) begin
+      s3_first_q <= s2_first_q;
+      s3_last_q <= s2_last_q;
+      s3_tag_q <= s2_tag_q;
+      s3_samples_q <= s2_samples_q;
+      s3_wipe_q <= wipe2;
+      s3_code_q <= code_sample;
+      s3_code_carry_q <= code_sample_carry;
+      s3_int_q <= code_int_q;
+      s3_latch_q <= latch2;
+      s3_lane_q <= lane2;
+      s3_latch_phase_q <= latch_phase2;
+      s3_latch_carry_q <= latch_carry2;
+      s3_latch_delta_q <= cycle_delta_q;
+    end
+  end
+
+  // Stage 3: chip index of each sample, tap fractions, latch carrier
+  logic [SamplesPerCycle-1:0][   PosIntW-1:0] prompt3;
+  logic [SamplesPerCycle-1:0][NumOffsets-1:0] tap_carry3;
+  logic [SamplesPerCycle-1:0][   NumTaps-1:0] half3;
+  logic [           NcoW-1:0]                 tap_frac;
+  logic [    CycleDeltaW-1:0]                 latch_delta3;
+  logic [         MulHiW-1:0]                 latch_hi3;
+  logic [           MulHiW:0]                 latch_step3;
+
+  always_comb begin
+    for (int lane = 0; lane < SamplesPerCycle; lane++) begin
+      prompt3[lane] = s3_int_q + PosIntW'(consts[s3_tag_q].code_hi[lane])
+          + PosIntW'(s3_code_carry_q[lane]);
+      for (int off = 0; off < NumOffsets; off++) begin
+        {tap_carry3[lane][off], tap_frac} =
+            {1'b0, s3_code_q[lane]} + {1'b0, consts[s3_tag_q].tap_lo[off]};
+        half3[lane][(off<int'(TAP_P))?off : off+1] = tap_frac[NcoW-1];
+      end
+      half3[lane][TAP_P] = s3_code_q[lane][NcoW-1];
+    end
+    latch_hi3 = consts[s3_tag_q].latch_car_hi;
+    latch_step3 = {latch_hi3[MulHiW-1], latch_hi3} + (MulHiW + 1)'(s3_latch_carry_q);
+    latch_delta3 = s3_latch_delta_q
+        + {{(CycleDeltaW - MulHiW - 1) {latch_step3[MulHiW]}}, latch_step3};
+  end
+
+  logic                                       s4_valid_q;
+  logic                                       s4_first_q;
+  logic                                       s4_last_q;
+  logic                                       s4_tag_q;
+  logic [     GroupBitsW-1:0]                 s4_samples_q;
+  logic [SamplesPerCycle-1:0][  WipeIdxW-1:0] s4_wipe_q;
+  logic [SamplesPerCycle-1:0][   PosIntW-1:0] s4_prompt_q;
+  logic [SamplesPerCycle-1:0][NumOffsets-1:0] s4_tap_carry_q;
+  logic [SamplesPerCycle-1:0][   NumTaps-1:0] s4_half_q;
+  logic                                       s4_latch_q;
+  logic [          LaneW-1:0]                 s4_lane_q;
+  logic [    CycleDeltaW-1:0]                 s4_latch_delta_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s4_valid_q <= 1'b0;
+    end else begin
+      s4_valid_q <= s3_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s3_valid_q) begin
+      s4_first_q <= s3_first_q;
+      s4_last_q <= s3_last_q;
+      s4_tag_q <= s3_tag_q;
+      s4_samples_q <= s3_samples_q;
+      s4_wipe_q <= s3_wipe_q;
+      s4_prompt_q <= prompt3;
+      s4_tap_carry_q <= tap_carry3;
+      s4_half_q <= half3;
+      s4_latch_q <= s3_latch_q;
+      s4_lane_q <= s3_lane_q;
+      s4_latch_delta_q <= latch_delta3;
+    end
+  end
+
+  // Stage 4: tap chip indices, replica values, period start
+  logic [     WindowSpan-1:0]              chips4;
+  logic                                    boc4;
+  logic                                    wrap4;
+  logic [        WinOffW-1:0]              wrap_off4;
+  logic [SamplesPerCycle-1:0][NumTaps-1:0] replica4;
+  logic [SamplesPerCycle-1:0]              past_wrap4;
+  logic [SamplesPerCycle-1:0]              dump_side4;
+  logic [        PosIntW-1:0]              tap_index;
+  logic [        PosIntW-1:0]              latch_prompt4;
+  logic [        PosIntW-1:0]              latch_next_chip4;
+  logic [          ChipW-1:0]              latch_chip4;
+  logic [        PeriodW-1:0]              latch_period4;
+  logic [         CycleW-1:0]              latch_cycles4;
+
+  // Chips past the window read as 0. Only a code word above the
+  // specification's limit can reach them.
+  assign chips4 = {{(WindowSpan - WindowChips) {1'b0}}, slots[s4_tag_q].chips};
+  assign boc4 = slots[s4_tag_q].boc;
+  assign wrap4 = slots[s4_tag_q].wrap;
+  assign wrap_off4 = slots[s4_tag_q].wrap_off;
+
+  always_comb begin
+    for (int lane = 0; lane < SamplesPerCycle; lane++) begin
+      for (int tap = 0; tap < NumTaps; tap++) begin
+        if (tap == int'(TAP_P)) begin
+          tap_index = s4_prompt_q[lane];
+        end else begin
+          tap_index = s4_prompt_q[lane]
+              + consts[s4_tag_q].tap_hi[(tap < int'(TAP_P)) ? tap : tap-1]
+              + PosIntW'(s4_tap_carry_q[lane][(tap < int'(TAP_P)) ? tap : tap-1]);
+        end
+        replica4[lane][tap] = chips4[tap_index] ^ (boc4 & s4_half_q[lane][tap]);
+      end
+      past_wrap4[lane] = wrap4 && (s4_prompt_q[lane] >= wrap_off4);
+    end
+
+    // A start the prompt had passed before the burst still sets the latch's
+    // period, but its dump belonged to the previous burst
+    dump_side4 = consts[s4_tag_q].dump_armed ? past_wrap4 : '0;
+
+    latch_cycles4 = slots[s4_tag_q].car_cycles
+        + {{(CycleW - CycleDeltaW) {s4_latch_delta_q[CycleDeltaW-1]}}, s4_latch_delta_q};
+    latch_prompt4 = s4_prompt_q[s4_lane_q];
+    latch_next_chip4 = latch_prompt4 - wrap_off4;
+    if (past_wrap4[s4_lane_q]) begin
+      latch_chip4   = ChipW'(latch_next_chip4);
+      latch_period4 = consts[s4_tag_q].period_next;
+    end else begin
+      latch_chip4   = slots[s4_tag_q].chip + ChipW'(latch_prompt4);
+      latch_period4 = slots[s4_tag_q].period;
+    end
+  end
+
+  // Latch state, written as the latch group passes stages 3 and 4
+  always_ff @(posedge clk) begin
+    if (s3_valid_q && s3_latch_q) begin
+      latch_parts[s3_tag_q].car_phase <= s3_latch_phase_q;
+      latch_parts[s3_tag_q].code_frac <= s3_code_q[s3_lane_q];
+    end
+    if (s4_valid_q && s4_latch_q) begin
+      latch_parts[s4_tag_q].car_cycles <= latch_cycles4;
+      latch_parts[s4_tag_q].chip <= latch_chip4;
+      latch_parts[s4_tag_q].period <= latch_period4;
+    end
+  end
+
+  logic                                     s5_valid_q;
+  logic                                     s5_first_q;
+  logic                                     s5_last_q;
+  logic                                     s5_tag_q;
+  logic [     GroupBitsW-1:0]               s5_samples_q;
+  logic [SamplesPerCycle-1:0][WipeIdxW-1:0] s5_wipe_q;
+  logic [SamplesPerCycle-1:0][ NumTaps-1:0] s5_replica_q;
+  logic [SamplesPerCycle-1:0]               s5_dump_side_q;
+  logic                                     s5_latch_q;
+  logic [          LaneW-1:0]               s5_lane_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s5_valid_q <= 1'b0;
+    end else begin
+      s5_valid_q <= s4_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s4_valid_q) begin
+      s5_first_q <= s4_first_q;
+      s5_last_q <= s4_last_q;
+      s5_tag_q <= s4_tag_q;
+      s5_samples_q <= s4_samples_q;
+      s5_wipe_q <= s4_wipe_q;
+      s5_replica_q <= replica4;
+      s5_dump_side_q <= dump_side4;
+      s5_latch_q <= s4_latch_q;
+      s5_lane_q <= s4_lane_q;
+    end
+  end
+
+  assign s5_valid = s5_valid_q;
+  assign s5_first = s5_first_q;
+  assign s5_last = s5_last_q;
+  assign s5_tag = s5_tag_q;
+  assign s5_samples = s5_samples_q;
+  assign s5_wipe = s5_wipe_q;
+  assign s5_replica = s5_replica_q;
+  assign s5_dump_side = s5_dump_side_q;
+  assign s5_latch = s5_latch_q;
+  assign s5_lane = s5_lane_q;
+
+endmodule

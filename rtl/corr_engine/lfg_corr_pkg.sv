@@ -1,0 +1,137 @@
+// Private types and helpers of the correlator engine
+package lfg_corr_pkg;
+  import lfg_pkg::*;
+
+  localparam int unsigned NumSlots = 2;
+  localparam int unsigned GroupW = $clog2(GroupsPerBurst);
+  localparam int unsigned LaneW = $clog2(SamplesPerCycle);
+  localparam int unsigned GroupBitsW = 2 * SamplesPerCycle;
+  localparam int unsigned SampleBitsW = WordsPerBlock * WordW;
+  localparam logic [GroupW-1:0] LastGroup = GroupW'(GroupsPerBurst - 1);
+
+  // A position inside the chip window is an 8-bit chip index and a 32-bit
+  // fraction. The integer part of j * word for j < 8 fits in three bits.
+  localparam int unsigned PosIntW = 8;
+  localparam int unsigned MulHiW = 3;
+  localparam logic [PosIntW-1:0] PromptStart = PosIntW'(WindowLead);
+
+  // Carrier cycles gained since the burst start. A group moves the count by
+  // -4 to +4, so 64 groups and the latch lane fit in ten signed bits.
+  localparam int unsigned CycleDeltaW = 10;
+
+  // Taps other than the prompt, in tap_e order with the prompt left out
+  localparam int unsigned NumOffsets = NumTaps - 1;
+  localparam int unsigned OffVeryEarly = 0;
+  localparam int unsigned OffEarly = 1;
+  localparam int unsigned OffLate = 2;
+  localparam int unsigned OffVeryLate = 3;
+
+  // Product and partial sum widths of the eight-sample adder trees
+  localparam int unsigned ProdW = 3;
+  localparam int unsigned PairW = ProdW + 1;
+  localparam int unsigned GroupSumW = ProdW + 3;
+
+  // Descriptor fields kept for the burst
+  typedef struct packed {
+    logic [ChanW-1:0]             chan;
+    logic                         bank;
+    logic [CycleW-1:0]            car_cycles;
+    logic [PhaseW-1:0]            car_phase;
+    logic [CodeFracW-1:0]         code_frac;
+    logic [PeriodW-1:0]           period;
+    logic [ChipW-1:0]             chip;
+    logic [NumSums-1:0][AccW-1:0] acc;
+    logic [EpochW-1:0]            next_epoch;
+    logic                         partial;
+    loop_words_t                  words;
+    logic [SpacingW-1:0]          spacing;
+    logic                         boc;
+    logic                         latch;
+    logic [SampleInBlockW-1:0]    latch_off;
+    logic [WindowChips-1:0]       chips;
+    logic                         wrap;
+    logic [WinOffW-1:0]           wrap_off;
+    code_state_t                  next_code;
+  } slot_t;
+
+  // Per-burst constants made by the setup stages
+  typedef struct packed {
+    logic [SamplesPerCycle-1:0][PhaseW-1:0]    car_lo;
+    logic [PhaseW-1:0]                         latch_car_lo;
+    logic [MulHiW-1:0]                         latch_car_hi;
+    logic [SamplesPerCycle-1:0][CodeFracW-1:0] code_lo;
+    logic [SamplesPerCycle-1:0][MulHiW-1:0]    code_hi;
+    logic [NumOffsets-1:0][CodeFracW-1:0]      tap_lo;
+    logic [NumOffsets-1:0][PosIntW-1:0]        tap_hi;
+    logic [CycleW-1:0]                         end_cycles;
+    logic [PhaseW-1:0]                         end_phase;
+    logic [CodeFracW-1:0]                      end_frac;
+    logic [PeriodW-1:0]                        period_next;
+    logic [EpochW-1:0]                         epoch_next;
+    logic                                      dump_armed;
+  } burst_const_t;
+
+  // Latch state collected as the latch group passes
+  typedef struct packed {
+    logic [CycleW-1:0]    car_cycles;
+    logic [PhaseW-1:0]    car_phase;
+    logic [PeriodW-1:0]   period;
+    logic [ChipW-1:0]     chip;
+    logic [CodeFracW-1:0] code_frac;
+  } latch_part_t;
+
+  // Wiped sample for one carrier phase eighth, both parts in {-3, -1, 1, 3}
+  function automatic logic [1:0][ProdW-1:0] wipe(input logic sign_i, input logic sign_q,
+                                                 input logic [WipeIdxW-1:0] index);
+    logic signed [ProdW-1:0] cos_v;
+    logic signed [ProdW-1:0] sin_v;
+    logic signed [ProdW-1:0] i_cos;
+    logic signed [ProdW-1:0] i_sin;
+    logic signed [ProdW-1:0] q_cos;
+    logic signed [ProdW-1:0] q_sin;
+    logic signed [ProdW-1:0] wiped_i;
+    logic signed [ProdW-1:0] wiped_q;
+    case (index)
+      3'd0: begin
+        cos_v = 3'sd2;
+        sin_v = 3'sd1;
+      end
+      3'd1: begin
+        cos_v = 3'sd1;
+        sin_v = 3'sd2;
+      end
+      3'd2: begin
+        cos_v = -3'sd1;
+        sin_v = 3'sd2;
+      end
+      3'd3: begin
+        cos_v = -3'sd2;
+        sin_v = 3'sd1;
+      end
+      3'd4: begin
+        cos_v = -3'sd2;
+        sin_v = -3'sd1;
+      end
+      3'd5: begin
+        cos_v = -3'sd1;
+        sin_v = -3'sd2;
+      end
+      3'd6: begin
+        cos_v = 3'sd1;
+        sin_v = -3'sd2;
+      end
+      default: begin
+        cos_v = 3'sd2;
+        sin_v = -3'sd1;
+      end
+    endcase
+    i_cos   = sign_i ? -cos_v : cos_v;
+    i_sin   = sign_i ? -sin_v : sin_v;
+    q_cos   = sign_q ? -cos_v : cos_v;
+    q_sin   = sign_q ? -sin_v : sin_v;
+    wiped_i = i_cos + q_sin;
+    wiped_q = q_cos - i_sin;
+    return {wiped_q, wiped_i};
+  endfunction
+
+endpackage

@@ -1,0 +1,240 @@
+// Per-burst constants of the correlator engine, two stages after a slot fills
+//
+// We form j times the carrier and code words for j = 0 to 7 with shifts and
+// one add each, the four tap offsets, and the end-of-burst carrier and code
+// fraction. Every product wider than 32 bits is kept as a 32-bit low word
+// plus a short high part, and the high part is added in the second stage from
+// the first stage's carry. We also work out whether a flagged period start
+// lies beyond the prompt of the sample before the block, since only then may
+// the burst dump it.
+module lfg_corr_setup
+  import lfg_pkg::*;
+  import lfg_corr_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Slot that was just filled
+    input logic                 in_valid,
+    input logic                 in_tag,
+    input logic [    FreqW-1:0] car_fw,
+    input logic [    FreqW-1:0] code_fw,
+    input logic [ SpacingW-1:0] spacing,
+    input logic [   CycleW-1:0] car_cycles,
+    input logic [   PhaseW-1:0] car_phase,
+    input logic [CodeFracW-1:0] code_frac,
+    input logic [  PeriodW-1:0] period,
+    input logic [   EpochW-1:0] next_epoch,
+    input logic                 latch,
+    input logic [    LaneW-1:0] latch_lane,
+    input logic                 wrap,
+    input logic [  WinOffW-1:0] wrap_off,
+
+    // Constants for that slot, one cycle after the first stage
+    output logic         out_valid,
+    output logic         out_tag,
+    output burst_const_t out_const
+);
+
+  localparam int unsigned NcoW = 32;
+  localparam int unsigned BurstShift = SampleInBlockW;
+  localparam int unsigned EndHighW = BurstShift;
+
+  // First stage
+  logic [NcoW-1:0] car_x3;
+  logic [NcoW-1:0] car_x5;
+  logic [NcoW-1:0] car_x7;
+  logic            car_c3;
+  logic            car_c5;
+  logic            car_b7;
+  logic [NcoW-1:0] code_x3;
+  logic [NcoW-1:0] code_x5;
+  logic [NcoW-1:0] code_x7;
+  logic            code_c3;
+  logic            code_c5;
+  logic            code_b7;
+  logic [NcoW-1:0] delay_one;
+  logic [NcoW-1:0] delay_two;
+  logic [NcoW-1:0] neg_one;
+  logic [NcoW-1:0] neg_two;
+  logic [NcoW-1:0] end_phase;
+  logic            end_carry;
+  logic [NcoW-1:0] end_frac;
+  logic            frac_below_word;
+
+  always_comb begin
+    {car_c3, car_x3} = {1'b0, car_fw << 1} + {1'b0, car_fw};
+    {car_c5, car_x5} = {1'b0, car_fw << 2} + {1'b0, car_fw};
+    {car_b7, car_x7} = {1'b0, car_fw << 3} - {1'b0, car_fw};
+
+    {code_c3, code_x3} = {1'b0, code_fw << 1} + {1'b0, code_fw};
+    {code_c5, code_x5} = {1'b0, code_fw << 2} + {1'b0, code_fw};
+    {code_b7, code_x7} = {1'b0, code_fw << 3} - {1'b0, code_fw};
+
+    delay_one = {spacing, 16'b0};
+    delay_two = {spacing[SpacingW-2:0], 17'b0};
+    neg_one = NcoW'(0) - delay_one;
+    neg_two = NcoW'(0) - delay_two;
+
+    {end_carry, end_phase} = {1'b0, car_phase} + {1'b0, car_fw << BurstShift};
+    end_frac = code_frac + (code_fw << BurstShift);
+
+    // P(-1) lies in window chip 1 instead of 2 when the fraction is below the code word
+    frac_below_word = (code_frac < code_fw);
+  end
+
+  logic                 s1_valid_q;
+  logic                 s1_tag_q;
+  logic [     NcoW-1:0] s1_car_fw_q;
+  logic [     NcoW-1:0] s1_code_fw_q;
+  logic [     NcoW-1:0] s1_car_x3_q;
+  logic [     NcoW-1:0] s1_car_x5_q;
+  logic [     NcoW-1:0] s1_car_x7_q;
+  logic [          2:0] s1_car_carry_q;
+  logic [     NcoW-1:0] s1_code_x3_q;
+  logic [     NcoW-1:0] s1_code_x5_q;
+  logic [     NcoW-1:0] s1_code_x7_q;
+  logic [          2:0] s1_code_carry_q;
+  logic [ SpacingW-1:0] s1_spacing_q;
+  logic [     NcoW-1:0] s1_neg_one_q;
+  logic [     NcoW-1:0] s1_neg_two_q;
+  logic [   CycleW-1:0] s1_car_cycles_q;
+  logic [   PhaseW-1:0] s1_end_phase_q;
+  logic                 s1_end_carry_q;
+  logic [CodeFracW-1:0] s1_end_frac_q;
+  logic [  PeriodW-1:0] s1_period_next_q;
+  logic [   EpochW-1:0] s1_epoch_next_q;
+  logic [    LaneW-1:0] s1_lane_q;
+  logic                 s1_wrap_q;
+  logic [  WinOffW-1:0] s1_wrap_off_q;
+  logic                 s1_frac_below_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s1_valid_q <= 1'b0;
+    end else begin
+      s1_valid_q <= in_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_valid) begin
+      s1_tag_q <= in_tag;
+      s1_car_fw_q <= car_fw;
+      s1_code_fw_q <= code_fw;
+      s1_car_x3_q <= car_x3;
+      s1_car_x5_q <= car_x5;
+      s1_car_x7_q <= car_x7;
+      s1_car_carry_q <= {!car_b7, car_c5, car_c3};
+      s1_code_x3_q <= code_x3;
+      s1_code_x5_q <= code_x5;
+      s1_code_x7_q <= code_x7;
+      s1_code_carry_q <= {!code_b7, code_c5, code_c3};
+      s1_spacing_q <= spacing;
+      s1_neg_one_q <= neg_one;
+      s1_neg_two_q <= neg_two;
+      s1_car_cycles_q <= car_cycles;
+      s1_end_phase_q <= end_phase;
+      s1_end_carry_q <= end_carry;
+      s1_end_frac_q <= end_frac;
+      s1_period_next_q <= period + PeriodW'(1);
+      s1_epoch_next_q <= next_epoch + EpochW'(latch);
+      s1_lane_q <= latch_lane;
+      s1_wrap_q <= wrap;
+      s1_wrap_off_q <= wrap_off;
+      s1_frac_below_q <= frac_below_word;
+    end
+  end
+
+  // Second stage: high parts
+  logic [         MulHiW-1:0]             car_sign;
+  logic [         MulHiW-1:0]             car_hi4;
+  logic [         MulHiW-1:0]             car_hi8;
+  logic [         MulHiW-1:0]             car_hi3;
+  logic [         MulHiW-1:0]             code_hi2;
+  logic [         MulHiW-1:0]             code_hi4;
+  logic [         MulHiW-1:0]             code_hi8;
+  logic [         MulHiW-1:0]             code_hi3;
+  logic [SamplesPerCycle-1:0][MulHiW-1:0] car_hi;
+  logic                                   spacing_top;
+  logic [         EndHighW:0]             end_step;
+  logic [        PosIntW-1:0]             prior_int;
+
+  always_comb begin
+    car_sign = {MulHiW{s1_car_fw_q[NcoW-1]}};
+    car_hi4 = {s1_car_fw_q[NcoW-1], s1_car_fw_q[NcoW-1], s1_car_fw_q[NcoW-2]};
+    car_hi8 = s1_car_fw_q[NcoW-1-:MulHiW];
+    car_hi3 = car_sign + car_sign + MulHiW'(s1_car_carry_q[0]);
+
+    code_hi2 = MulHiW'(s1_code_fw_q[NcoW-1]);
+    code_hi4 = MulHiW'(s1_code_fw_q[NcoW-1-:2]);
+    code_hi8 = s1_code_fw_q[NcoW-1-:MulHiW];
+    code_hi3 = code_hi2 + MulHiW'(s1_code_carry_q[0]);
+
+    out_const.car_lo[0] = '0;
+    out_const.car_lo[1] = s1_car_fw_q;
+    out_const.car_lo[2] = s1_car_fw_q << 1;
+    out_const.car_lo[3] = s1_car_x3_q;
+    out_const.car_lo[4] = s1_car_fw_q << 2;
+    out_const.car_lo[5] = s1_car_x5_q;
+    out_const.car_lo[6] = s1_car_x3_q << 1;
+    out_const.car_lo[7] = s1_car_x7_q;
+    car_hi[0] = '0;
+    car_hi[1] = car_sign;
+    car_hi[2] = car_sign;
+    car_hi[3] = car_hi3;
+    car_hi[4] = car_hi4;
+    car_hi[5] = car_hi4 + car_sign + MulHiW'(s1_car_carry_q[1]);
+    car_hi[6] = {car_hi3[MulHiW-2:0], s1_car_x3_q[NcoW-1]};
+    car_hi[7] = car_hi8 + ~car_sign + MulHiW'(s1_car_carry_q[2]);
+    out_const.latch_car_lo = out_const.car_lo[s1_lane_q];
+    out_const.latch_car_hi = car_hi[s1_lane_q];
+
+    out_const.code_lo[0] = '0;
+    out_const.code_lo[1] = s1_code_fw_q;
+    out_const.code_lo[2] = s1_code_fw_q << 1;
+    out_const.code_lo[3] = s1_code_x3_q;
+    out_const.code_lo[4] = s1_code_fw_q << 2;
+    out_const.code_lo[5] = s1_code_x5_q;
+    out_const.code_lo[6] = s1_code_x3_q << 1;
+    out_const.code_lo[7] = s1_code_x7_q;
+    out_const.code_hi[0] = '0;
+    out_const.code_hi[1] = '0;
+    out_const.code_hi[2] = code_hi2;
+    out_const.code_hi[3] = code_hi3;
+    out_const.code_hi[4] = code_hi4;
+    out_const.code_hi[5] = code_hi4 + MulHiW'(s1_code_carry_q[1]);
+    out_const.code_hi[6] = {code_hi3[MulHiW-2:0], s1_code_x3_q[NcoW-1]};
+    out_const.code_hi[7] = code_hi8 + {MulHiW{1'b1}} + MulHiW'(s1_code_carry_q[2]);
+
+    // Offsets +2d, +d, -d, -2d. The negative ones borrow from the chip
+    // index unless the fraction is zero.
+    spacing_top = s1_spacing_q[SpacingW-1];
+    out_const.tap_lo[OffVeryEarly] = {s1_spacing_q[SpacingW-2:0], 17'b0};
+    out_const.tap_lo[OffEarly] = {s1_spacing_q, 16'b0};
+    out_const.tap_lo[OffLate] = s1_neg_one_q;
+    out_const.tap_lo[OffVeryLate] = s1_neg_two_q;
+    out_const.tap_hi[OffVeryEarly] = PosIntW'(spacing_top);
+    out_const.tap_hi[OffEarly] = '0;
+    out_const.tap_hi[OffLate] = (s1_spacing_q == '0) ? '0 : '1;
+    out_const.tap_hi[OffVeryLate] = ~PosIntW'(spacing_top)
+        + PosIntW'(s1_spacing_q[SpacingW-2:0] == '0);
+
+    out_const.end_phase = s1_end_phase_q;
+    end_step = {s1_car_fw_q[NcoW-1], s1_car_fw_q[NcoW-1-:EndHighW]}
+        + (EndHighW + 1)'(s1_end_carry_q);
+    out_const.end_cycles = s1_car_cycles_q
+        + {{(CycleW - EndHighW - 1) {end_step[EndHighW]}}, end_step};
+    out_const.end_frac = s1_end_frac_q;
+    out_const.period_next = s1_period_next_q;
+    out_const.epoch_next = s1_epoch_next_q;
+
+    // Chip index of P(-1), and a start at or behind it was dumped by the previous burst
+    prior_int = PromptStart - PosIntW'(s1_frac_below_q);
+    out_const.dump_armed = s1_wrap_q && (PosIntW'(s1_wrap_off_q) > prior_int);
+  end
+
+  assign out_valid = s1_valid_q;
+  assign out_tag   = s1_tag_q;
+
+endmodule

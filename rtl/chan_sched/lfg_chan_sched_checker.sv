@@ -61,20 +61,20 @@ module lfg_chan_sched_checker
   logic [NumEngines-1:0] refused;
 
   // One channel is never in flight on both engines
-  assert property (@(posedge clk) disable iff (!rst_n) (inflight[0] & inflight[1]) == '0)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) (inflight[0] & inflight[1]) == '0)
   else begin
     failures++;
     $error("channel in flight on both engines");
   end
 
   // One writer per part of the context in any cycle
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({eng_wr_wb, eng_wr_seq}))
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) $onehot0({eng_wr_wb, eng_wr_seq}))
   else begin
     failures++;
     $error("engine-state RAM has two writers in one cycle");
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({loop_wr_upd, loop_wr_seq}))
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) $onehot0({loop_wr_upd, loop_wr_seq}))
   else begin
     failures++;
     $error("loop-word RAM has two writers in one cycle");
@@ -82,7 +82,7 @@ module lfg_chan_sched_checker
 
   for (genvar engine = 0; engine < NumEngines; engine++) begin : g_engine
     // Write-backs come only for a burst in flight on that engine
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
         wb_valid[engine] |-> (wb_chan[engine] < ChanW'(NumChannels)) &&
                              inflight[engine][wb_chan[engine]])
     else begin
@@ -91,7 +91,7 @@ module lfg_chan_sched_checker
     end
 
     // An issued channel is not in flight anywhere
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
         issue[engine] |-> !inflight[0][pick_chan[engine]] && !inflight[1][pick_chan[engine]])
     else begin
       failures++;
@@ -99,7 +99,7 @@ module lfg_chan_sched_checker
     end
 
     // Descriptor handshake
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
         desc_valid[engine] && !desc_ready[engine] |=> desc_valid[engine] && $stable(
         desc[engine]
     ))
@@ -109,7 +109,7 @@ module lfg_chan_sched_checker
     end
 
     // Window request handshake and one request outstanding
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
         chip_req_valid[engine] && !chip_req_ready[engine] |=>
         chip_req_valid[engine] && $stable(
         chip_req[engine]
@@ -120,7 +120,7 @@ module lfg_chan_sched_checker
     end
 
     // Ring reads hold the address until granted
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
         ring_req[engine] && !ring_gnt[engine] |=> ring_req[engine] && $stable(
         ring_addr[engine]
     ))
@@ -129,7 +129,7 @@ module lfg_chan_sched_checker
       $error("engine %0d ring read dropped or changed", engine);
     end
 
-    assert property (@(posedge clk) disable iff (!rst_n) ring_req[engine] |->
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1) ring_req[engine] |->
         ring_addr[engine] < RingAddrW'(RingWords))
     else begin
       failures++;
@@ -138,7 +138,7 @@ module lfg_chan_sched_checker
 
     logic [1:0] chip_outstanding;
     always_ff @(posedge clk) begin
-      if (!rst_n) begin
+      if (rst_n !== 1'b1) begin
         chip_outstanding <= '0;
       end else begin
         chip_outstanding <= chip_outstanding + 2'(chip_req_valid[engine] && chip_req_ready[engine])
@@ -146,14 +146,14 @@ module lfg_chan_sched_checker
       end
     end
 
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
         chip_rsp_valid[engine] |-> chip_outstanding != '0)
     else begin
       failures++;
       $error("engine %0d window response without a request", engine);
     end
 
-    assert property (@(posedge clk) disable iff (!rst_n) chip_outstanding <= 2'd1)
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1) chip_outstanding <= 2'd1)
     else begin
       failures++;
       $error("engine %0d has more than one window request outstanding", engine);
@@ -186,14 +186,14 @@ module lfg_chan_sched_checker
         end
       end
 
-      assert property (@(posedge clk) disable iff (!rst_n) waited <= bound)
+      assert property (@(posedge clk) disable iff (rst_n !== 1'b1) waited <= bound)
       else begin
         failures++;
         $error("channel %0d ready on engine %0d for %0d cycles", chan, engine, waited);
       end
 
       // In-flight flags are set only by an issue and cleared only by a landed write-back
-      assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      assert property (@(posedge clk) disable iff (rst_n !== 1'b1) $rose(
           inflight[engine][chan]
       ) |-> $past(
           issue[engine] && (pick_chan[engine] == ChanW'(chan))
@@ -203,7 +203,7 @@ module lfg_chan_sched_checker
         $error("channel %0d in flight without an issue", chan);
       end
 
-      assert property (@(posedge clk) disable iff (!rst_n) $fell(
+      assert property (@(posedge clk) disable iff (rst_n !== 1'b1) $fell(
           inflight[engine][chan]
       ) |-> $past(
           wb_land[engine] && (wb_land_chan[engine] == ChanW'(chan))
@@ -217,7 +217,7 @@ module lfg_chan_sched_checker
 
   // Per-channel bounds
   for (genvar chan = 0; chan < NumChannels; chan++) begin : g_bounds
-    assert property (@(posedge clk) disable iff (!rst_n) ($signed(
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1) ($signed(
         evt_count[chan]
     ) >= -2) && ($signed(
         evt_count[chan]
@@ -227,7 +227,7 @@ module lfg_chan_sched_checker
       $error("channel %0d event count %0d out of range", chan, $signed(evt_count[chan]));
     end
 
-    assert property (@(posedge clk) disable iff (!rst_n) ($signed(
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1) ($signed(
         lag[chan]
     ) >= -1) && ($signed(
         lag[chan]
@@ -241,19 +241,19 @@ module lfg_chan_sched_checker
   end
 
   // Sequencer handshakes
-  assert property (@(posedge clk) disable iff (!rst_n) stamp_ack |-> stamp_req ##1 !stamp_ack)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) stamp_ack |-> stamp_req ##1 !stamp_ack)
   else begin
     failures++;
     $error("stamp answered without a request");
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n) wr_ack |-> wr_req ##1 !wr_ack)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) wr_ack |-> wr_req ##1 !wr_ack)
   else begin
     failures++;
     $error("context write answered without a request");
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n) rd_valid |-> rd_req ##1 !rd_valid)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) rd_valid |-> rd_req ##1 !rd_valid)
   else begin
     failures++;
     $error("context read answered without a request");
@@ -269,7 +269,7 @@ module lfg_chan_sched_checker
     end
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n) reg_wait < 7'(RegTimeout))
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) reg_wait < 7'(RegTimeout))
   else begin
     failures++;
     $error("register access not answered in %0d cycles", RegTimeout);

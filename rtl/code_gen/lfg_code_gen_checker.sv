@@ -42,7 +42,7 @@ module lfg_code_gen_checker
 
   // Request and response counts
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (rst_n !== 1'b1) begin
       accepted0_q <= '0;
       answered0_q <= '0;
       accepted1_q <= '0;
@@ -69,36 +69,36 @@ module lfg_code_gen_checker
 
   // Engine ports
   a_chip0_response_bound :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       chip0_req_valid && chip0_req_ready |-> ##[1:ResponseLimit] chip0_rsp_valid);
   a_chip1_response_bound :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       chip1_req_valid && chip1_req_ready |-> ##[1:ResponseLimit] chip1_rsp_valid);
   a_chip0_one_response :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       chip0_rsp_valid |-> (accepted0_q != answered0_q));
   a_chip1_one_response :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       chip1_rsp_valid |-> (accepted1_q != answered1_q));
   a_chip0_one_open :
-  assert property (@(posedge clk) disable iff (!rst_n) (accepted0_q - answered0_q) <= 1);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) (accepted0_q - answered0_q) <= 1);
   a_chip1_one_open :
-  assert property (@(posedge clk) disable iff (!rst_n) (accepted1_q - answered1_q) <= 1);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) (accepted1_q - answered1_q) <= 1);
   a_chip0_advance :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       chip0_req_valid && chip0_req_ready |-> (chip0_req.advance < WinOffW'(WindowChips)) &&
       (chip0_req.chan < ChanW'(NumChannels)));
   a_chip1_advance :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       chip1_req_valid && chip1_req_ready |-> (chip1_req.advance < WinOffW'(WindowChips)) &&
       (chip1_req.chan < ChanW'(NumChannels)));
   a_chip0_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       chip0_req_valid && !chip0_req_ready |=> chip0_req_valid && $stable(
       chip0_req
   ));
   a_chip1_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       chip1_req_valid && !chip1_req_ready |=> chip1_req_valid && $stable(
       chip1_req
   ));
@@ -109,31 +109,31 @@ module lfg_code_gen_checker
 
   // Seek and register bus
   a_seek_response :
-  assert property (@(posedge clk) disable iff (!rst_n) seek_rsp_valid |-> seek_open_q);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) seek_rsp_valid |-> seek_open_q);
   a_seek_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) seek_age_q < SeekLimit);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) seek_age_q < SeekLimit);
   a_reg_ack_with_req :
-  assert property (@(posedge clk) disable iff (!rst_n) reg_ack |-> reg_req);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) reg_ack |-> reg_req);
   a_reg_ack_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) reg_ack |=> !reg_ack);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) reg_ack |=> !reg_ack);
   a_reg_ack_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) reg_age_q < AckLimit);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) reg_age_q < AckLimit);
 
   // Shared RAM ports
   a_cfg_one_reader :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(cfg_gnt));
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) $onehot0(cfg_gnt));
   a_cfg_grant_asked :
-  assert property (@(posedge clk) disable iff (!rst_n) (cfg_gnt & ~cfg_req) == '0);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) (cfg_gnt & ~cfg_req) == '0);
   a_cfg_grant_given :
-  assert property (@(posedge clk) disable iff (!rst_n) (cfg_req != '0) |-> (cfg_gnt != '0));
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) (cfg_req != '0) |-> (cfg_gnt != '0));
   a_cfg_write_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       cfg_wr_en |-> ((CfgAddrW + 1)'(cfg_wr_addr) < (CfgAddrW + 1)'(CfgEntries)));
   a_code_one_user :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(code_gnt));
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) $onehot0(code_gnt));
   a_code_grant_asked :
-  assert property (@(posedge clk) disable iff (!rst_n) (code_gnt & ~code_req) == '0);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) (code_gnt & ~code_req) == '0);
   a_code_grant_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) (code_gnt != '0) |-> code_ram_ready);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) (code_gnt != '0) |-> code_ram_ready);
 
 endmodule

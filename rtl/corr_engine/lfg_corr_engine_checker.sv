@@ -88,7 +88,7 @@ module lfg_corr_engine_checker
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (rst_n !== 1'b1) begin
       used_q <= '0;
       started_q <= '0;
       seen_dump_q <= '0;
@@ -135,7 +135,7 @@ module lfg_corr_engine_checker
 
   // Descriptor handshake
   a_desc_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       desc_valid && !desc_ready |=> desc_valid && $stable(
       desc
   ))
@@ -146,27 +146,27 @@ module lfg_corr_engine_checker
   else $error("engine %0d: desc_ready during reset", EngineId);
 
   a_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) accept |-> !used_q[tail_q])
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) accept |-> !used_q[tail_q])
   else $error("engine %0d: third descriptor taken", EngineId);
 
   a_code_word :
-  assert property (@(posedge clk) disable iff (!rst_n) accept |-> desc.words.code_fw <= CodeWordMax)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) accept |-> desc.words.code_fw <= CodeWordMax)
   else $error("engine %0d: code word above the specification's limit", EngineId);
 
   a_distinct_chan :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       accept |-> !(used_q[head_q] && chan_q[head_q] == desc.chan)
               && !(used_q[second] && chan_q[second] == desc.chan))
   else $error("engine %0d: channel %0d issued while in flight", EngineId, desc.chan);
 
   // Write-back, exactly one per descriptor and after its events
   a_wb_owner :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       wb_valid |-> used_q[head_q] && wb.chan == chan_q[head_q])
   else $error("engine %0d: write-back with no matching descriptor", EngineId);
 
   a_wb_complete :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       wb_valid |-> seen_dump_q[head_q] == want_dump_q[head_q]
               && seen_latch_q[head_q] == want_latch_q[head_q]
               && wb.events == 2'(want_dump_q[head_q]) + 2'(want_latch_q[head_q]))
@@ -174,74 +174,74 @@ module lfg_corr_engine_checker
     $error("engine %0d: write-back of channel %0d before or without its events", EngineId, wb.chan);
 
   a_wb_after_events :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       wb_valid && evt_valid |-> !(owned && owner == head_q))
   else $error("engine %0d: event in the write-back cycle", EngineId);
 
   a_wb_latency :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       used_q[head_q] |-> age_q[head_q] <= AgeW'(MaxWbAge))
   else $error("engine %0d: burst not written back in %0d cycles", EngineId, MaxWbAge);
 
   a_known_control :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !$isunknown(
       {desc_ready, wb_valid, busy, evt_valid}
   ))
   else $error("engine %0d: unknown value on a control port", EngineId);
 
   a_known_wb :
-  assert property (@(posedge clk) disable iff (!rst_n) wb_valid |-> !$isunknown(wb))
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) wb_valid |-> !$isunknown(wb))
   else $error("engine %0d: unknown write-back field", EngineId);
 
   a_known_evt :
-  assert property (@(posedge clk) disable iff (!rst_n) evt_valid |-> !$isunknown(evt))
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) evt_valid |-> !$isunknown(evt))
   else $error("engine %0d: unknown event field", EngineId);
 
   // Events: owned, in burst order, at most one dump and one latch, and in sample order
   a_evt_owner :
-  assert property (@(posedge clk) disable iff (!rst_n) evt_valid |-> owned)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) evt_valid |-> owned)
   else $error("engine %0d: event of channel %0d with no burst in flight", EngineId, evt.chan);
 
   a_evt_later_burst :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       evt_valid && owned && owner == second |-> seen_dump_q[head_q] == want_dump_q[head_q]
                                              && seen_latch_q[head_q] == want_latch_q[head_q])
   else $error("engine %0d: event of the next burst before the current one finished", EngineId);
 
   a_one_dump :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       evt_valid && owned && evt.kind == EVT_DUMP |-> want_dump_q[owner] && !seen_dump_q[owner])
   else $error("engine %0d: unexpected or second dump", EngineId);
 
   a_one_latch :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       evt_valid && owned && evt.kind == EVT_LATCH |-> want_latch_q[owner] && !seen_latch_q[owner])
   else $error("engine %0d: unexpected or second latch", EngineId);
 
   a_dump_before_latch :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       evt_valid && owned && evt.kind == EVT_LATCH && want_dump_q[owner]
           && dump_at_q[owner] <= {1'b0, latch_at_q[owner]} |-> seen_dump_q[owner])
   else $error("engine %0d: latch ahead of a dump at or before its sample", EngineId);
 
   a_latch_before_dump :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       evt_valid && owned && evt.kind == EVT_DUMP && want_latch_q[owner]
           && {1'b0, latch_at_q[owner]} < dump_at_q[owner] |-> seen_latch_q[owner])
   else $error("engine %0d: dump ahead of an earlier latch", EngineId);
 
   // Busy: 64 cycles per burst, and a waiting burst starts within four idle cycles
   a_busy_run :
-  assert property (@(posedge clk) disable iff (!rst_n) busy_run_q <= RunW'(BurstCycles))
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) busy_run_q <= RunW'(BurstCycles))
   else $error("engine %0d: busy for more than %0d cycles", EngineId, BurstCycles);
 
   a_busy_whole :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       !busy && busy_q |-> busy_run_q == RunW'(BurstCycles))
   else $error("engine %0d: busy run shorter than a burst", EngineId);
 
   a_idle_gap :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       !busy && busy_q && unstarted != 2'd0 |-> ##[1:MaxIdle] busy)
   else $error("engine %0d: more than %0d idle cycles with a burst waiting", EngineId, MaxIdle);
 

@@ -11,7 +11,7 @@ module lfg_loop_cfg
 (
     input  logic                              clk,
     input  logic                              rst_n,
-           lfg_reg_if.unit                    regs,
+           lfg_reg_if.unit                    reg_bus,
            lfg_bank_if.unit                   bank,
     input  logic            [NumChannels-1:0] chan_active,
     input  logic                              pipe_a_req,
@@ -134,11 +134,11 @@ module lfg_loop_cfg
   always_comb begin
     logic [7:0] offset;
     logic [7:0] chan_field;
-    offset = regs.addr[7:0];
-    chan_field = regs.addr[15:8];
+    offset = reg_bus.addr[7:0];
+    chan_field = reg_bus.addr[15:8];
     req_chan = ChanW'(chan_field);
     req_idx = reg_idx_e'(offset[6:2]);
-    req_bad = (regs.addr[1:0] != 2'd0) || !offset[7] || (offset[6:2] >= 5'(NumRegs))
+    req_bad = (reg_bus.addr[1:0] != 2'd0) || !offset[7] || (offset[6:2] >= 5'(NumRegs))
         || (32'(chan_field) >= NumChannels);
   end
 
@@ -233,13 +233,13 @@ module lfg_loop_cfg
 
   always_comb begin
     for (int i = 0; i < RegW / 8; i++) begin
-      strobe_mask[8*i+:8] = {8{regs.wstrb[i]}};
+      strobe_mask[8*i+:8] = {8{reg_bus.wstrb[i]}};
     end
     current_word = read_reg(idx_q, cfg_a, cfg_b);
-    merged_word = (current_word & ~strobe_mask) | (regs.wdata & strobe_mask);
+    merged_word = (current_word & ~strobe_mask) | (reg_bus.wdata & strobe_mask);
     write_blocked = pending_q[ChanIdxW'(chan_q)] || (bank.flip_valid && (bank.flip_chan == chan_q))
         || (bank.active[ChanIdxW'(chan_q)] == shadow_q);
-    write_ok = regs.write && !write_blocked && legal(idx_q, merged_word);
+    write_ok = reg_bus.write && !write_blocked && legal(idx_q, merged_word);
 
     new_a = cfg_a;
     new_b = cfg_b;
@@ -321,7 +321,7 @@ module lfg_loop_cfg
           if (copy_found) begin
             chan_q  <= copy_chan;
             state_q <= CFG_COPY_READ;
-          end else if (regs.req) begin
+          end else if (reg_bus.req) begin
             chan_q <= req_chan;
             idx_q <= req_idx;
             shadow_q <= !bank.active[ChanIdxW'(req_chan)];
@@ -341,8 +341,8 @@ module lfg_loop_cfg
         end
         CFG_ACCESS_DONE: begin
           ack_q   <= 1'b1;
-          err_q   <= regs.write && !write_ok;
-          rdata_q <= regs.write ? '0 : current_word;
+          err_q   <= reg_bus.write && !write_ok;
+          rdata_q <= reg_bus.write ? '0 : current_word;
           if (a_wr_en) valid_a_q[a_wr_addr] <= 1'b1;
           if (b_wr_en) valid_b_q[b_wr_addr] <= 1'b1;
           state_q <= CFG_GAP;
@@ -365,10 +365,10 @@ module lfg_loop_cfg
     end
   end
 
-  assign regs.ack = ack_q;
-  assign regs.err = err_q;
-  assign regs.rdata = rdata_q;
-  assign copy_pending = pending_q;
+  assign reg_bus.ack   = ack_q;
+  assign reg_bus.err   = err_q;
+  assign reg_bus.rdata = rdata_q;
+  assign copy_pending  = pending_q;
 
   // Bank RAMs
   lfg_ram_2p #(

@@ -18,7 +18,7 @@ module lfg_loop_proc
            lfg_latch_if.loop                 latch,
            lfg_loop_init_if.loop             init,
            lfg_bank_if.unit                  bank,
-           lfg_reg_if.unit                   regs,
+           lfg_reg_if.unit                   reg_bus,
     output logic                             lock_lost_valid,
     output logic                 [ChanW-1:0] lock_lost_chan
 );
@@ -174,7 +174,7 @@ module lfg_loop_proc
   lfg_loop_cfg u_cfg (
       .clk         (clk),
       .rst_n       (rst_n),
-      .regs        (regs),
+      .reg_bus     (reg_bus),
       .bank        (bank),
       .chan_active (busy_q | queued_any),
       .pipe_a_req  (issue.valid),

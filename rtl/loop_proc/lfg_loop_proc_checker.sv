@@ -25,25 +25,25 @@ module lfg_loop_proc_checker
 
   // The event FIFOs never refuse an event
   a_fifo0_space :
-  assert property (@(posedge clk) disable iff (!rst_n) push0 |-> !full0);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) push0 |-> !full0);
   a_fifo1_space :
-  assert property (@(posedge clk) disable iff (!rst_n) push1 |-> !full1);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) push1 |-> !full1);
 
   // An event issues only when its channel has nothing in the pipeline
   a_scoreboard :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       issue_valid |-> (32'(issue_chan) < NumChannels) && !busy[ChanIdxW'(issue_chan)]);
 
   // Every dump and latch retires exactly once, a fixed time after it issued
   a_retire_once :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       issue_valid && (issue_kind != LOOP_INIT) |-> ##StageRetire retire_valid
       && (retire_chan == $past(
       issue_chan, StageRetire
   )));
 
   a_retire_issued :
-  assert property (@(posedge clk) disable iff (!rst_n) retire_valid |-> $past(
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) retire_valid |-> $past(
       issue_valid, StageRetire
   ) && ($past(
       issue_kind, StageRetire
@@ -51,18 +51,18 @@ module lfg_loop_proc_checker
 
   // A loop update belongs to the event retiring with it
   a_upd_with_retire :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       upd_valid |-> retire_valid && (retire_chan == upd_chan) && !latch_valid);
 
   // Code word clamp
   a_code_word_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) upd_valid |-> upd_code_fw <= CodeWordMax);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) upd_valid |-> upd_code_fw <= CodeWordMax);
 
   // Parked latches never overrun their buffer
   int unsigned parked;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (rst_n !== 1'b1) begin
       parked <= 0;
     end else begin
       parked <= parked + 32'(park_push) - 32'(park_pop);
@@ -70,9 +70,9 @@ module lfg_loop_proc_checker
   end
 
   a_park_space :
-  assert property (@(posedge clk) disable iff (!rst_n) park_push |-> parked < LatchBufDepth);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) park_push |-> parked < LatchBufDepth);
 
   a_park_order :
-  assert property (@(posedge clk) disable iff (!rst_n) park_pop |-> parked > 0 || park_push);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) park_pop |-> parked > 0 || park_push);
 
 endmodule

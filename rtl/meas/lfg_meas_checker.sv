@@ -61,7 +61,7 @@ module lfg_meas_checker
 
   default clocking @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
+  default disable iff (rst_n !== 1'b1);
 
   typedef struct {
     logic [NumChannels-1:0] expected;
@@ -141,7 +141,7 @@ module lfg_meas_checker
 
   // Epoch view
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (rst_n !== 1'b1) begin
       open_view.delete();
       published_index.delete();
       dropped_index.delete();
@@ -200,7 +200,7 @@ module lfg_meas_checker
   // Published units: one index, never twice, every expected channel present
   // or halted, records in ascending channel order
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (rst_n !== 1'b1) begin
       in_unit     <= 1'b0;
       beats_left  <= 0;
       beat_number <= 0;

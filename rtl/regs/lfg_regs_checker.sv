@@ -33,7 +33,7 @@ module lfg_regs_checker
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
+  default disable iff (rst_n !== 1'b1);
 
   // APB
   a_reset_not_ready :

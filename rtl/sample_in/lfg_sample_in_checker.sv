@@ -62,7 +62,7 @@ module lfg_sample_in_checker
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
+  default disable iff (rst_n !== 1'b1);
 
   // FIFO heads
   for (genvar band = 0; band < NumBands; band++) begin : g_band
@@ -144,7 +144,7 @@ module lfg_sample_in_checker
 
   // Reference counters
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (rst_n !== 1'b1) begin
       words_in_block_q <= '0;
       slot_seen_q      <= 1'b0;
       restarted_q      <= 1'b0;

@@ -31,7 +31,7 @@ module lfg_tb_loop_proc;
       .latch          (latch),
       .init           (init),
       .bank           (bank),
-      .regs           (regs),
+      .reg_bus        (regs),
       .lock_lost_valid(lock_lost_valid),
       .lock_lost_chan (lock_lost_chan)
   );

@@ -1,0 +1,2 @@
+rtl/top/lfg_reg_unmapped.sv
+rtl/top/lfg_top.sv

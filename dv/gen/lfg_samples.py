@@ -1,0 +1,171 @@
+#!/usr/bin/env python3
+"""One-bit complex sample streams for both bands, with the truth about every satellite."""
+
+import argparse
+import json
+import math
+import sys
+from pathlib import Path
+
+import numpy as np
+
+sys.path.insert(0, str(Path(__file__).resolve().parent.parent / "model"))
+
+from lfg_model import codes  # noqa: E402
+from lfg_model.code import CodeGenerator, CodeRam, SOURCE_MEMORY  # noqa: E402
+from lfg_model.ring import pack_words, SAMPLES_PER_BLOCK  # noqa: E402
+
+SAMPLE_RATE = 40.92e6
+CARRIER_HZ = (1575.42e6, 1176.45e6)
+CHIP_RATE = {"bpsk1": 1.023e6, "boc11": 1.023e6, "bpsk10": 10.23e6}
+
+
+def default_scenario(rng):
+    """Three satellites on band 0 and two on band 1, one of each signal family."""
+    ram = CodeRam()
+    e1_pilot = codes.random_chips(rng, 4092)
+    ram.load_code(0, e1_pilot)
+    satellites = [
+        {"name": "L1CA-A", "band": 0, "mode": "bpsk1", "cn0": 48.0, "code_phase": 123.25, "doppler": 1830.0,
+         "doppler_rate": -0.9, "carrier_phase": 0.1,
+         "components": [{"code": codes.gold_config(rng), "quadrature": False, "share": 1.0,
+                         "periods_per_bit": 20}]},
+        {"name": "L1CA-B", "band": 0, "mode": "bpsk1", "cn0": 44.0, "code_phase": 871.6, "doppler": -2415.5,
+         "doppler_rate": 0.4, "carrier_phase": 0.7,
+         "components": [{"code": codes.gold_config(rng, galois_a=True, galois_b=True), "quadrature": False,
+                         "share": 1.0, "periods_per_bit": 20}]},
+        {"name": "E1C", "band": 0, "mode": "boc11", "cn0": 46.0, "code_phase": 3900.4, "doppler": 640.0,
+         "doppler_rate": 0.0, "carrier_phase": 0.35,
+         "components": [{"code": codes.memory_config(4092, 0, 25, codes.random_secondary(rng, 25)),
+                         "quadrature": False, "share": 1.0, "periods_per_bit": 0}]},
+    ]
+    for index, (phase, doppler) in enumerate(((5000.5, -1210.0), (9321.75, 3005.0))):
+        satellites.append({
+            "name": f"L5-{index}", "band": 1, "mode": "bpsk10", "cn0": 47.0 - 2 * index, "code_phase": phase,
+            "doppler": doppler, "doppler_rate": 0.6 * (1 - 2 * index), "carrier_phase": 0.2 + 0.3 * index,
+            "components": [
+                {"code": codes.truncated_config(rng, 13, 10230, 8190, 10230, sec_len=10,
+                                                sec_code=codes.random_secondary(rng, 10)),
+                 "quadrature": False, "share": 0.5, "periods_per_bit": 10},
+                {"code": codes.truncated_config(rng, 13, 10230, 8190, 10230, sec_len=20,
+                                                sec_code=codes.random_secondary(rng, 20)),
+                 "quadrature": True, "share": 0.5, "periods_per_bit": 0},
+            ]})
+    return satellites, ram
+
+
+def component_signal(component, satellite, ticks, ram, rng, bits_count):
+    """Spread and modulated +1/-1 replica of one component at each tick (before the carrier)."""
+    config = component["code"]
+    generator = CodeGenerator(config, ram)
+    primary = np.array(generator.primary_chips(), dtype=np.int64)
+    length = config.length
+    band = satellite["band"]
+    chip_rate = CHIP_RATE[satellite["mode"]]
+    time = ticks / SAMPLE_RATE
+    extra = satellite["doppler"] * time + 0.5 * satellite["doppler_rate"] * time * time
+    position = satellite["code_phase"] + chip_rate * (time + extra / CARRIER_HZ[band])
+    whole = np.floor(position).astype(np.int64)
+    period = whole // length
+    chip = whole - period * length
+    sec_bits = np.array([(config.sec_code >> k) & 1 for k in range(config.sec_len)], dtype=np.int64)
+    value = primary[chip] ^ sec_bits[period % config.sec_len]
+    if component["periods_per_bit"]:
+        if "data_bits" not in component:
+            component["data_bits"] = [int(b) for b in rng.integers(0, 2, size=bits_count)]
+        data = component["data_bits"]
+        value ^= np.array(data, dtype=np.int64)[(period // component["periods_per_bit"]) % len(data)]
+    replica = 1.0 - 2.0 * value
+    if satellite["mode"] == "boc11":
+        replica *= np.where(position - whole < 0.5, 1.0, -1.0)
+    return replica
+
+
+def generate(satellites, ram, samples, seed):
+    rng = np.random.default_rng(seed + 1000)
+    ticks = np.arange(samples, dtype=np.float64)
+    streams = []
+    for band in range(2):
+        noise = rng.standard_normal(samples) + 1j * rng.standard_normal(samples)
+        signal = np.zeros(samples, dtype=np.complex128)
+        for satellite in (s for s in satellites if s["band"] == band):
+            amplitude = math.sqrt(2.0 * 10 ** (satellite["cn0"] / 10) / SAMPLE_RATE)
+            time = ticks / SAMPLE_RATE
+            cycles = (satellite["carrier_phase"] + satellite["doppler"] * time
+                      + 0.5 * satellite["doppler_rate"] * time * time)
+            carrier = np.exp(2j * np.pi * cycles)
+            for component in satellite["components"]:
+                replica = component_signal(component, satellite, ticks, ram, rng, 64)
+                rotation = 1j if component["quadrature"] else 1.0
+                signal += amplitude * math.sqrt(component["share"]) * rotation * replica * carrier
+        total = signal + noise
+        sign_i = (total.real < 0).astype(np.uint8)
+        sign_q = (total.imag < 0).astype(np.uint8)
+        streams.append((sign_i, sign_q))
+    return streams
+
+
+def nco_start(satellite, component_index, tick):
+    """NCO words and prompt position that follow a satellite's truth at a given tick."""
+    component = satellite["components"][component_index]
+    length = component["code"]["length"] if isinstance(component["code"], dict) else component["code"].length
+    time = tick / SAMPLE_RATE
+    doppler = satellite["doppler"] + satellite["doppler_rate"] * time
+    extra = satellite["doppler"] * time + 0.5 * satellite["doppler_rate"] * time * time
+    position = satellite["code_phase"] + satellite["chip_rate"] * (time + extra / satellite["carrier_hz"])
+    cycles = satellite["carrier_phase"] + satellite["doppler"] * time + 0.5 * satellite["doppler_rate"] * time ** 2
+    whole = math.floor(position)
+    period, chip = divmod(whole, length)
+    code_fw = satellite["chip_rate"] * (1 + doppler / satellite["carrier_hz"]) / SAMPLE_RATE
+    return {
+        "carrier": int(round(cycles * 2 ** 32)) & ((1 << 64) - 1),
+        "car_fw": int(round(doppler / SAMPLE_RATE * 2 ** 32)) & 0xFFFFFFFF,
+        "period": int(period),
+        "chip": int(chip),
+        "code_frac": int((position - whole) * 2 ** 32) & 0xFFFFFFFF,
+        "code_fw": int(round(code_fw * 2 ** 32)),
+    }
+
+
+def truth(satellites, ram):
+    entries = []
+    for satellite in satellites:
+        entry = {key: value for key, value in satellite.items() if key != "components"}
+        entry["chip_rate"] = CHIP_RATE[satellite["mode"]]
+        entry["carrier_hz"] = CARRIER_HZ[satellite["band"]]
+        entry["components"] = []
+        for component in satellite["components"]:
+            config = component["code"]
+            item = {"code": codes.config_to_dict(config), "quadrature": component["quadrature"],
+                    "share": component["share"], "periods_per_bit": component["periods_per_bit"],
+                    "data_bits": component.get("data_bits", [])}
+            if config.source == SOURCE_MEMORY:
+                chips = CodeGenerator(config, ram).primary_chips()
+                item["memory_chips"] = "".join(str(c) for c in chips)
+            entry["components"].append(item)
+        entries.append(entry)
+    return entries
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--ms", type=float, default=4.0, help="length in milliseconds, rounded up to blocks")
+    parser.add_argument("--out", type=Path, default=Path("."))
+    args = parser.parse_args(argv)
+
+    rng = np.random.default_rng(args.seed)
+    satellites, ram = default_scenario(rng)
+    samples = int(math.ceil(args.ms * 1e-3 * SAMPLE_RATE / SAMPLES_PER_BLOCK)) * SAMPLES_PER_BLOCK
+    streams = generate(satellites, ram, samples, args.seed)
+    args.out.mkdir(parents=True, exist_ok=True)
+    for band, (sign_i, sign_q) in enumerate(streams):
+        words = pack_words(sign_i, sign_q)
+        (args.out / f"band{band}.hex").write_text("".join(f"{word:032x}\n" for word in words))
+    record = {"seed": args.seed, "sample_rate": SAMPLE_RATE, "samples": samples, "satellites": truth(satellites, ram)}
+    (args.out / "truth.json").write_text(json.dumps(record, indent=1) + "\n")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,234 @@
+"""Correlator engine model: one burst of 512 samples of one channel."""
+
+from dataclasses import dataclass, field
+
+import numpy as np
+
+from .code import CodeState, WINDOW_CHIPS, WINDOW_LEAD
+
+MASK32 = (1 << 32) - 1
+MASK64 = (1 << 64) - 1
+ACC_W = 24
+ACC_MASK = (1 << ACC_W) - 1
+SAMPLES_PER_BLOCK = 512
+WORDS_PER_BLOCK = 8
+SAMPLES_PER_WORD = 64
+NUM_TAPS = 5
+NUM_SUMS = 2 * NUM_TAPS
+CODE_WORD_MAX = 0x4400_0000
+SPACING_MIN = 3277
+SPACING_MAX = 32768
+
+WIPE_COS = (2, 1, -1, -2, -2, -1, 1, 2)
+WIPE_SIN = (1, 2, 2, 1, -1, -2, -2, -1)
+
+# Tap order VE, E, P, L, VL and their multiples of the spacing
+TAP_STEPS = (2, 1, 0, -1, -2)
+TAP_P = 2
+
+DUMP = 0
+LATCH = 1
+
+
+def signed(value, width):
+    value &= (1 << width) - 1
+    return value - (1 << width) if value >> (width - 1) else value
+
+
+def sign_extend_64(word):
+    return signed(word, 32) & MASK64
+
+
+@dataclass(frozen=True)
+class EngineState:
+    car_cycles: int = 0
+    car_phase: int = 0
+    code_frac: int = 0
+    code: CodeState = field(default_factory=CodeState)
+    acc: tuple = (0,) * NUM_SUMS
+    next_epoch: int = 0
+    partial: bool = False
+
+    @property
+    def carrier(self):
+        return (self.car_cycles << 32) | self.car_phase
+
+
+@dataclass(frozen=True)
+class Burst:
+    chan: int
+    bank: int
+    block: int
+    state: EngineState
+    car_fw: int
+    code_fw: int
+    spacing: int
+    boc: bool
+    latch: bool
+    latch_off: int
+    window: object
+    samples: tuple
+
+
+@dataclass(frozen=True)
+class DumpEvent:
+    chan: int
+    bank: int
+    period: int
+    partial: bool
+    sums: tuple
+    kind: int = DUMP
+
+
+@dataclass(frozen=True)
+class LatchEvent:
+    chan: int
+    bank: int
+    epoch: int
+    car_cycles: int
+    car_phase: int
+    code_period: int
+    chip: int
+    code_frac: int
+    car_fw: int
+    code_fw: int
+    kind: int = LATCH
+
+
+@dataclass(frozen=True)
+class WriteBack:
+    chan: int
+    state: EngineState
+    events: int
+
+
+@dataclass
+class BurstResult:
+    events: list
+    writeback: WriteBack
+    dump_sample: int = -1
+
+
+def chips_advanced(code_frac, code_fw):
+    """Chips the window base moves in one burst."""
+    return (code_frac + SAMPLES_PER_BLOCK * code_fw) >> 32
+
+
+def prompt_position(code_frac, code_fw, sample):
+    return (WINDOW_LEAD << 32) + code_frac + sample * code_fw
+
+
+def dump_sample(burst):
+    """Sample n with P(n-1) >> 32 < W <= P(n) >> 32 for a flagged period start W, or -1.
+
+    P(-1) is the prompt of the block's previous sample, so a start the prompt reached before the
+    burst is not dumped again, and one beyond P(511) is left to the next burst."""
+    if not burst.window.wrap:
+        return -1
+    start = burst.window.wrap_off
+    state = burst.state
+    previous = (prompt_position(state.code_frac, burst.code_fw, 0) - burst.code_fw) >> 32
+    for sample in range(SAMPLES_PER_BLOCK):
+        current = prompt_position(state.code_frac, burst.code_fw, sample) >> 32
+        if previous < start <= current:
+            return sample
+        previous = current
+    return -1
+
+
+def tap_sums(burst, split):
+    """Sums of the ten products over the samples before the split and from it on (all before for -1)."""
+    state = burst.state
+    samples = np.arange(SAMPLES_PER_BLOCK, dtype=np.uint64)
+    raw = np.frombuffer(b"".join(word.to_bytes(16, "little") for word in burst.samples), dtype=np.uint8)
+    bits = np.unpackbits(raw, bitorder="little").astype(np.int64)
+    i_values = 1 - 2 * bits[0::2]
+    q_values = 1 - 2 * bits[1::2]
+
+    carrier = np.uint64(state.carrier) + samples * np.uint64(sign_extend_64(burst.car_fw))
+    index = ((carrier & np.uint64(MASK32)) >> np.uint64(29)).astype(np.int64)
+    cos = np.array(WIPE_COS)[index]
+    sin = np.array(WIPE_SIN)[index]
+    wiped_i = i_values * cos + q_values * sin
+    wiped_q = q_values * cos - i_values * sin
+
+    prompt = (WINDOW_LEAD << 32) + state.code_frac + samples.astype(np.int64) * burst.code_fw
+    chips = np.array([burst.window.chip(offset) for offset in range(WINDOW_CHIPS)], dtype=np.int64)
+    first = slice(0, split if split >= 0 else SAMPLES_PER_BLOCK)
+    rest = slice(split if split >= 0 else SAMPLES_PER_BLOCK, SAMPLES_PER_BLOCK)
+    before = []
+    after = []
+    for step in TAP_STEPS:
+        position = prompt + step * burst.spacing * (1 << 16)
+        chip = chips[position >> 32]
+        if burst.boc:
+            chip = chip ^ ((position >> 31) & 1)
+        replica = 1 - 2 * chip
+        for product in (wiped_i * replica, wiped_q * replica):
+            before.append(int(product[first].sum()))
+            after.append(int(product[rest].sum()))
+    return before, after
+
+
+def run_burst(burst):
+    """Events and write-back of one burst, as the specification's correlator arithmetic gives them."""
+    state = burst.state
+    window = burst.window
+    carrier_step = sign_extend_64(burst.car_fw)
+    split = dump_sample(burst)
+
+    before, after = tap_sums(burst, split)
+
+    events = []
+    dump = None
+    partial = state.partial
+    if split >= 0:
+        totals = tuple((state.acc[k] + before[k]) & ACC_MASK for k in range(NUM_SUMS))
+        dump = DumpEvent(burst.chan, burst.bank, state.code.period, state.partial, totals)
+        new_acc = tuple(value & ACC_MASK for value in after)
+        partial = False
+    else:
+        new_acc = tuple((state.acc[k] + before[k]) & ACC_MASK for k in range(NUM_SUMS))
+
+    latch = None
+    if burst.latch:
+        latch = make_latch(burst)
+    if dump and latch:
+        events = [latch, dump] if burst.latch_off < split else [dump, latch]
+    else:
+        events = [event for event in (dump, latch) if event]
+
+    new_state = EngineState(
+        car_cycles=((state.carrier + SAMPLES_PER_BLOCK * carrier_step) & MASK64) >> 32,
+        car_phase=(state.carrier + SAMPLES_PER_BLOCK * carrier_step) & MASK32,
+        code_frac=(state.code_frac + SAMPLES_PER_BLOCK * burst.code_fw) & MASK32,
+        code=window.next,
+        acc=new_acc,
+        next_epoch=(state.next_epoch + (1 if burst.latch else 0)) & MASK32,
+        partial=partial,
+    )
+    return BurstResult(events, WriteBack(burst.chan, new_state, len(events)), split)
+
+
+def make_latch(burst):
+    """State applied to sample L; the chip counts from a flagged period start once the prompt has passed it."""
+    state = burst.state
+    sample = burst.latch_off
+    carrier = (state.carrier + sample * sign_extend_64(burst.car_fw)) & MASK64
+    prompt = prompt_position(state.code_frac, burst.code_fw, sample)
+    offset = prompt >> 32
+    if burst.window.wrap and offset >= burst.window.wrap_off:
+        chip = offset - burst.window.wrap_off
+        period = (state.code.period + 1) & MASK32
+    else:
+        chip = state.code.chip + offset
+        period = state.code.period
+    return LatchEvent(burst.chan, burst.bank, state.next_epoch, carrier >> 32, carrier & MASK32, period, chip,
+                      prompt & MASK32, burst.car_fw, burst.code_fw)
+
+
+def start_state(base, code_frac=0, carrier=0, next_epoch=0, partial=True):
+    """Context of a channel that starts with its window base at a given code state."""
+    return EngineState(carrier >> 32 & MASK32, carrier & MASK32, code_frac, base, (0,) * NUM_SUMS, next_epoch,
+                       partial)
+

@@ -1,0 +1,181 @@
+"""Register addresses and fields for tests."""
+
+RO = "RO"
+RW = "RW"
+WO = "WO"
+W1C = "W1C"
+
+# Global registers and interrupts
+ID = 0x000
+BUILD = 0x004
+SCRATCH = 0x008
+TICK_LO = 0x00C
+TICK_HI = 0x010
+TIME_STATUS = 0x014
+ID_VALUE = 0x4C464701
+BUILD_FULL = 0x0004_8060
+BUILD_REDUCED = 0x0001_1010
+
+EPOCH_STATUS = 0x100
+EPOCH_ENABLE = 0x104
+SNAP_STATUS = 0x108
+SNAP_ENABLE = 0x10C
+ACQ_STATUS = 0x110
+ACQ_ENABLE = 0x114
+CHAN_STATUS = 0x118
+CHAN_ENABLE = 0x11C
+TIME_IRQ_STATUS = 0x120
+TIME_IRQ_ENABLE = 0x124
+ERROR_STATUS = 0x128
+ERROR_ENABLE = 0x12C
+CHAN_PENDING = (0x140, 0x144, 0x148)
+CHAN_MASK = (0x150, 0x154, 0x158)
+
+# Sample input
+BAL_CTRL = 0x200
+BAL_SEQ = 0x204
+BAL_I_L1 = 0x208
+BAL_Q_L1 = 0x20C
+BAL_I_L5 = 0x210
+BAL_Q_L5 = 0x214
+WORD_LOST = 0x218
+
+# DMA rings, 0x40 apart
+RING_BASE = 0x300
+RING_STRIDE = 0x40
+RING_REGS = {
+    "BASE_LO": 0x00,
+    "BASE_HI": 0x04,
+    "SIZE": 0x08,
+    "WR_PTR": 0x0C,
+    "RD_PTR": 0x10,
+    "CTRL": 0x14,
+    "STATUS": 0x18,
+    "THRESHOLD": 0x1C,
+    "DROPS": 0x20,
+    "FILL": 0x24,
+}
+
+# Measurement unit
+EPOCH_CTRL = 0x400
+EPOCH_PERIOD = 0x404
+EPOCH_FRAC = 0x408
+EPOCH_FIRST_LO = 0x40C
+EPOCH_FIRST_HI = 0x410
+GRID_STATUS = 0x414
+NEXT_INDEX = 0x418
+NEXT_TICK_LO = 0x41C
+NEXT_TICK_HI = 0x420
+PUBLISHED = 0x424
+DROPPED = 0x428
+SEQ_CMD = 0x440
+SEQ_STATUS = 0x444
+SEQ_STAMP_LO = 0x448
+SEQ_STAMP_HI = 0x44C
+SEQ_EPOCH = 0x450
+
+# Scheduler page
+SCHED_CYCLES = 0x1000
+SCHED_BUSY = (0x1004, 0x1008)
+SCHED_BURSTS = (0x100C, 0x1010)
+SCHED_MAX_LAG = 0x1014
+SCHED_CTRL = 0x1018
+
+# Unit windows
+MEAS_BASE = 0x400
+TIME_BASE = 0x500
+ACQ_BASE = 0x600
+RESTORE_SLOT = 0x800
+RESTORE_SLOT_WORDS = 64
+SCHED_BASE = 0x1000
+
+# Channel windows
+CHANNEL_BASE = 0x10000
+CHANNEL_STRIDE = 0x100
+
+CMD = 0x00
+STATUS = 0x04
+STAMP_LO = 0x08
+STAMP_HI = 0x0C
+CFG = 0x10
+SPACING = 0x14
+LAG = 0x18
+NEXT_EPOCH = 0x1C
+
+CODE_CFG = 0x40
+CODE_LEN = 0x44
+MEM_BASE = 0x48
+LFSR_A_FB = 0x4C
+LFSR_A_OUT = 0x50
+LFSR_A_SEED = 0x54
+LFSR_A_RESET = 0x58
+LFSR_B_FB = 0x5C
+LFSR_B_OUT = 0x60
+LFSR_B_SEED = 0x64
+LFSR_B_RESET = 0x68
+SEC_LEN = 0x6C
+SEC_CODE = (0x70, 0x74, 0x78, 0x7C)
+
+CODE_RESET_VALUES = {
+    CODE_CFG: 0,
+    CODE_LEN: 1023,
+    MEM_BASE: 0,
+    LFSR_A_FB: 0,
+    LFSR_A_OUT: 0,
+    LFSR_A_SEED: 0,
+    LFSR_A_RESET: 1023,
+    LFSR_B_FB: 0,
+    LFSR_B_OUT: 0,
+    LFSR_B_SEED: 0,
+    LFSR_B_RESET: 1023,
+    SEC_LEN: 1,
+    SEC_CODE[0]: 0,
+    SEC_CODE[1]: 0,
+    SEC_CODE[2]: 0,
+    SEC_CODE[3]: 0,
+}
+
+# Loop processor part of the channel window
+LOOP_CFG = 0x80
+BIT_START = 0x84
+PLL_K = (0x88, 0x8C, 0x90)
+FLL_K = (0x94, 0x98)
+DLL_K = (0x9C, 0xA0)
+AID = 0xA4
+LOCK_CFG = 0xA8
+LOCK_THR = 0xAC
+CN0_CFG = 0xB0
+CN0_OFFSET = 0xB4
+CN0_THR = 0xB8
+BS_THR = 0xBC
+
+# Channel window parts
+SCHED_PART = range(0x00, 0x40)
+CODE_PART = range(0x40, 0x80)
+LOOP_PART = range(0x80, 0xE0)
+RECONFIG_PART = range(0xE0, 0x100)
+
+# Code RAM window, APB word a holds bits 32 (a mod 8) up of RAM word a / 8
+CODE_RAM_BASE = 0x20000
+CODE_RAM_APB_WORDS = 8192
+
+# Scheduler CFG fields
+SIG_BPSK1 = 0
+SIG_BOC11 = 1
+SIG_BPSK10 = 2
+
+
+def channel(chan, offset):
+    return CHANNEL_BASE + CHANNEL_STRIDE * chan + offset
+
+
+def ring(index, name):
+    return RING_BASE + RING_STRIDE * index + RING_REGS[name]
+
+
+def code_ram(apb_word):
+    return CODE_RAM_BASE + 4 * apb_word
+
+
+def sched_cfg(band, engine, mode):
+    return (band & 1) | ((engine & 1) << 1) | ((mode & 3) << 2)

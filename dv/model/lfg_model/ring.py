@@ -1,0 +1,97 @@
+"""Sample words, tick tags, blocks and ring slots."""
+
+from dataclasses import dataclass
+
+import numpy as np
+
+TICK_W = 48
+TICK_MASK = (1 << TICK_W) - 1
+BLOCK_W = 39
+BLOCK_MASK = (1 << BLOCK_W) - 1
+SAMPLES_PER_WORD = 64
+WORDS_PER_BLOCK = 8
+SAMPLES_PER_BLOCK = SAMPLES_PER_WORD * WORDS_PER_BLOCK
+RING_BLOCKS = 160
+RING_WORDS = RING_BLOCKS * WORDS_PER_BLOCK
+
+
+def tick_before(first, second):
+    """True when tick first is before tick second, modulo 2^48."""
+    return bool(((first - second) & TICK_MASK) >> (TICK_W - 1))
+
+
+def block_before(first, second):
+    return bool(((first - second) & BLOCK_MASK) >> (BLOCK_W - 1))
+
+
+def pack_word(sign_i, sign_q):
+    """One 128-bit word from 64 sign bits per part (1 means -1)."""
+    word = 0
+    for index in range(SAMPLES_PER_WORD):
+        word |= (int(sign_i[index]) & 1) << (2 * index)
+        word |= (int(sign_q[index]) & 1) << (2 * index + 1)
+    return word
+
+
+def pack_words(sign_i, sign_q):
+    """Words of a whole stream; the length must be a multiple of 64."""
+    sign_i = np.asarray(sign_i, dtype=np.uint8)
+    sign_q = np.asarray(sign_q, dtype=np.uint8)
+    if len(sign_i) % SAMPLES_PER_WORD or len(sign_i) != len(sign_q):
+        raise ValueError("stream length must be a whole number of words")
+    pairs = np.empty(2 * len(sign_i), dtype=np.uint8)
+    pairs[0::2] = sign_i
+    pairs[1::2] = sign_q
+    packed = np.packbits(pairs.reshape(-1, 2 * SAMPLES_PER_WORD), axis=1, bitorder="little")
+    return [int.from_bytes(row.tobytes(), "little") for row in packed]
+
+
+def unpack_word(word):
+    """Sign bits (I, Q) of the 64 samples of one word."""
+    sign_i = [(word >> (2 * index)) & 1 for index in range(SAMPLES_PER_WORD)]
+    sign_q = [(word >> (2 * index + 1)) & 1 for index in range(SAMPLES_PER_WORD)]
+    return sign_i, sign_q
+
+
+def word_tick(word_number):
+    return (word_number * SAMPLES_PER_WORD) & TICK_MASK
+
+
+def block_of_tick(tick):
+    return (tick >> 9) & BLOCK_MASK
+
+
+def tag_in_sequence(previous, tag):
+    return tag == (previous + SAMPLES_PER_WORD) & TICK_MASK
+
+
+@dataclass
+class RingSlotCounter:
+    """Ring slot of the block being written; its own counter, never derived from the block number."""
+
+    slot: int = 0
+    word: int = 0
+
+    def address(self):
+        return self.slot * WORDS_PER_BLOCK + self.word
+
+    def advance(self):
+        """Move past one written word pair; returns True when a block completes."""
+        self.word += 1
+        if self.word < WORDS_PER_BLOCK:
+            return False
+        self.word = 0
+        self.slot = 0 if self.slot + 1 == RING_BLOCKS else self.slot + 1
+        return True
+
+
+def ring_address(slot, word_in_block):
+    return slot * WORDS_PER_BLOCK + word_in_block
+
+
+def block_words(words, block, first_word=0):
+    """The eight words of a block from a stream whose first word is word number first_word."""
+    start = block * WORDS_PER_BLOCK - first_word
+    if start < 0 or start + WORDS_PER_BLOCK > len(words):
+        raise IndexError(f"block {block} is outside the stream")
+    return tuple(words[start:start + WORDS_PER_BLOCK])

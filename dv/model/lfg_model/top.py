@@ -1,0 +1,239 @@
+"""Chain runner for the top level: samples, rings, bursts, engine, loops, epochs and records."""
+
+import json
+from dataclasses import dataclass, field
+from pathlib import Path
+
+from . import codes, regs
+from .code import CodeConfig, CodeGenerator, CodeRam, SOURCE_MEMORY
+from .engine import Burst, EngineState, NUM_SUMS, DUMP, run_burst, chips_advanced
+from .loop import LoopConfig, LoopProcessor, gain_register
+from .meas import EpochGrid, StateImage, propagate, observable, epoch_unit
+from .ring import block_words
+
+SAMPLE_RATE = 40.92e6
+WINDOW_ADVANCE_MASK = 0xFF
+MODE_NAMES = {"bpsk1": regs.SIG_BPSK1, "boc11": regs.SIG_BOC11, "bpsk10": regs.SIG_BPSK10}
+ACTIVE_AFTER_START = 1
+
+
+@dataclass
+class ChannelPlan:
+    """One channel as software sets it up: configuration, start image and the block it starts on."""
+
+    chan: int
+    band: int
+    engine: int
+    mode: int
+    spacing: int
+    code: CodeConfig
+    loop: LoopConfig
+    image: StateImage
+    block: int
+    stop_block: int = None
+
+    @property
+    def boc(self):
+        return self.mode == regs.SIG_BOC11
+
+
+@dataclass
+class ChannelRun:
+    plan: ChannelPlan
+    next_epoch: int = 0
+    observables: dict = field(default_factory=dict)
+    dumps: list = field(default_factory=list)
+    last_block: int = -1
+
+
+class Chain:
+    """Tracks every planned channel through its blocks; channels never interact, so each runs alone."""
+
+    def __init__(self, band_words, ram, grid, plans):
+        self.band_words = band_words
+        self.ram = ram
+        self.grid = grid
+        self.plans = plans
+        self.loop = LoopProcessor()
+        self.runs = {}
+        self.trace = []
+
+    def run(self, last_block):
+        for plan in self.plans:
+            self.runs[plan.chan] = self.run_channel(plan, last_block)
+        return self.runs
+
+    def run_channel(self, plan, last_block):
+        generator = CodeGenerator(plan.code, self.ram)
+        moved = propagate(plan.image, plan.block)
+        if moved is None:
+            raise ValueError(f"channel {plan.chan}: source tick out of range")
+        image = plan.image
+        base = generator.seek(image.chip, image.sec, image.period, moved.advance)
+        next_epoch = self.grid.first_at_or_after(512 * plan.block)
+        state = EngineState(moved.car_cycles, moved.car_phase, moved.code_frac, base, (0,) * NUM_SUMS, next_epoch,
+                            True)
+        self.loop.banks[plan.chan][ACTIVE_AFTER_START] = plan.loop
+        self.loop.active[plan.chan] = ACTIVE_AFTER_START
+        self.loop.init(plan.chan, image.car_fw, image.code_fw)
+        car_fw, code_fw = image.car_fw, image.code_fw
+        result = ChannelRun(plan, next_epoch)
+        final = last_block if plan.stop_block is None else min(last_block, plan.stop_block - 1)
+        for block in range(plan.block, final + 1):
+            tick = self.grid.tick(state.next_epoch)
+            latch = tick >> 9 == block
+            if (tick >> 9) < block:
+                raise ValueError(f"channel {plan.chan} missed epoch {state.next_epoch} at tick {tick}")
+            advance = chips_advanced(state.code_frac, code_fw) & WINDOW_ADVANCE_MASK
+            window = generator.window(state.code, advance)
+            samples = block_words(self.band_words[plan.band], block)
+            burst = Burst(plan.chan, ACTIVE_AFTER_START, block, state, car_fw, code_fw, plan.spacing, plan.boc,
+                          latch, tick & 511 if latch else 0, window, samples)
+            outcome = run_burst(burst)
+            state = outcome.writeback.state
+            for event in outcome.events:
+                answer = self.loop.event(event)
+                if event.kind == DUMP:
+                    result.dumps.append((block, outcome.dump_sample, event.period))
+                    self.trace.append(f"D {event.chan} {event.period} {int(event.partial)} "
+                                      + " ".join(f"{value & 0xFFFFFF:x}" for value in event.sums))
+                    if answer.update is not None:
+                        car_fw, code_fw = answer.update.car_fw, answer.update.code_fw
+                        self.trace.append(f"U {event.chan} {car_fw:x} {code_fw:x}")
+                else:
+                    result.observables[event.epoch] = observable(answer)
+                    self.trace.append(f"L {event.chan} {event.epoch} {event.car_cycles:x} {event.car_phase:x} "
+                                      f"{event.code_period} {event.chip} {event.code_frac:x}")
+            result.last_block = block
+        return result
+
+    def epoch_units(self, last_index, drops=0, first_index=None):
+        """Expected epoch units up to last_index, in order; stops at the first one that is not complete."""
+        units = []
+        index = self.grid.first_index if first_index is None else first_index
+        while index <= last_index:
+            tick = self.grid.tick(index)
+            members = [run for run in self.runs.values()
+                       if 512 * run.plan.block <= tick
+                       and (run.plan.stop_block is None or tick < 512 * run.plan.stop_block)]
+            missing = [run.plan.chan for run in members if index not in run.observables]
+            if missing:
+                raise ValueError(f"epoch {index} at tick {tick} lacks channels {missing}")
+            units.append((index, tick, epoch_unit(index, tick, drops, [run.observables[index] for run in members])))
+            index += 1
+        return units
+
+
+# Scenario helpers for the top-level tests
+def load_samples(folder):
+    folder = Path(folder)
+    words = [[int(line, 16) for line in (folder / f"band{band}.hex").read_text().split()] for band in range(2)]
+    truth = json.loads((folder / "truth.json").read_text())
+    return words, truth
+
+
+def truth_ram(truth):
+    """Code RAM holding every memory code of the sample file."""
+    ram = CodeRam()
+    for satellite in truth["satellites"]:
+        for component in satellite["components"]:
+            config = codes.config_from_dict(component["code"])
+            if config.source == SOURCE_MEMORY:
+                ram.load_code(config.mem_base, [int(chip) for chip in component["memory_chips"]])
+    return ram
+
+
+def truth_image(satellite, component_index, t_src, nco_start):
+    """Start image that follows a satellite's truth at tick t_src."""
+    start = nco_start(satellite, component_index, t_src)
+    config = codes.config_from_dict(satellite["components"][component_index]["code"])
+    carrier = start["carrier"]
+    return StateImage(t_src=t_src, car_phase=carrier & 0xFFFFFFFF, car_cycles=(carrier >> 32) & 0xFFFFFFFF,
+                      chip=start["chip"], code_frac=start["code_frac"], period=start["period"] & 0xFFFFFFFF,
+                      sec=start["period"] % config.sec_len, car_fw=start["car_fw"], code_fw=start["code_fw"])
+
+
+def loop_config(mode, component, integration_ms, periods_per_bit, side_peak=False):
+    """Third-order 10 Hz PLL, 10 Hz FLL and 1 Hz DLL gains for the integration time."""
+    period_ms = {"bpsk1": 1.0, "boc11": 4.0, "bpsk10": 1.0}[mode]
+    lengths = (1, 2, 4, 5, 10, 20)
+    periods = max(1, round(integration_ms / period_ms))
+    int_code = lengths.index(periods)
+    bit_code = lengths.index(periods_per_bit) if periods_per_bit else 5
+    t = periods * period_ms * 1e-3
+    u = 2 ** 24 / SAMPLE_RATE
+    w = 10.0 / 0.7845
+    v = 10.0 / 0.53
+    wc = 1.0 / 0.53
+    q = 0.375
+    carrier_hz = 1176.45e6 if mode == "bpsk10" else 1575.42e6
+    chip_rate = 10.23e6 if mode == "bpsk10" else 1.023e6
+    config = LoopConfig(
+        order=3, component=component, int_code=int_code, bit_code=bit_code, bit_source=0, bit_start=0,
+        pll_k1=gain_register(2.4 * w * u), pll_k2=gain_register(1.1 * w * w * t * u),
+        pll_k3=gain_register(min(w ** 3 * t * t * u * 2 ** 16, 65535.0)),
+        fll_k1=gain_register(1.414 * v * u), fll_k2=gain_register(min(v * v * t * u * 2 ** 16, 65535.0)),
+        dll_k1=gain_register(1.414 * wc * q * u * 2), dll_k2=gain_register(wc * wc * t * q * u * 2),
+        aid=gain_register(2 ** 8 * chip_rate / carrier_hz), side_peak=side_peak)
+    if config.aid[1] < 8:
+        config.aid = (config.aid[0] >> (8 - config.aid[1]), 8)
+    return config
+
+
+class Script:
+    """Commands for the top-level testbench (see its script reader)."""
+
+    def __init__(self):
+        self.lines = []
+
+    def add(self, *words):
+        self.lines.append(" ".join(f"{w:x}" if isinstance(w, int) else str(w) for w in words))
+
+    def note(self, text):
+        self.lines.append(f"M {text}")
+
+    def write(self, address, value, strobe=0xF):
+        self.add("W", address, value & 0xFFFFFFFF, strobe)
+
+    def read(self, address, value, mask=0xFFFFFFFF):
+        self.add("R", address, value & 0xFFFFFFFF, mask)
+
+    def program_channel(self, plan):
+        self.write(regs.channel(plan.chan, regs.CFG), regs.sched_cfg(plan.band, plan.engine, plan.mode))
+        self.write(regs.channel(plan.chan, regs.SPACING), plan.spacing)
+        for offset, value in plan.code.registers():
+            self.write(regs.channel(plan.chan, offset), value)
+        for offset, value in plan.loop.registers():
+            self.write(regs.channel(plan.chan, offset), value)
+
+    def load_code_ram(self, ram, config):
+        words = (config.length + 255) // 256
+        for apb_word, value in ram.apb_words(config.mem_base, config.mem_base + words - 1):
+            self.write(regs.code_ram(apb_word), value)
+
+    def restore_slot(self, image):
+        for index, value in enumerate(image.words()):
+            self.write(regs.RESTORE_SLOT + 4 * index, value)
+
+    def start(self, plan, next_epoch):
+        """Stamp while the writer is early in the block before B_eff, so B_eff is known here."""
+        self.add("B", plan.block - 1, 1, 5)
+        self.add("S", plan.chan, 0, plan.block, next_epoch)
+
+    def grid(self, grid, enable=True):
+        self.write(0x404, grid.period)
+        self.write(0x408, grid.frac)
+        self.write(0x40C, grid.first & 0xFFFFFFFF)
+        self.write(0x410, grid.first >> 32)
+        self.write(0x400, 1 if enable else 0)
+
+    def save(self, path):
+        Path(path).write_text("\n".join(self.lines) + "\n")
+
+
+def save_units(path, units):
+    lines = []
+    for index, tick, beats in units:
+        lines.append(f"U {len(beats)}")
+        lines += [f"{beat:032x}" for beat in beats]
+    Path(path).write_text("\n".join(lines) + "\n")

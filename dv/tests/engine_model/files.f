@@ -1,0 +1,13 @@
+-f rtl/common/common.f
+-f rtl/macros/macros.f
+rtl/pkg/lfg_pkg.sv
+rtl/if/lfg_bank_if.sv
+rtl/if/lfg_burst_if.sv
+rtl/if/lfg_chip_if.sv
+rtl/if/lfg_evt_if.sv
+rtl/if/lfg_seek_if.sv
+rtl/if/lfg_reg_if.sv
+-f rtl/code_gen/code_gen_sim.f
+-f rtl/corr_engine/corr_engine.f
+-f rtl/corr_engine/corr_engine_sim.f
+dv/tests/engine_model/tb_engine.sv

@@ -1,0 +1,306 @@
+#!/usr/bin/env python3
+"""Writes the engine test's setup, burst inputs and expected events and write-backs from the model."""
+
+import argparse
+import os
+import sys
+from pathlib import Path
+
+import numpy as np
+
+REPO = Path(os.environ.get("LFG_REPO", Path(__file__).resolve().parents[3]))
+sys.path.insert(0, str(REPO / "dv" / "model"))
+sys.path.insert(0, str(REPO / "dv" / "gen"))
+
+import lfg_samples  # noqa: E402
+from lfg_model import codes  # noqa: E402
+from lfg_model.code import CodeGenerator, CodeRam  # noqa: E402
+from lfg_model.engine import CODE_WORD_MAX, DUMP, MASK32, Burst, chips_advanced, run_burst, start_state  # noqa: E402
+from lfg_model.ring import pack_words  # noqa: E402
+from lfg_model.tbfiles import Setup, memory_words, state_fields  # noqa: E402
+
+BANK = 1
+STREAM_BLOCKS = 100
+
+
+class Channel:
+    """One channel's run of bursts through the model, chaining write-back into the next burst."""
+
+    def __init__(self, chan, config, ram, band, spacing, boc, state, car_fw, code_fw, first_block):
+        self.chan = chan
+        self.config = config
+        self.generator = CodeGenerator(config, ram)
+        self.band = band
+        self.spacing = spacing
+        self.boc = boc
+        self.state = state
+        self.car_fw = car_fw
+        self.code_fw = code_fw
+        self.block = first_block
+        self.runs = []
+        self.pending_latch = None
+
+    def burst(self, words, latch_off=None):
+        window = self.generator.window(self.state.code, chips_advanced(self.state.code_frac, self.code_fw))
+        return Burst(self.chan, BANK, self.block, self.state, self.car_fw, self.code_fw, self.spacing, self.boc,
+                     latch_off is not None, latch_off or 0, window, words)
+
+    def step(self, streams, latch=None):
+        """latch is None, a sample offset, or 'dump', 'after' or 'before' for the samples at and around the dump."""
+        words = tuple(streams[self.band][8 * self.block:8 * self.block + 8])
+        if self.pending_latch is not None:
+            latch, self.pending_latch = self.pending_latch, None
+        if latch in ("dump", "after", "before"):
+            split = run_burst(self.burst(words)).dump_sample
+            if split < 0:
+                latch = None
+            elif latch == "dump":
+                latch = split
+            elif latch == "before":
+                latch = max(split - 1, 0)
+            elif split == 511:
+                self.pending_latch = 0
+                latch = None
+            else:
+                latch = split + 1
+        burst = self.burst(words, latch)
+        result = run_burst(burst)
+        self.runs.append((burst, result))
+        self.state = result.writeback.state
+        self.block += 1
+        return burst, result
+
+
+def place_crossing(generator, period, burst_index, sample, code_fw, delta):
+    """Window base and code fraction at burst 0 so the prompt enters period `period` at a chosen sample."""
+    config = generator.config
+    position = delta - (512 * burst_index + sample) * code_fw
+    chip_back = position >> 32
+    periods_back, chip = divmod(chip_back, config.length)
+    sec = (period + periods_back) % config.sec_len
+    base = generator.base_for_prompt((period + periods_back) & MASK32, chip, sec)
+    return base, position & MASK32
+
+
+def truth_channel(chan, satellite, component, ram, spacing, first_block):
+    config = codes.config_from_dict(satellite["components"][component]["code"])
+    start = lfg_samples.nco_start(satellite, component, 512 * first_block)
+    generator = CodeGenerator(config, ram)
+    sec = start["period"] % config.sec_len
+    base = generator.base_for_prompt(start["period"], start["chip"], sec)
+    state = start_state(base, start["code_frac"], start["carrier"], next_epoch=100 + chan)
+    return Channel(chan, config, ram, satellite["band"], spacing, satellite["mode"] == "boc11", state,
+                   start["car_fw"], start["code_fw"], first_block)
+
+
+def crossing_block(satellite, component):
+    """First block in which the prompt of a truth channel starts a new period."""
+    first = lfg_samples.nco_start(satellite, component, 0)
+    for block in range(1, STREAM_BLOCKS):
+        if lfg_samples.nco_start(satellite, component, 512 * block)["period"] != first["period"]:
+            return block - 1
+    return STREAM_BLOCKS // 2
+
+
+def synthetic_channel(chan, config, ram, band, spacing, boc, car_fw, code_fw, cross_burst, cross_sample, first_block,
+                      rng):
+    generator = CodeGenerator(config, ram)
+    delta = int(rng.integers(0, code_fw))
+    base, code_frac = place_crossing(generator, 1000 + chan, cross_burst, cross_sample, code_fw, delta)
+    carrier = int.from_bytes(rng.bytes(8), "little")
+    state = start_state(base, code_frac, carrier, next_epoch=int(rng.integers(0, 1 << 32)))
+    return Channel(chan, config, ram, band, spacing, boc, state, car_fw, code_fw, first_block)
+
+
+def corner_coverage(channels):
+    """The cases the engine test must contain, so that a change of seed or plan cannot drop one."""
+    runs = [(c, b, r) for c in channels for b, r in c.runs]
+    hit = {key: False for key in ("mode bpsk", "mode boc", "spacing min", "spacing max", "code word max",
+                                  "doppler positive", "doppler negative", "dump inside a group with a flip",
+                                  "latch on dump sample", "latch after dump sample", "latch before dump")}
+    previous_dump = {}
+    for channel, burst, result in runs:
+        hit["mode boc"] |= burst.boc
+        hit["mode bpsk"] |= not burst.boc
+        hit["spacing min"] |= burst.spacing == 3277
+        hit["spacing max"] |= burst.spacing == 32768
+        hit["code word max"] |= burst.code_fw == CODE_WORD_MAX
+        hit["doppler positive"] |= 0 < burst.car_fw < (1 << 31)
+        hit["doppler negative"] |= burst.car_fw >= (1 << 31)
+        split = result.dump_sample
+        if split >= 0 and split % 8:
+            sec = burst.state.code.sec
+            new_sec = 0 if sec + 1 == channel.config.sec_len else sec + 1
+            hit["dump inside a group with a flip"] |= ((channel.config.sec_code >> sec) ^ (channel.config.sec_code
+                                                                                           >> new_sec)) & 1 == 1
+        if burst.latch:
+            hit["latch on dump sample"] |= burst.latch_off == split
+            hit["latch before dump"] |= 0 <= burst.latch_off < split
+            after = (split >= 0 and burst.latch_off == split + 1) or (
+                burst.latch_off == 0 and previous_dump.get(channel.chan) == 511)
+            hit["latch after dump sample"] |= after
+        previous_dump[channel.chan] = split
+    return hit
+
+
+def write_files(channels, order, setup):
+    setup.save(Path("setup.txt"))
+    bursts = []
+    windows = []
+    events = []
+    writebacks = []
+    for index, (chan_index, run_index) in enumerate(order):
+        channel = channels[chan_index]
+        burst, result = channel.runs[run_index]
+        st = burst.state
+        bursts.append(" ".join([
+            f"{index:x} {burst.chan:x} {burst.bank:x} {burst.block:x}",
+            f"{st.car_cycles:x} {st.car_phase:x} {st.code_frac:x} {state_fields(st.code)}",
+            " ".join(f"{value:x}" for value in st.acc),
+            f"{st.next_epoch:x} {int(st.partial)} {burst.car_fw:x} {burst.code_fw:x} {burst.spacing:x}",
+            f"{int(burst.boc)} {int(burst.latch)} {burst.latch_off:x} {chips_advanced(st.code_frac, burst.code_fw):x}",
+            " ".join(f"{word:032x}" for word in burst.samples)]))
+        window = burst.window
+        windows.append(f"{index:x} {window.chips:040x} {int(window.wrap)} {window.wrap_off:x} "
+                       f"{state_fields(window.next)}")
+        for event in result.events:
+            if event.kind == DUMP:
+                events.append(f"D {index:x} {result.dump_sample:x} {event.chan:x} {event.bank:x} {event.period:x} "
+                              f"{int(event.partial)} " + " ".join(f"{value:x}" for value in event.sums))
+            else:
+                events.append(f"L {index:x} {burst.latch_off:x} {event.chan:x} {event.bank:x} {event.epoch:x} "
+                              f"{event.car_cycles:x} "
+                              f"{event.car_phase:x} {event.code_period:x} {event.chip:x} {event.code_frac:x} "
+                              f"{event.car_fw:x} {event.code_fw:x}")
+        wb = result.writeback
+        ws = wb.state
+        writebacks.append(" ".join([
+            f"{index:x} {wb.chan:x} {wb.events:x} {ws.car_cycles:x} {ws.car_phase:x} {ws.code_frac:x}",
+            state_fields(ws.code), " ".join(f"{value:x}" for value in ws.acc),
+            f"{ws.next_epoch:x} {int(ws.partial)}"]))
+    Path("bursts.txt").write_text("\n".join(bursts) + "\n")
+    Path("windows.txt").write_text("\n".join(windows) + "\n")
+    Path("events.txt").write_text("\n".join(events) + "\n")
+    Path("writebacks.txt").write_text("\n".join(writebacks) + "\n")
+
+
+def interleave(channels):
+    """Round robin over the channels, so consecutive bursts belong to different channels."""
+    order = []
+    longest = max(len(channel.runs) for channel in channels)
+    for run_index in range(longest):
+        for chan_index, channel in enumerate(channels):
+            if run_index < len(channel.runs):
+                order.append((chan_index, run_index))
+    return order
+
+
+def main_channels(rng, satellites, truth, ram, streams):
+    channels = []
+
+    # Tracking channels on the generated signals, each run across its period end
+    plans = [(0, 0, 0, 16384, "dump"), (1, 1, 0, 3277, "after"), (2, 2, 0, 32768, "dump"),
+             (3, 3, 0, 8192, "after"), (4, 3, 1, 5000, "before")]
+    for chan, sat_index, component, spacing, latch in plans:
+        satellite = truth[sat_index]
+        first = max(0, crossing_block(satellite, component) - 6)
+        channel = truth_channel(chan, satellite, component, ram, spacing, first)
+        channel.plan = {6: latch, 2: int(rng.integers(0, 512)), 11: 511, 14: 0}
+        channels.append(channel)
+
+    # Code word at its maximum with a secondary flip inside a group of eight
+    config = codes.gold_config(rng, sec_len=4, sec_code=0b0101)
+    channel = synthetic_channel(5, config, ram, 0, 20000, False, (-123456789) & MASK32, CODE_WORD_MAX, 3, 203, 20, rng)
+    channel.plan = {3: "dump", 9: "after", 5: 77}
+    channels.append(channel)
+
+    # 10.23 Mchip/s, short period, secondary flipping every period, negative Doppler
+    config = codes.gold_config(rng, degree=11, length=2046, sec_len=2, sec_code=0b10)
+    channel = synthetic_channel(6, config, ram, 1, 12000, False, (-40000000) & MASK32, 0x4000_1234, 2, 5, 30, rng)
+    channel.plan = {2: "dump", 6: "after", 10: 300}
+    channels.append(channel)
+
+    # BOC(1,1) memory code with the period end on the last sample of a burst
+    config = codes.memory_config(1023, 200, 100, codes.random_secondary(rng, 100))
+    ram.load_code(200, codes.random_chips(rng, 1023))
+    channel = synthetic_channel(7, config, ram, 0, 24576, True, 3000000, 0x0666_6666 + 77, 4, 511, 40, rng)
+    channel.plan = {4: "dump", 7: 500}
+    channels.append(channel)
+
+    # High channel number, period end on a group boundary
+    config = codes.truncated_config(rng, 14, 10230, 10230, 9000, galois=True, sec_len=25,
+                                    sec_code=codes.random_secondary(rng, 25))
+    channel = synthetic_channel(95, config, ram, 1, 3277, False, 777777, 0x4000_0000, 3, 8, 50, rng)
+    channel.plan = {3: "dump", 1: 5}
+    channels.append(channel)
+    return channels
+
+
+def edge_channels(rng, ram):
+    """Period starts at window offsets 1 and 2, including a crossing on sample 0 of a burst."""
+    channels = []
+    specs = [
+        (10, 0x0666_6666, 2, 0, 0, {2: "dump", 1: 500}),
+        (11, 0x0666_6666, 2, 0, 0, {3: 10}),
+        (12, 0x4000_0000, 3, 0, 0, {3: 0, 4: 3}),
+        (13, 0x0666_6666, 2, 1, None, {2: 1, 3: 2}),
+        (14, 0x0666_6666, 2, 511, 0, {2: "after"}),
+    ]
+    for chan, code_fw, cross_burst, cross_sample, delta, plan in specs:
+        config = codes.gold_config(rng, sec_len=4, sec_code=0b0110)
+        generator = CodeGenerator(config, ram)
+        if delta is None:
+            delta = code_fw - 1
+        base, code_frac = place_crossing(generator, 500 + chan, cross_burst, cross_sample, code_fw, delta)
+        state = start_state(base, code_frac, int.from_bytes(rng.bytes(8), "little"), next_epoch=chan)
+        channel = Channel(chan, config, ram, 0, 16384, False, state, 0x1234567, code_fw, 5 * (chan - 10))
+        channel.plan = plan
+        channels.append(channel)
+    return channels
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--edge", action="store_true", help="period starts at window offsets 1 and 2")
+    parser.add_argument("--bursts", type=int, default=16)
+    args = parser.parse_args()
+
+    seed = int(os.environ.get("LFG_SEED", "1"))
+    rng = np.random.default_rng(seed)
+    satellites, ram = lfg_samples.default_scenario(np.random.default_rng(seed))
+    for satellite in satellites:
+        satellite["code_phase"] += float(rng.uniform(-40.0, 40.0))
+        satellite["doppler"] += float(rng.uniform(-300.0, 300.0))
+    streams = [pack_words(*band) for band in lfg_samples.generate(satellites, ram, 512 * STREAM_BLOCKS, seed)]
+    truth = lfg_samples.truth(satellites, ram)
+    ram = CodeRam() if args.edge else ram
+    channels = edge_channels(rng, ram) if args.edge else main_channels(rng, satellites, truth, ram, streams)
+
+    for channel in channels:
+        for run_index in range(args.bursts):
+            channel.step(streams, channel.plan.get(run_index))
+
+    dumps = [(c.chan, r.dump_sample) for c in channels for _, r in c.runs if r.dump_sample >= 0]
+    corners = [burst for c in channels for burst, _ in c.runs if burst.latch]
+    print(f"{len(channels)} channels, {sum(len(c.runs) for c in channels)} bursts, dumps at {dumps}, "
+          f"{len(corners)} latches")
+    if not args.edge:
+        missing = [name for name, hit in corner_coverage(channels).items() if not hit]
+        if missing:
+            raise SystemExit(f"corners not reached: {', '.join(missing)}")
+
+    setup = Setup()
+    words = set()
+    for channel in channels:
+        span = memory_words(channel.config)
+        if span and span not in words:
+            words.add(span)
+            setup.load_ram(ram, *span)
+        setup.program_code(channel.chan, channel.config, check=False)
+        setup.flip(channel.chan)
+    write_files(channels, interleave(channels), setup)
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -491,6 +491,8 @@ whose lag reaches 158 blocks is halted as overrun.
 
 .. include:: interface/meas.rst
 
+.. include:: interface/acq.rst
+
 Records and rings
 -----------------
 
@@ -626,7 +628,10 @@ Acquisition result
      - 4
      - Band
    * - 0
-     - 15:5
+     - 6:5
+     - Number of valid peaks, 0 to 3
+   * - 0
+     - 15:7
      - Zero
    * - 0
      - 31:16
@@ -662,7 +667,10 @@ Acquisition result
      - 103:96
      - Peak 3 Doppler bin
    * - 1
-     - 127:104
+     - 111:104
+     - Snapshot number the search used
+   * - 1
+     - 127:112
      - Zero
 
 .. include:: interface/dma_rings.rst
@@ -743,26 +751,7 @@ bank; a start makes the shadow bank active (see `Reconfiguration`_).
 The loop processor part (0x80-0xdf) is listed in its section. Offsets
 0xe0-0xff belong to reconfiguration. Any other offset answers PSLVERR.
 
-Reconfiguration
----------------
-
-Every per-channel configuration field exists in two banks. The channel
-context carries the active bank bit. Software writes the shadow bank through
-the channel window, then writes CMD with the commit bit. The scheduler stamps
-the commit with B_eff and the bank flips for every consumer at the target
-period of rule 4. After a plain commit the new active bank is copied into the
-shadow, so software can change one field at a time. Shadow writes and a second
-commit while a commit is pending or a guard window is open answer PSLVERR. A
-start makes the shadow bank active before the channel's first sample and then
-copies it forward in the same way.
-
-Snapshot record
-~~~~~~~~~~~~~~~
-
-A snapshot record is one beat of header (type 0x2 in 3:0, channel in 14:8,
-source in 17:16 as 0 software, 1 guard and 2 handover, B_eff in 63:24) followed
-by the state image of the restore slot layout (see the measurement section),
-four 32-bit words to a beat, word 0 in bits 31:0.
+.. include:: interface/reconfig.rst
 
 Errors
 ------
@@ -802,6 +791,9 @@ Errors
 Concurrent requests
 -------------------
 
+Each unit section lists the outcomes of the requests that meet inside it.
+These meet across units.
+
 .. list-table::
    :header-rows: 1
 
@@ -811,22 +803,12 @@ Concurrent requests
        DROPS, pending bits)
      - Hardware set wins over a clear; a counter write stores the written
        value plus the same-cycle increment.
-   * - Commit and a dump in the same cycle
-     - The commit is stamped with B_eff regardless; its target period follows
-       rule 4 and does not depend on the dump's cycle.
    * - Two engines reading one ring, and the ring writer
      - Writer first, then the engines in round-robin order. Order is free and
        not visible in records.
    * - Two engines' loop events on one loop state RAM
      - Order between channels is free; events of one channel are kept in
        sample order by the scoreboard.
-   * - Restore of a channel while the other engine migrates it
-     - The restore's B_eff hold stops the channel before that block on
-       whichever engine; the migration completes first and the restore acts
-       at B_eff.
-   * - Snapshot and restore of one channel
-     - The sequencer serves them in the order they were accepted; the second
-       gets its own B_eff.
    * - APB write to the code RAM while a window generator reads it
      - The generator reads either the old or the new word; software changes
        only codes that no tracking channel uses.

@@ -1,0 +1,152 @@
+// One single-port macro, chosen by index from the macro table
+module lfg_ram_sp_tile
+  import lfg_ram_pkg::*;
+#(
+    parameter int MACRO = 0,
+    localparam int MacroDepth = sp_depth(MACRO),
+    localparam int MacroWidth = sp_width(MACRO),
+    localparam int AddrWidth = $clog2(MacroDepth)
+) (
+    input  logic                  clk,
+    input  logic                  ce,
+    input  logic                  we,
+    input  logic [ AddrWidth-1:0] addr,
+    input  logic [MacroWidth-1:0] wdata,
+    output logic [MacroWidth-1:0] rdata
+);
+
+  case (MACRO)
+    FAKERAM7_128X64: begin : g_fakeram7_128x64
+      fakeram7_128x64 u_macro (
+          .clk    (clk),
+          .ce_in  (ce),
+          .we_in  (we),
+          .addr_in(addr),
+          .wd_in  (wdata),
+          .rd_out (rdata)
+      );
+    end
+    FAKERAM7_2048X39: begin : g_fakeram7_2048x39
+      fakeram7_2048x39 u_macro (
+          .clk    (clk),
+          .ce_in  (ce),
+          .we_in  (we),
+          .addr_in(addr),
+          .wd_in  (wdata),
+          .rd_out (rdata)
+      );
+    end
+    FAKERAM7_256X256: begin : g_fakeram7_256x256
+      fakeram7_256x256 u_macro (
+          .clk    (clk),
+          .ce_in  (ce),
+          .we_in  (we),
+          .addr_in(addr),
+          .wd_in  (wdata),
+          .rd_out (rdata)
+      );
+    end
+    FAKERAM7_256X32: begin : g_fakeram7_256x32
+      fakeram7_256x32 u_macro (
+          .clk    (clk),
+          .ce_in  (ce),
+          .we_in  (we),
+          .addr_in(addr),
+          .wd_in  (wdata),
+          .rd_out (rdata)
+      );
+    end
+    FAKERAM7_256X34: begin : g_fakeram7_256x34
+      fakeram7_256x34 u_macro (
+          .clk    (clk),
+          .ce_in  (ce),
+          .we_in  (we),
+          .addr_in(addr),
+          .wd_in  (wdata),
+          .rd_out (rdata)
+      );
+    end
+    FAKERAM7_64X21: begin : g_fakeram7_64x21
+      fakeram7_64x21 u_macro (
+          .clk    (clk),
+          .ce_in  (ce),
+          .we_in  (we),
+          .addr_in(addr),
+          .wd_in  (wdata),
+          .rd_out (rdata)
+      );
+    end
+    FAKERAM7_64X25: begin : g_fakeram7_64x25
+      fakeram7_64x25 u_macro (
+          .clk    (clk),
+          .ce_in  (ce),
+          .we_in  (we),
+          .addr_in(addr),
+          .wd_in  (wdata),
+          .rd_out (rdata)
+      );
+    end
+    FAKERAM7_64X256: begin : g_fakeram7_64x256
+      fakeram7_64x256 u_macro (
+          .clk    (clk),
+          .ce_in  (ce),
+          .we_in  (we),
+          .addr_in(addr),
+          .wd_in  (wdata),
+          .rd_out (rdata)
+      );
+    end
+    FAKERAM7_64X28: begin : g_fakeram7_64x28
+      fakeram7_64x28 u_macro (
+          .clk    (clk),
+          .ce_in  (ce),
+          .we_in  (we),
+          .addr_in(addr),
+          .wd_in  (wdata),
+          .rd_out (rdata)
+      );
+    end
+    FAKERAM_256X128: begin : g_fakeram_256x128
+      fakeram_256x128 u_macro (
+          .clk    (clk),
+          .ce_in  (ce),
+          .we_in  (we),
+          .addr_in(addr),
+          .wd_in  (wdata),
+          .rd_out (rdata)
+      );
+    end
+    FAKERAM_256X64: begin : g_fakeram_256x64
+      fakeram_256x64 u_macro (
+          .clk    (clk),
+          .ce_in  (ce),
+          .we_in  (we),
+          .addr_in(addr),
+          .wd_in  (wdata),
+          .rd_out (rdata)
+      );
+    end
+    FAKERAM_32X46: begin : g_fakeram_32x46
+      fakeram_32x46 u_macro (
+          .clk    (clk),
+          .ce_in  (ce),
+          .we_in  (we),
+          .addr_in(addr),
+          .wd_in  (wdata),
+          .rd_out (rdata)
+      );
+    end
+    default:
+    begin : g_fakeram_512x8
+      fakeram_512x8 u_macro (
+          .clk    (clk),
+          .ce_in  (ce),
+          .we_in  (we),
+          .addr_in(addr),
+          .wd_in  (wdata),
+          .rd_out (rdata)
+      );
+    end
+  endcase
+
+endmodule

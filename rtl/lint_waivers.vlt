@@ -1,0 +1,17 @@
+`verilator_config
+
+// The macro table is read only where a wrapper is built from macros
+lint_off -rule UNUSEDPARAM -file "*rtl/common/lfg_ram_pkg.sv"
+
+// The flop form of the single-port wrapper has no state to reset, and its
+// mask input is ignored unless WRITE_MASK is set
+lint_off -rule UNUSEDSIGNAL -file "*rtl/common/lfg_ram_sp.sv" -match "*rst_n*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/common/lfg_ram_sp.sv" -match "*wmask*"
+
+// Tiles are padded to whole macro words, and the pad bits are never read
+lint_off -rule UNUSEDSIGNAL -file "*rtl/common/lfg_ram_sp.sv" -match "*macro_rdata*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/common/lfg_ram_2p.sv" -match "*macro_rd_data*"
+
+// The package holds the parameters of every unit, and a unit linted on its
+// own, like some builds, uses only a part of them
+lint_off -rule UNUSEDPARAM -file "*rtl/pkg/lfg_pkg.sv"

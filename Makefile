@@ -1,0 +1,99 @@
+# Llanfyllin-GNSS build and check targets
+
+.DEFAULT_GOAL := all
+
+include tools/tools.mk
+
+SHELL       := /bin/bash
+.SHELLFLAGS := -eo pipefail -c
+export TMPDIR := /tmp
+
+TOP   ?= lfg_top
+UNIT  ?=
+JOBS  ?= $(shell nproc)
+BUILD := build
+
+FULL_LIST    := rtl/lfg_full.f
+REDUCED_LIST := rtl/lfg_reduced.f
+WAIVERS      := rtl/lint_waivers.vlt
+SHARED_LIST  := -f rtl/common/common.f $(wildcard rtl/pkg/lfg_pkg.sv) $(sort $(wildcard rtl/if/*.sv))
+
+# A unit is linted on its own with the common files, the package and the interfaces
+ifneq ($(UNIT),)
+  UNIT_TOP   := $(if $(filter command line,$(origin TOP)),$(TOP),lfg_$(UNIT))
+  UNIT_LIST  := $(BUILD)/lint/$(UNIT).f
+  LINT_LISTS := $(UNIT_LIST)
+  LINT_TOP   := $(UNIT_TOP)
+else
+  LINT_LISTS := $(FULL_LIST) $(REDUCED_LIST)
+  LINT_TOP   := $(TOP)
+endif
+
+VERILATOR_LINT := verilator --lint-only -Wall --timing $(WAIVERS)
+SLANG_LINT     := slang --quiet
+
+.PHONY: all lint test elab synth coverage formal mutants pnr format clean
+all: lint test elab
+
+$(BUILD)/lint/%.f: FORCE
+	@mkdir -p $(@D)
+	@printf '%s\n' $(SHARED_LIST) $(if $(filter common,$*),,-f rtl/$*/$*.f) > $@
+
+.PHONY: FORCE
+FORCE:
+
+lint: $(LINT_LISTS)
+	@for list in $(LINT_LISTS); do \
+	  echo "lint: Verilator on $$list, top $(LINT_TOP)"; \
+	  $(VERILATOR_LINT) -f $$list -f $(MACRO_LIST) --top-module $(LINT_TOP); \
+	  echo "lint: slang on $$list, top $(LINT_TOP)"; \
+	  $(SLANG_LINT) -f $$list -f $(MACRO_LIST) --top $(LINT_TOP); \
+	done
+	@echo "lint: passed"
+
+test:
+	python3 dv/run.py -j $(JOBS)
+
+elab:
+	$(MAKE) -s -f tools/tools.mk tool-elab ELAB_TOP=$(TOP) ELAB_LIST=$(FULL_LIST)
+	$(MAKE) -s -f tools/tools.mk tool-elab ELAB_TOP=$(TOP) ELAB_LIST=$(REDUCED_LIST)
+	@echo "elab: passed"
+
+synth:
+	@mkdir -p $(BUILD)/synth
+	$(MAKE) -s -f tools/tools.mk tool-synth SYNTH_LIST=$(FULL_LIST) SYNTH_TOP=$(TOP) \
+	  SYNTH_SDC=syn/lfg_top.sdc SYNTH_DIR=$(BUILD)/synth/full
+
+coverage:
+	rm -rf $(BUILD)/coverage
+	python3 dv/run.py --coverage -j $(JOBS)
+	verilator_coverage --write-info $(BUILD)/coverage/coverage.info $(BUILD)/coverage/*.dat
+	verilator_coverage --annotate $(BUILD)/coverage/annotated $(BUILD)/coverage/*.dat
+
+formal:
+	@mkdir -p $(BUILD)/formal
+	@proofs="$(notdir $(wildcard dv/formal/*.sby))"; \
+	if [ -z "$$proofs" ]; then echo "formal: no proofs found in dv/formal"; exit 1; fi; \
+	status=0; \
+	for proof in $$proofs; do \
+	  name=$${proof%.sby}; \
+	  if (cd dv/formal && sby -f --prefix ../../$(BUILD)/formal/$$name $$proof) > $(BUILD)/formal/$$name.log 2>&1; then \
+	    echo "formal: $$name PASS"; \
+	  else \
+	    echo "formal: $$name FAIL, see $(BUILD)/formal/$$name.log"; status=1; \
+	  fi; \
+	  sed -n 's|.*/\([^/]*\)\] DONE (\([A-Z]*\).*|formal:   \1 \2|p' $(BUILD)/formal/$$name.log; \
+	done; \
+	exit $$status
+
+mutants:
+	python3 dv/mutants/run.py -j $(JOBS) $(MUTANTS)
+
+pnr:
+	@echo "pnr: the layout flow is not set up yet"; exit 1
+
+format:
+	verible-verilog-format --inplace $$(find rtl dv -name '*.sv')
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,231 @@
+#!/usr/bin/env python3
+"""Run the self-checking tests under dv/tests, in the simulator or in Verilator for coverage."""
+
+import argparse
+import os
+import shlex
+import shutil
+import signal
+import subprocess
+import sys
+import time
+from concurrent.futures import ThreadPoolExecutor
+from pathlib import Path
+
+REPO = Path(__file__).resolve().parent.parent
+TESTS = REPO / "dv" / "tests"
+BUILD = REPO / "build"
+KNOWN_FAILURES = TESTS / "known_failures.txt"
+PATH_OPTIONS = ("-v", "-y", "-I")
+
+
+class ConfigError(Exception):
+    pass
+
+
+def read_config(test_dir):
+    config = {"seeds": "1", "config": "full", "timeout": "600", "plusargs": "", "prepare": ""}
+    cfg = test_dir / "test.cfg"
+    for number, line in enumerate(cfg.read_text().splitlines(), 1):
+        line = line.strip()
+        if not line or line.startswith("#"):
+            continue
+        if "=" not in line:
+            raise ConfigError(f"{cfg}:{number}: not a key = value line")
+        key, value = (part.strip() for part in line.split("=", 1))
+        config[key] = value
+    for key in ("top", "files"):
+        if not config.get(key):
+            raise ConfigError(f"{cfg}: no '{key}'")
+    if config["config"] not in ("full", "reduced"):
+        raise ConfigError(f"{cfg}: config must be full or reduced")
+    return config
+
+
+def flatten(list_file, out, seen):
+    """Expand a file list into absolute paths, following nested -f and -F lists."""
+    if not list_file.is_file():
+        raise ConfigError(f"missing file list {list_file}")
+    if list_file in seen:
+        raise ConfigError(f"file list {list_file} includes itself")
+    seen = seen | {list_file}
+    words = []
+    for line in list_file.read_text().splitlines():
+        line = line.split("//", 1)[0].split("#", 1)[0]
+        words += shlex.split(line)
+    index = 0
+    while index < len(words):
+        word = words[index]
+        index += 1
+        if word in ("-f", "-F"):
+            nested = Path(words[index])
+            index += 1
+            base = list_file.parent if word == "-F" else REPO
+            flatten((base / nested).resolve(), out, seen)
+        elif word in PATH_OPTIONS:
+            out += [word, str((REPO / words[index]).resolve())]
+            index += 1
+        elif word.startswith("+incdir+"):
+            dirs = word[len("+incdir+"):].split("+")
+            out.append("+incdir+" + "+".join(str((REPO / d).resolve()) for d in dirs if d))
+        elif word.startswith(("-", "+")):
+            out.append(word)
+        else:
+            path = (REPO / word).resolve()
+            if not path.is_file():
+                raise ConfigError(f"missing source {word} in {list_file}")
+            out.append(str(path))
+    return out
+
+
+def known_failures():
+    known = {}
+    if KNOWN_FAILURES.is_file():
+        for line in KNOWN_FAILURES.read_text().splitlines():
+            if line.strip() and not line.startswith("#"):
+                name, _, reason = line.partition("\t")
+                known[name.strip()] = reason.strip()
+    return known
+
+
+def run_command(command, cwd, log, timeout, env=None):
+    """Run a shell command in its own process group; returns (exit code, timed out)."""
+    with open(log, "ab") as handle:
+        process = subprocess.Popen(command, cwd=cwd, shell=True, stdout=handle, stderr=subprocess.STDOUT,
+                                   env=env, start_new_session=True)
+        try:
+            return process.wait(timeout=timeout), False
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return None, True
+
+
+def make_tool(target, variables):
+    assignments = " ".join(f"{key}={shlex.quote(str(value))}" for key, value in variables.items())
+    return f"make -s --no-print-directory -C {shlex.quote(str(REPO))} -f tools/tools.mk {target} {assignments}"
+
+
+def run_one(name, config, seed, coverage, deadline):
+    """One run of one test; any error in the runner itself counts as a failure of the run."""
+    started = time.monotonic()
+    try:
+        return run_steps(name, config, seed, coverage, deadline)
+    except Exception as error:
+        log = BUILD / ("coverage" if coverage else "tests") / name / f"s{seed}" / "run.log"
+        return name, seed, False, f"runner error: {error}", time.monotonic() - started, log
+
+
+def run_steps(name, config, seed, coverage, deadline):
+    root = BUILD / ("coverage" if coverage else "tests") / name
+    run_dir = root / f"s{seed}"
+    shutil.rmtree(run_dir, ignore_errors=True)
+    run_dir.mkdir(parents=True)
+    log = run_dir / "run.log"
+    started = time.monotonic()
+
+    def result(ok, reason=""):
+        return name, seed, ok, reason, time.monotonic() - started, log
+
+    try:
+        words = flatten((TESTS / name / config["files"]).resolve(), [], frozenset())
+    except ConfigError as error:
+        log.write_text(f"{error}\n")
+        return result(False, str(error))
+    if config["config"] == "reduced":
+        words.insert(0, "+define+LFG_REDUCED")
+    files = run_dir / "files.f"
+    files.write_text("\n".join(words) + "\n")
+    timeout = float(config["timeout"])
+
+    if config["prepare"]:
+        env = dict(os.environ, LFG_SEED=str(seed), LFG_REPO=str(REPO))
+        code, timed_out = run_command(config["prepare"], run_dir, log, timeout, env)
+        if timed_out or code != 0:
+            return result(False, "prepare timed out" if timed_out else f"prepare exited {code}")
+
+    if coverage:
+        obj = run_dir / "obj"
+        build = (f"verilator --binary --timing --assert --coverage-line --coverage-user "
+                 f"-Wno-fatal -Wno-lint -Wno-style --x-initial unique --x-assign unique "
+                 f"-Mdir {shlex.quote(str(obj))} --top-module {config['top']} -f {shlex.quote(str(files))} "
+                 f"-o {shlex.quote('V' + config['top'])}")
+        code, timed_out = run_command(build, run_dir, log, deadline)
+        if timed_out or code != 0:
+            return result(False, "Verilator build failed")
+        command = (f"{shlex.quote(str(obj / ('V' + config['top'])))} +verilator+seed+{seed} "
+                   f"+verilator+rand+reset+2 +verilator+coverage+file+coverage.dat {config['plusargs']}")
+    else:
+        command = make_tool("tool-sim", {"SIM_FILES": files, "SIM_TOP": config["top"], "SIM_SEED": seed,
+                                         "SIM_ARGS": config["plusargs"], "RUN_DIR": run_dir})
+    sim_log = run_dir / "sim.log"
+    code, timed_out = run_command(command, run_dir, sim_log, timeout)
+    text = sim_log.read_text(errors="replace")
+    lines = [line.strip() for line in text.splitlines()]
+    if timed_out:
+        return result(False, f"timed out after {timeout:.0f} s")
+    if code != 0:
+        return result(False, f"simulator exited {code}")
+    if any("TEST FAILED" in line for line in lines):
+        return result(False, "TEST FAILED in log")
+    if not any("TEST PASSED" in line for line in lines):
+        return result(False, "no TEST PASSED line")
+    if coverage:
+        data = run_dir / "coverage.dat"
+        if not data.is_file():
+            return result(False, "no coverage data written")
+        shutil.copy(data, BUILD / "coverage" / f"{name}_s{seed}.dat")
+    return result(True)
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("tests", nargs="*", help="test names (default: every folder with a test.cfg)")
+    parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("--coverage", action="store_true", help="build and run in Verilator with coverage")
+    args = parser.parse_args()
+
+    names = args.tests or sorted(d.name for d in TESTS.iterdir() if (d / "test.cfg").is_file())
+    known = known_failures()
+    jobs = []
+    failed = 0
+    passed = 0
+    for name in names:
+        try:
+            if not (TESTS / name / "test.cfg").is_file():
+                raise ConfigError(f"no test named {name}")
+            config = read_config(TESTS / name)
+            seeds = [int(seed) for seed in config["seeds"].split()]
+        except (ConfigError, ValueError) as error:
+            print(f"FAIL       {name}: {error}", flush=True)
+            failed += 1
+            continue
+        jobs += [(name, config, seed) for seed in seeds]
+
+    if args.coverage:
+        (BUILD / "coverage").mkdir(parents=True, exist_ok=True)
+        for name, _, seed in jobs:
+            (BUILD / "coverage" / f"{name}_s{seed}.dat").unlink(missing_ok=True)
+
+    with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        futures = [pool.submit(run_one, name, config, seed, args.coverage, 1800) for name, config, seed in jobs]
+        for future in futures:
+            name, seed, ok, reason, seconds, log = future.result()
+            label = f"{name} s{seed}"
+            where = log.parent.relative_to(REPO)
+            if name in known:
+                state = "KNOWN-FAIL now passes" if ok else "KNOWN-FAIL"
+                print(f"{state:10} {label} ({seconds:.1f} s) {where}: {known[name]}", flush=True)
+            elif ok:
+                passed += 1
+                print(f"PASS       {label} ({seconds:.1f} s)", flush=True)
+            else:
+                failed += 1
+                print(f"FAIL       {label} ({seconds:.1f} s) {reason}, see {where}", flush=True)
+
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

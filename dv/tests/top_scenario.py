@@ -1,0 +1,90 @@
+"""Scenarios of the top-level tests: sample files, register script and expected records from the model."""
+
+import argparse
+import os
+import subprocess
+import sys
+from pathlib import Path
+
+REPO = Path(os.environ.get("LFG_REPO", Path(__file__).resolve().parents[2]))
+sys.path.insert(0, str(REPO / "dv" / "model"))
+sys.path.insert(0, str(REPO / "dv" / "gen"))
+
+from lfg_model import codes, regs  # noqa: E402
+from lfg_model.meas import EpochGrid  # noqa: E402
+from lfg_model.top import (Chain, ChannelPlan, MODE_NAMES, Script, load_samples, loop_config,  # noqa: E402
+                           save_units, truth_image, truth_ram)
+import lfg_samples  # noqa: E402
+
+OBS_RING_BASE = 0x80_0000_0000
+OBS_RING_SIZE = 0x1_0000
+CYCLES_PER_TICK = 11
+
+
+def arguments():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--epochs", type=int, default=20)
+    parser.add_argument("--seed", type=int, default=int(os.environ.get("LFG_SEED", "1")))
+    parser.add_argument("--out", type=Path, default=Path("."))
+    return parser.parse_args()
+
+
+def make_samples(out, seed, milliseconds):
+    subprocess.run([sys.executable, str(REPO / "dv" / "gen" / "lfg_samples.py"), "--seed", str(seed), "--ms",
+                    f"{milliseconds:.3f}", "--out", str(out)], check=True)
+    return load_samples(out)
+
+
+def satellite(truth, name):
+    return next(item for item in truth["satellites"] if item["name"] == name)
+
+
+def plan_channel(truth, name, chan, engine, block, component=0, spacing=16384, integration_ms=1.0,
+                 source_lead=20000, side_peak=False):
+    """A channel on one component of a satellite, started on a block from an image taken earlier."""
+    item = satellite(truth, name)
+    part = item["components"][component]
+    config = codes.config_from_dict(part["code"])
+    pilot = 0 if part["periods_per_bit"] else 1
+    loop = loop_config(item["mode"], pilot, integration_ms, part["periods_per_bit"], side_peak)
+    image = truth_image(item, component, max(0, 512 * block - source_lead), lfg_samples.nco_start)
+    return ChannelPlan(chan=chan, band=item["band"], engine=engine, mode=MODE_NAMES[item["mode"]],
+                       spacing=spacing, code=config, loop=loop, image=image, block=block)
+
+
+def build(out, words, truth, grid, plans, epochs, ring_size=OBS_RING_SIZE, extra=None):
+    """Runs the model and writes script.txt and expect.txt; returns the chain."""
+    ram = truth_ram(truth)
+    last_index = grid.first_index + epochs - 1
+    last_tick = grid.tick(last_index)
+    last_block = min(len(words[0]) // 8 - 1, (last_tick >> 9) + 1)
+    chain = Chain(words, ram, grid, plans)
+    chain.run(last_block)
+    units = chain.epoch_units(last_index)
+    save_units(out / "expect.txt", units)
+    (out / "model_trace.txt").write_text("\n".join(chain.trace) + "\n")
+
+    script = Script()
+    script.add("I")
+    script.add("O", OBS_RING_BASE, ring_size)
+    script.grid(grid)
+    loaded = set()
+    for plan in plans:
+        if plan.code.source and plan.code.mem_base not in loaded:
+            script.load_code_ram(ram, plan.code)
+            loaded.add(plan.code.mem_base)
+        script.program_channel(plan)
+    if extra:
+        extra(script, chain)
+    for plan in sorted(plans, key=lambda item: item.block):
+        script.restore_slot(plan.image)
+        script.start(plan, chain.runs[plan.chan].next_epoch)
+    script.add("N", (last_tick + 4096) * CYCLES_PER_TICK)
+    script.save(out / "script.txt")
+    print(f"scenario: {len(plans)} channels, epochs {grid.first_index} to {last_index}, last tick {last_tick}, "
+          f"{sum(len(u[2]) for u in units)} beats expected")
+    return chain
+
+
+def milliseconds_for(grid, epochs):
+    return (grid.tick(grid.first_index + epochs - 1) + 3 * 512) / 40920.0 + 0.1

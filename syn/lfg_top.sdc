@@ -1,0 +1,33 @@
+# Llanfyllin-GNSS constraints, times in ps
+
+set core_period 2222
+set sample_period 24438
+
+create_clock -name clk -period $core_period [get_ports clk]
+create_clock -name smp_clk -period $sample_period [get_ports smp_clk]
+set_clock_groups -asynchronous -group [get_clocks clk] -group [get_clocks smp_clk]
+
+# Port groups
+set core_inputs [get_ports {paddr* psel penable pwrite pwdata* pstrb* pprot* awready wready bid* bresp* bvalid}]
+set core_outputs [get_ports {prdata* pready pslverr awid* awaddr* awlen* awsize* awburst* awcache* awprot* awvalid wdata* wstrb* wlast wvalid bready irq_*}]
+set sample_inputs [get_ports {l1_i l1_q l5_i l5_q}]
+set sample_outputs [get_ports pps_out]
+
+# Drive and load at the ports
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [concat $core_inputs $sample_inputs]
+set_load 2.0 [all_outputs]
+
+# The other side takes 40% of the period, and holds for 5% of it
+set_input_delay -clock clk -max [expr {0.40 * $core_period}] $core_inputs
+set_input_delay -clock clk -min [expr {0.05 * $core_period}] $core_inputs
+set_output_delay -clock clk -max [expr {0.40 * $core_period}] $core_outputs
+set_output_delay -clock clk -min [expr {-0.05 * $core_period}] $core_outputs
+
+set_input_delay -clock smp_clk -max [expr {0.40 * $sample_period}] $sample_inputs
+set_input_delay -clock smp_clk -min [expr {0.05 * $sample_period}] $sample_inputs
+set_output_delay -clock smp_clk -max [expr {0.40 * $sample_period}] $sample_outputs
+set_output_delay -clock smp_clk -min [expr {-0.05 * $sample_period}] $sample_outputs
+
+# The PPS input and both raw resets are asynchronous and enter the design only
+# through two-flop synchronizers, so no path from them is timed.
+set_false_path -from [get_ports {pps_in rst_n smp_rst_n}]

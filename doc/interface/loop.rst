@@ -248,8 +248,12 @@ of its integration never reach the loops. On the data component N divides
 the bit length, so an integration never spans a bit edge. S, N and the bank
 come from the configuration bank in the dump event, and the bank changes
 only at a boundary of both lengths. The first dump that carries a different
-bank from ``last_bank`` clears the FLL history (``prev_ok`` is treated as 0
-for it), and every dump sets ``last_bank``.
+bank from ``last_bank`` clears ``prev_ok`` before anything else, and every
+dump sets ``last_bank``. The first complete integration under the new bank
+therefore runs with ``e_f = 0``, whether it ends on that dump or later. For
+example, with 4-period integrations and the flip at period 60, the dump of
+period 60 clears the history and the complete dump of period 63 has no FLL
+term.
 
 Bit sync
 ~~~~~~~~
@@ -276,11 +280,13 @@ powers are ``W_t = v[2t]^2 + v[2t+1]^2`` for taps t = VE, E, P, L, VL.
 Discriminators
 ~~~~~~~~~~~~~~
 
-**CORDIC.** ``atan(x, y)`` runs on 32-bit signed values of magnitude below
+**CORDIC.** ``atan(x, y)`` runs on 32-bit signed values of magnitude at most
 2^29. If x < 0, the inputs are negated and z starts at 2^31 in four-quadrant
 mode or 0 in two-quadrant mode; otherwise z starts at 0. If x and y are then
 both 0, the result is z. Otherwise both are shifted left by 28 - (len(m) - 1),
-where m = x OR (y ^ (y >>> 31)), and 16 iterations follow for i = 0 to 15:
+where m = x OR (y ^ (y >>> 31)). When len(m) is 30 that amount is -1, and
+both are shifted right by one (``>>> 1``) instead. Then 16 iterations follow
+for i = 0 to 15:
 
 .. code-block:: text
 
@@ -291,6 +297,11 @@ where m = x OR (y ^ (y >>> 31)), and 16 iterations follow for i = 0 to 15:
 z is kept modulo 2^32 and read as a signed angle in cycles times 2^32. The
 magnitude in x is not used, so the CORDIC gain needs no correction. The error
 against the exact angle is below 2^15 (about 8 x 10^-6 cycle).
+
+The PLL inputs are sums of at most 20 dumps of 24 bits, so they stay below
+2^28. The FLL inputs are products of normalized values in -2^14 to 2^14 - 1,
+and only one input reaches 2^29: all four prompts at -2^14 give
+``dot = 2^29`` with ``cross = 0``, which takes the right shift.
 
 **PLL.** ``theta_p = atan(acc'[P_I], acc'[P_Q])``, two-quadrant (Costas) on the
 data component and four-quadrant on the pilot. The phase error is
@@ -417,6 +428,12 @@ integrations. With shift c from CN0_CFG:
        if Pn <= 0:    cn0 = 65535
        else:          cn0 = clamp((((LOG2(Pd) - LOG2(Pn)) >>> 8) * 12330 >>> 12) + CN0_OFFSET, 0, 65535)
      s2, s4, n = 0, 0, 0
+
+The window length w comes from the bank in the dump event. A flip can
+shrink it while the old window is part full, and the next complete dump then
+closes the window with all n powers, using the new w (from window 7 down to
+1, n = 128 and m2 = s2 >> 1). Every step above is exact for such a window,
+where s2 stays below 2^23, m2 below 2^22 and X below 2^45.
 
 ``SQRT16(X)`` is 16 sqrt(X) from a table with linear interpolation. Let k =
 len(X) - 1 and j = floor((k - 14) / 2); ``y = X >> 2j`` (or ``X << -2j``) lies in

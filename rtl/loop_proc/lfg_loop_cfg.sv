@@ -16,14 +16,13 @@ module lfg_loop_cfg
     input  logic            [NumChannels-1:0] chan_active,
     input  logic                              pipe_a_req,
     input  logic                              pipe_a_bank,
-    input  logic            [      ChanW-1:0] pipe_a_chan,
+    input  logic            [   ChanIdxW-1:0] pipe_a_chan,
     output cfg_a_t                            cfg_a,
     output logic                              a_port_busy,
     input  logic                              pipe_b_req,
     input  logic                              pipe_b_bank,
-    input  logic            [      ChanW-1:0] pipe_b_chan,
-    output cfg_b_t                            cfg_b,
-    output logic            [NumChannels-1:0] copy_pending
+    input  logic            [   ChanIdxW-1:0] pipe_b_chan,
+    output cfg_b_t                            cfg_b
 );
 
   localparam int unsigned Entries = 2 * NumChannels;
@@ -59,7 +58,7 @@ module lfg_loop_cfg
     CFG_GAP
   } cfg_state_e;
 
-  function automatic logic [EntryW-1:0] entry(input logic which, input logic [ChanW-1:0] chan);
+  function automatic logic [EntryW-1:0] entry(input logic which, input logic [ChanIdxW-1:0] chan);
     return which ? EntryW'(chan) + EntryW'(NumChannels) : EntryW'(chan);
   endfunction
 
@@ -72,8 +71,8 @@ module lfg_loop_cfg
     return {11'd0, coef.s, coef.k};
   endfunction
 
-  function automatic coef_t word_coef(input logic [31:0] word);
-    return '{k: word[15:0], s: word[20:16]};
+  function automatic coef_t word_coef(input logic [CoefW+ShiftW-1:0] field);
+    return '{k: field[CoefW-1:0], s: field[CoefW+:ShiftW]};
   endfunction
 
   function automatic logic [31:0] read_reg(input reg_idx_e idx, input cfg_a_t a, input cfg_b_t b);
@@ -93,19 +92,19 @@ module lfg_loop_cfg
         a.loop.order
       };
       REG_BIT_START: return a.bit_start;
-      REG_PLL_K1: return coef_word(b.pll_k1);
-      REG_PLL_K2: return coef_word(b.pll_k2);
-      REG_PLL_K3: return coef_word(b.pll_k3);
-      REG_FLL_K1: return coef_word(b.fll_k1);
-      REG_FLL_K2: return coef_word(b.fll_k2);
-      REG_DLL_K1: return coef_word(b.dll_k1);
-      REG_DLL_K2: return coef_word(b.dll_k2);
-      REG_AID: return {11'd0, b.aid_shift, b.aid_ratio};
-      REG_LOCK_CFG: return {29'd0, b.lock_shift};
-      REG_LOCK_THR: return {b.lock_off, b.lock_on};
+      REG_PLL_K1: return coef_word(b.gain.pll_k1);
+      REG_PLL_K2: return coef_word(b.gain.pll_k2);
+      REG_PLL_K3: return coef_word(b.gain.pll_k3);
+      REG_FLL_K1: return coef_word(b.gain.fll_k1);
+      REG_FLL_K2: return coef_word(b.gain.fll_k2);
+      REG_DLL_K1: return coef_word(b.gain.dll_k1);
+      REG_DLL_K2: return coef_word(b.gain.dll_k2);
+      REG_AID: return {11'd0, b.gain.aid_shift, b.gain.aid_ratio};
+      REG_LOCK_CFG: return {29'd0, b.status.lock_shift};
+      REG_LOCK_THR: return {b.status.lock_off, b.status.lock_on};
       REG_CN0_CFG: return {25'd0, a.cn0_win, a.cn0_shift};
-      REG_CN0_OFFSET: return {16'd0, b.cn0_offset};
-      REG_CN0_THR: return {b.cn0_off, b.cn0_on};
+      REG_CN0_OFFSET: return {16'd0, b.status.cn0_offset};
+      REG_CN0_THR: return {b.status.cn0_off, b.status.cn0_on};
       default: return {24'd0, a.bs_thr};
     endcase
   endfunction
@@ -132,13 +131,13 @@ module lfg_loop_cfg
   logic                 req_bad;
 
   always_comb begin
-    logic [7:0] offset;
+    logic [5:0] word_offset;
     logic [7:0] chan_field;
-    offset = reg_bus.addr[7:0];
+    word_offset = reg_bus.addr[7:2];
     chan_field = reg_bus.addr[15:8];
     req_chan = ChanW'(chan_field);
-    req_idx = reg_idx_e'(offset[6:2]);
-    req_bad = (reg_bus.addr[1:0] != 2'd0) || !offset[7] || (offset[6:2] >= 5'(NumRegs))
+    req_idx = reg_idx_e'(word_offset[4:0]);
+    req_bad = (reg_bus.addr[1:0] != 2'd0) || !word_offset[5] || (word_offset[4:0] >= 5'(NumRegs))
         || (32'(chan_field) >= NumChannels);
   end
 
@@ -194,12 +193,12 @@ module lfg_loop_cfg
   always_comb begin
     seq_a_read = 1'b0;
     seq_b_read = 1'b0;
-    seq_addr   = entry(shadow_q, chan_q);
+    seq_addr   = entry(shadow_q, ChanIdxW'(chan_q));
     case (state_q)
       CFG_COPY_READ: begin
         seq_a_read = !pipe_b_req;
         seq_b_read = !pipe_b_req;
-        seq_addr   = entry(bank.active[ChanIdxW'(chan_q)], chan_q);
+        seq_addr   = entry(bank.active[ChanIdxW'(chan_q)], ChanIdxW'(chan_q));
       end
       CFG_ACCESS_READ: begin
         seq_a_read = in_a(idx_q);
@@ -253,44 +252,44 @@ module lfg_loop_cfg
         new_a.loop.sp_en = merged_word[16];
       end
       REG_BIT_START: new_a.bit_start = merged_word;
-      REG_PLL_K1: new_b.pll_k1 = word_coef(merged_word);
-      REG_PLL_K2: new_b.pll_k2 = word_coef(merged_word);
-      REG_PLL_K3: new_b.pll_k3 = word_coef(merged_word);
-      REG_FLL_K1: new_b.fll_k1 = word_coef(merged_word);
-      REG_FLL_K2: new_b.fll_k2 = word_coef(merged_word);
-      REG_DLL_K1: new_b.dll_k1 = word_coef(merged_word);
-      REG_DLL_K2: new_b.dll_k2 = word_coef(merged_word);
+      REG_PLL_K1: new_b.gain.pll_k1 = word_coef(merged_word[CoefW+ShiftW-1:0]);
+      REG_PLL_K2: new_b.gain.pll_k2 = word_coef(merged_word[CoefW+ShiftW-1:0]);
+      REG_PLL_K3: new_b.gain.pll_k3 = word_coef(merged_word[CoefW+ShiftW-1:0]);
+      REG_FLL_K1: new_b.gain.fll_k1 = word_coef(merged_word[CoefW+ShiftW-1:0]);
+      REG_FLL_K2: new_b.gain.fll_k2 = word_coef(merged_word[CoefW+ShiftW-1:0]);
+      REG_DLL_K1: new_b.gain.dll_k1 = word_coef(merged_word[CoefW+ShiftW-1:0]);
+      REG_DLL_K2: new_b.gain.dll_k2 = word_coef(merged_word[CoefW+ShiftW-1:0]);
       REG_AID: begin
-        new_b.aid_ratio = merged_word[15:0];
-        new_b.aid_shift = merged_word[20:16];
+        new_b.gain.aid_ratio = merged_word[15:0];
+        new_b.gain.aid_shift = merged_word[20:16];
       end
-      REG_LOCK_CFG: new_b.lock_shift = merged_word[2:0];
+      REG_LOCK_CFG: new_b.status.lock_shift = merged_word[2:0];
       REG_LOCK_THR: begin
-        new_b.lock_on  = merged_word[15:0];
-        new_b.lock_off = merged_word[31:16];
+        new_b.status.lock_on  = merged_word[15:0];
+        new_b.status.lock_off = merged_word[31:16];
       end
       REG_CN0_CFG: begin
         new_a.cn0_shift = merged_word[3:0];
         new_a.cn0_win   = merged_word[6:4];
       end
-      REG_CN0_OFFSET: new_b.cn0_offset = merged_word[15:0];
+      REG_CN0_OFFSET: new_b.status.cn0_offset = merged_word[15:0];
       REG_CN0_THR: begin
-        new_b.cn0_on  = merged_word[15:0];
-        new_b.cn0_off = merged_word[31:16];
+        new_b.status.cn0_on  = merged_word[15:0];
+        new_b.status.cn0_off = merged_word[31:16];
       end
       default: new_a.bs_thr = merged_word[7:0];
     endcase
 
     a_wr_en   = 1'b0;
     b_wr_en   = 1'b0;
-    a_wr_addr = entry(shadow_q, chan_q);
-    b_wr_addr = entry(shadow_q, chan_q);
+    a_wr_addr = entry(shadow_q, ChanIdxW'(chan_q));
+    b_wr_addr = entry(shadow_q, ChanIdxW'(chan_q));
     a_wr_data = new_a;
     b_wr_data = new_b;
     if (state_q == CFG_COPY_WRITE) begin
       a_wr_en   = 1'b1;
       b_wr_en   = 1'b1;
-      a_wr_addr = entry(!bank.active[ChanIdxW'(chan_q)], chan_q);
+      a_wr_addr = entry(!bank.active[ChanIdxW'(chan_q)], ChanIdxW'(chan_q));
       b_wr_addr = a_wr_addr;
       a_wr_data = a_rd_data;
       b_wr_data = b_rd_data;
@@ -368,7 +367,6 @@ module lfg_loop_cfg
   assign reg_bus.ack   = ack_q;
   assign reg_bus.err   = err_q;
   assign reg_bus.rdata = rdata_q;
-  assign copy_pending  = pending_q;
 
   // Bank RAMs
   lfg_ram_2p #(

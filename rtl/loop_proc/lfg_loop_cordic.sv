@@ -1,9 +1,9 @@
 // Vectoring CORDIC, 16 iterations, angle in cycles times 2^32
 //
 // The inputs are folded into the right half plane (adding half a cycle in
-// four-quadrant mode), shifted up so the larger one has its top bit at 28,
-// and rotated onto the x axis one iteration per stage. The magnitude is
-// dropped, so the CORDIC gain never needs correcting.
+// four-quadrant mode), shifted so the larger one has its top bit at 28, and
+// rotated onto the x axis one iteration per stage. The magnitude is dropped,
+// so the CORDIC gain never needs correcting.
 module lfg_loop_cordic
   import lfg_loop_pkg::*;
   import lfg_loop_tables_pkg::*;
@@ -12,7 +12,7 @@ module lfg_loop_cordic
     input  logic [AngleW-1:0] x,
     input  logic [AngleW-1:0] y,
     input  logic              four_quadrant,
-    output logic [AngleW-1:0] angle
+    output logic [  ErrW-1:0] angle
 );
 
   localparam int unsigned Iterations = 16;
@@ -40,25 +40,34 @@ module lfg_loop_cordic
       fold_q.y <= $signed(y);
       fold_q.z <= 32'd0;
     end
-    fold_q.zero <= 1'b0;
+    fold_q.zero <= (x == '0) && (y == '0);
   end
 
   // Normalize
   logic [AngleW-1:0] magnitude_bits;
   logic [       6:0] length;
+  logic              down;
   logic [       4:0] up_shift;
 
+  // An input of exactly 2^29 (the FLL dot product of four prompts at -2^14)
+  // has its top bit at 29 and is shifted down by one instead.
   always_comb begin
     magnitude_bits = fold_q.x | (fold_q.y ^ {AngleW{fold_q.y[AngleW-1]}});
     length = bit_length(64'(magnitude_bits));
-    up_shift = (length == 0) ? 5'd0 : 5'(TopBit + 1 - length);
+    down = (length > 7'(TopBit + 1));
+    up_shift = (length == 0 || down) ? 5'd0 : 5'(TopBit + 1 - length);
   end
 
   always_ff @(posedge clk) begin
-    norm_q.x <= fold_q.x <<< up_shift;
-    norm_q.y <= fold_q.y <<< up_shift;
+    if (down) begin
+      norm_q.x <= fold_q.x >>> 1;
+      norm_q.y <= fold_q.y >>> 1;
+    end else begin
+      norm_q.x <= fold_q.x <<< up_shift;
+      norm_q.y <= fold_q.y <<< up_shift;
+    end
     norm_q.z <= fold_q.z;
-    norm_q.zero <= (fold_q.x == 0) && (fold_q.y == 0);
+    norm_q.zero <= fold_q.zero;
   end
 
   // Iterations
@@ -88,6 +97,7 @@ module lfg_loop_cordic
     end
   end
 
-  assign angle = iter_q[Iterations-1].z;
+  // Angle in 2^-16 cycle
+  assign angle = iter_q[Iterations-1].z[AngleW-1-:ErrW];
 
 endmodule

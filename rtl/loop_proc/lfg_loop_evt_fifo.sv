@@ -3,19 +3,18 @@ module lfg_loop_evt_fifo
   import lfg_pkg::*;
   import lfg_loop_pkg::*;
 (
-    input  logic                        clk,
-    input  logic                        rst_n,
-    input  logic                        push,
-    input  evt_t                        push_evt,
-    output logic                        head_valid,
-    output evt_kind_e                   head_kind,
-    output logic      [      ChanW-1:0] head_chan,
-    output logic                        head_bank,
-    input  logic                        pop,
-    output evt_t                        pop_evt,
-    output logic      [NumChannels-1:0] queued,
-    output logic      [            3:0] count,
-    output logic                        full
+    input  logic                           clk,
+    input  logic                           rst_n,
+    input  logic                           push,
+    input  evt_t                           push_evt,
+    output logic                           head_valid,
+    output evt_kind_e                      head_kind,
+    output logic         [      ChanW-1:0] head_chan,
+    output logic                           head_bank,
+    input  logic                           pop,
+    output evt_payload_u                   pop_payload,
+    output logic         [NumChannels-1:0] queued,
+    output logic         [            3:0] count
 );
 
   localparam int unsigned PtrW = $clog2(EvtFifoDepth);
@@ -31,6 +30,7 @@ module lfg_loop_evt_fifo
   logic [        PtrW-1:0] wr_ptr_q;
   logic [        PtrW-1:0] rd_ptr_q;
   logic [             3:0] count_q;
+  logic                    full;
   logic                    do_push;
 
   assign full = (count_q == 4'(EvtFifoDepth));
@@ -81,15 +81,15 @@ module lfg_loop_evt_fifo
   // Payload
   lfg_ram_2p #(
       .DEPTH(EvtFifoDepth),
-      .WIDTH($bits(evt_t))
+      .WIDTH($bits(evt_payload_u))
   ) u_payload (
       .clk    (clk),
       .rd_en  (pop),
       .rd_addr(rd_ptr_q),
-      .rd_data(pop_evt),
+      .rd_data(pop_payload),
       .wr_en  (do_push),
       .wr_addr(wr_ptr_q),
-      .wr_data(push_evt)
+      .wr_data(push_evt.p)
   );
 
 endmodule

@@ -10,26 +10,28 @@ module lfg_loop_filter
   import lfg_pkg::*;
   import lfg_loop_pkg::*;
 (
-    input  logic                clk,
-    input  logic                complete,
-    input  logic   [       1:0] order,
-    input  logic   [  ErrW-1:0] err_phase,
-    input  logic   [  ErrW-1:0] err_freq,
-    input  logic   [  ErrW-1:0] err_code,
-    input  cfg_b_t              cfg,
-    input  logic   [IntegW-1:0] freq,
-    input  logic   [IntegW-1:0] rate,
-    input  logic   [IntegW-1:0] code,
-    input  logic   [ FreqW-1:0] base,
-    output logic   [IntegW-1:0] freq_next,
-    output logic   [IntegW-1:0] rate_next,
-    output logic   [IntegW-1:0] code_next,
-    output logic   [ FreqW-1:0] car_fw,
-    output logic   [ FreqW-1:0] code_fw
+    input  logic                   clk,
+    input  logic                   complete,
+    input  logic      [       1:0] order,
+    input  logic      [  ErrW-1:0] err_phase,
+    input  logic      [  ErrW-1:0] err_freq,
+    input  logic      [  ErrW-1:0] err_code,
+    input  gain_cfg_t              cfg,
+    input  logic      [IntegW-1:0] freq,
+    input  logic      [IntegW-1:0] rate,
+    input  logic      [IntegW-1:0] code,
+    input  logic      [ FreqW-1:0] base,
+    output logic      [IntegW-1:0] freq_next,
+    output logic      [IntegW-1:0] rate_next,
+    output logic      [IntegW-1:0] code_next,
+    output logic      [ FreqW-1:0] car_fw,
+    output logic      [ FreqW-1:0] code_fw
 );
 
   localparam int unsigned Stages = BackLatency;
+  localparam int unsigned Last = Stages - 1;
   localparam int unsigned LowW = 20;
+  localparam int unsigned UpperW = IntegW - LowW + 1;
   localparam int unsigned NumTerms = 7;
   localparam logic signed [33:0] CodeWordLimit = 34'($unsigned(CodeWordMax));
 
@@ -42,8 +44,6 @@ module lfg_loop_filter
     TERM_DLL1 = 5,
     TERM_DLL2 = 6
   } term_e;
-
-  typedef logic signed [IntegW:0] wide_t;
 
   typedef struct packed {
     logic                            complete;
@@ -85,12 +85,18 @@ module lfg_loop_filter
     return value[IntegW-1:0];
   endfunction
 
-  // Upper half of a split add, signed operands given at 41 bits
-  function automatic logic [IntegW:0] add_high(input logic [IntegW:0] a, input logic [IntegW:0] b,
-                                               input logic [LowW:0] low);
-    logic [IntegW-LowW:0] upper;
-    upper = a[IntegW:LowW] + b[IntegW:LowW] + (IntegW - LowW + 1)'(low[LowW]);
-    return {upper, low[LowW-1:0]};
+  // Upper half of a split add, operands sign-extended to the upper width
+  function automatic logic [UpperW-1:0] add_upper(input logic [UpperW-1:0] a,
+                                                  input logic [UpperW-1:0] b, input logic carry);
+    return a + b + UpperW'(carry);
+  endfunction
+
+  // Saturate bits 40:8 of a 41-bit sum to the 32-bit word
+  function automatic logic [FreqW-1:0] sat_word(input logic [IntegW:IntegW-FreqW] value);
+    if (value[IntegW] != value[IntegW-1]) begin
+      return {value[IntegW], {(FreqW - 1) {~value[IntegW]}}};
+    end
+    return value[IntegW-1:IntegW-FreqW];
   endfunction
 
   always_comb begin
@@ -146,14 +152,18 @@ module lfg_loop_filter
     // Code integrator, rate integrator low half
     next[3] = stage_q[2];
     next[3].code_new = sat40(
-      add_high(
-        wide_t'($signed(
-            stage_q[2].code
-        )),
-        wide_t'($signed(
-            stage_q[2].term[TERM_DLL2]
-        )),
-        stage_q[2].low_code)
+      {
+        add_upper(
+          UpperW'($signed(
+              stage_q[2].code[IntegW-1:LowW]
+          )),
+          UpperW'($signed(
+              stage_q[2].term[TERM_DLL2][31:LowW]
+          )),
+          stage_q[2].low_code[LowW]
+        ),
+        stage_q[2].low_code[LowW-1:0]
+      }
     );
     next[3].low = stage_q[2].rate[LowW-1:0] + stage_q[2].rate_in[LowW-1:0];
 
@@ -161,8 +171,18 @@ module lfg_loop_filter
     next[4] = stage_q[3];
     if (stage_q[3].order == 2'd3) begin
       next[4].rate_new = sat40(
-        add_high(
-          wide_t'($signed(stage_q[3].rate)), wide_t'($signed(stage_q[3].rate_in)), stage_q[3].low)
+        {
+          add_upper(
+            UpperW'($signed(
+                stage_q[3].rate[IntegW-1:LowW]
+            )),
+            UpperW'($signed(
+                stage_q[3].rate_in[32:LowW]
+            )),
+            stage_q[3].low[LowW]
+          ),
+          stage_q[3].low[LowW-1:0]
+        }
       );
     end else begin
       next[4].rate_new = stage_q[3].rate;
@@ -178,28 +198,38 @@ module lfg_loop_filter
     next[6].low = stage_q[5].freq[LowW-1:0] + stage_q[5].freq_sum[LowW-1:0];
     next[7] = stage_q[6];
     next[7].freq_new = sat40(
-      add_high(
-        wide_t'($signed(stage_q[6].freq)), wide_t'($signed(stage_q[6].freq_sum)), stage_q[6].low)
+      {
+        add_upper(
+          UpperW'($signed(
+              stage_q[6].freq[IntegW-1:LowW]
+          )),
+          UpperW'($signed(
+              stage_q[6].freq_sum[34:LowW]
+          )),
+          stage_q[6].low[LowW]
+        ),
+        stage_q[6].low[LowW-1:0]
+      }
     );
 
     // Carrier word
     next[8] = stage_q[7];
     next[8].low = stage_q[7].freq_new[LowW-1:0] + stage_q[7].term[TERM_PLL1][LowW-1:0];
     next[9] = stage_q[8];
-    begin
-      logic [IntegW-1:0] carrier;
-      carrier = sat40(
-        add_high(
-          wide_t'($signed(
-              stage_q[8].freq_new
+    next[9].car = sat_word(
+      {
+        add_upper(
+          UpperW'($signed(
+              stage_q[8].freq_new[IntegW-1:LowW]
           )),
-          wide_t'($signed(
-              stage_q[8].term[TERM_PLL1]
+          UpperW'($signed(
+              stage_q[8].term[TERM_PLL1][31:LowW]
           )),
-          stage_q[8].low)
-      );
-      next[9].car = carrier[IntegW-1:IntegW-FreqW];
-    end
+          stage_q[8].low[LowW]
+        ),
+        stage_q[8].low[LowW-1:IntegW-FreqW]
+      }
+    );
 
     // Carrier aiding
     next[10] = stage_q[9];
@@ -220,19 +250,23 @@ module lfg_loop_filter
     next[14] = stage_q[13];
     next[14].low = stage_q[13].aid_sum[LowW-1:0] + stage_q[13].term[TERM_DLL1][LowW-1:0];
     next[15] = stage_q[14];
-    next[15].aid_sum = add_high(stage_q[14].aid_sum, wide_t'($signed(stage_q[14].term[TERM_DLL1])),
-                                stage_q[14].low);
+    next[15].aid_sum = {
+      add_upper(
+        stage_q[14].aid_sum[IntegW:LowW],
+        UpperW'($signed(
+            stage_q[14].term[TERM_DLL1][31:LowW]
+        )),
+        stage_q[14].low[LowW]
+      ),
+      stage_q[14].low[LowW-1:0]
+    };
     next[16] = stage_q[15];
     next[16].low = stage_q[15].code_new[LowW-1:0] + stage_q[15].aid_sum[LowW-1:0];
     next[17] = stage_q[16];
     begin
-      logic [IntegW+1:0] upper_a;
-      logic [IntegW+1:0] upper_b;
-      logic [IntegW-LowW+1:0] upper;
-      upper_a = {{2{stage_q[16].code_new[IntegW-1]}}, stage_q[16].code_new};
-      upper_b = {stage_q[16].aid_sum[IntegW], stage_q[16].aid_sum};
-      upper = upper_a[IntegW+1:LowW] + upper_b[IntegW+1:LowW]
-          + (IntegW - LowW + 2)'(stage_q[16].low[LowW]);
+      logic [UpperW:0] upper;
+      upper = (UpperW + 1)'($signed(stage_q[16].code_new[IntegW-1:LowW])) + (UpperW + 1)
+          '($signed(stage_q[16].aid_sum[IntegW:LowW])) + (UpperW + 1)'(stage_q[16].low[LowW]);
       next[17].code_sum = {upper, stage_q[16].low[LowW-1:0]};
     end
     next[18] = stage_q[17];
@@ -256,14 +290,10 @@ module lfg_loop_filter
   end
 
   // Outputs
-  always_comb begin
-    stage_t last;
-    last = stage_q[Stages-1];
-    freq_next = last.complete ? last.freq_new : last.freq;
-    rate_next = last.complete ? last.rate_new : last.rate;
-    code_next = last.complete ? last.code_new : last.code;
-    car_fw = last.car;
-    code_fw = last.code_word;
-  end
+  assign freq_next = stage_q[Last].complete ? stage_q[Last].freq_new : stage_q[Last].freq;
+  assign rate_next = stage_q[Last].complete ? stage_q[Last].rate_new : stage_q[Last].rate;
+  assign code_next = stage_q[Last].complete ? stage_q[Last].code_new : stage_q[Last].code;
+  assign car_fw = stage_q[Last].car;
+  assign code_fw = stage_q[Last].code_word;
 
 endmodule

@@ -13,7 +13,8 @@ module lfg_loop_front
     input  loop_kind_e            kind,
     input  logic                  bank,
     input  dump_evt_t             dump,
-    input  state_a_t              state,
+    input  state_a_t              state_raw,
+    input  logic                  state_valid,
     input  cfg_a_t                cfg,
     input  logic                  plock,
     // Front state after the event, three cycles later
@@ -67,8 +68,13 @@ module lfg_loop_front
     logic                         plock;
   } stage1_t;
 
-  stage1_t s1_d;
-  stage1_t s1_q;
+  stage1_t  s1_d;
+  stage1_t  s1_q;
+  state_a_t state;
+
+  // A channel never initialized reads as zeros. The sums are masked after
+  // their add, which keeps the mask off the path from the state RAM.
+  assign state = state_valid ? state_raw : '0;
 
   always_comb begin
     logic [        31:0] bit_start;
@@ -96,7 +102,9 @@ module lfg_loop_front
     s1_d.bit_pos = mod_len(dump.period, cfg.loop.bit_len);
     s1_d.sign = dump.sums[PromptIdx][AccW-1];
     for (int k = 0; k < NumSums; k++) begin
-      s1_d.acc[k] = dump.partial ? '0 : state.acc[k] + SumW'($signed(dump.sums[k]));
+      s1_d.acc[k] = state_raw.acc[k] + SumW'($signed(dump.sums[k]));
+      if (!state_valid) s1_d.acc[k] = SumW'($signed(dump.sums[k]));
+      if (dump.partial) s1_d.acc[k] = '0;
     end
     s1_d.cnt   = (state.cnt == 5'd31) ? 5'd31 : state.cnt + 5'd1;
     s1_d.old   = state;
@@ -236,6 +244,9 @@ module lfg_loop_front
       next_d.prev_ok  = 1'b1;
     end else if (s2_q.boundary) begin
       next_d.prev_ok = 1'b0;
+    end else begin
+      // A bank change empties the history until the next complete integration
+      next_d.prev_ok = s2_q.fll_ok;
     end
     next_d.sign = s2_q.sign;
     next_d.sign_ok = s2_q.sign_ok;

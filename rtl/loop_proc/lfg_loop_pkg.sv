@@ -68,7 +68,7 @@ package lfg_loop_pkg;
     logic [ShiftW-1:0] s;
   } coef_t;
 
-  // Configuration read at the filters
+  // Configuration read at the filters, gains and aiding
   typedef struct packed {
     coef_t             pll_k1;
     coef_t             pll_k2;
@@ -79,12 +79,21 @@ package lfg_loop_pkg;
     coef_t             dll_k2;
     logic [CoefW-1:0]  aid_ratio;
     logic [ShiftW-1:0] aid_shift;
-    logic [2:0]        lock_shift;
-    logic [15:0]       lock_on;
-    logic [15:0]       lock_off;
-    logic [15:0]       cn0_offset;
-    logic [15:0]       cn0_on;
-    logic [15:0]       cn0_off;
+  } gain_cfg_t;
+
+  // Configuration read at the filters, lock and C/N0
+  typedef struct packed {
+    logic [2:0]  lock_shift;
+    logic [15:0] lock_on;
+    logic [15:0] lock_off;
+    logic [15:0] cn0_offset;
+    logic [15:0] cn0_on;
+    logic [15:0] cn0_off;
+  } status_cfg_t;
+
+  typedef struct packed {
+    gain_cfg_t   gain;
+    status_cfg_t status;
   } cfg_b_t;
 
   // Front state, read at issue and written four cycles later
@@ -147,21 +156,25 @@ package lfg_loop_pkg;
   };
 
   localparam cfg_b_t CfgBReset = '{
-      pll_k1: '0,
-      pll_k2: '0,
-      pll_k3: '0,
-      fll_k1: '0,
-      fll_k2: '0,
-      dll_k1: '0,
-      dll_k2: '0,
-      aid_ratio: '0,
-      aid_shift: 5'd8,
-      lock_shift: 3'd3,
-      lock_on: 16'h051f,
-      lock_off: 16'h0a3d,
-      cn0_offset: 16'h1e00,
-      cn0_on: 16'h2300,
-      cn0_off: 16'h2000
+      gain: '{
+          pll_k1: '0,
+          pll_k2: '0,
+          pll_k3: '0,
+          fll_k1: '0,
+          fll_k2: '0,
+          dll_k1: '0,
+          dll_k2: '0,
+          aid_ratio: '0,
+          aid_shift: 5'd8
+      },
+      status: '{
+          lock_shift: 3'd3,
+          lock_on: 16'h051f,
+          lock_off: 16'h0a3d,
+          cn0_offset: 16'h1e00,
+          cn0_on: 16'h2300,
+          cn0_off: 16'h2000
+      }
   };
 
   // Code periods per length code

@@ -40,65 +40,70 @@ module lfg_loop_proc
   } back_cfg_t;
 
   // Event FIFOs
-  logic                        head_valid[NumEngines];
-  evt_kind_e                   head_kind [NumEngines];
-  logic      [      ChanW-1:0] head_chan [NumEngines];
-  logic                        head_bank [NumEngines];
-  logic                        pop       [NumEngines];
-  evt_t                        pop_evt   [NumEngines];
-  logic      [NumChannels-1:0] queued    [NumEngines];
-  logic      [            3:0] fifo_count[NumEngines];
-  logic                        fifo_full [NumEngines];
+  logic                           head_valid [NumEngines];
+  evt_kind_e                      head_kind  [NumEngines];
+  logic         [      ChanW-1:0] head_chan  [NumEngines];
+  logic                           head_bank  [NumEngines];
+  logic                           pop        [NumEngines];
+  evt_payload_u                   pop_payload[NumEngines];
+  logic         [NumChannels-1:0] queued     [NumEngines];
+  logic         [            3:0] fifo_count [NumEngines];
 
   lfg_loop_evt_fifo u_fifo0 (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push      (evt0.valid),
-      .push_evt  (evt0.evt),
-      .head_valid(head_valid[0]),
-      .head_kind (head_kind[0]),
-      .head_chan (head_chan[0]),
-      .head_bank (head_bank[0]),
-      .pop       (pop[0]),
-      .pop_evt   (pop_evt[0]),
-      .queued    (queued[0]),
-      .count     (fifo_count[0]),
-      .full      (fifo_full[0])
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .push       (evt0.valid),
+      .push_evt   (evt0.evt),
+      .head_valid (head_valid[0]),
+      .head_kind  (head_kind[0]),
+      .head_chan  (head_chan[0]),
+      .head_bank  (head_bank[0]),
+      .pop        (pop[0]),
+      .pop_payload(pop_payload[0]),
+      .queued     (queued[0]),
+      .count      (fifo_count[0])
   );
 
   lfg_loop_evt_fifo u_fifo1 (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push      (evt1.valid),
-      .push_evt  (evt1.evt),
-      .head_valid(head_valid[1]),
-      .head_kind (head_kind[1]),
-      .head_chan (head_chan[1]),
-      .head_bank (head_bank[1]),
-      .pop       (pop[1]),
-      .pop_evt   (pop_evt[1]),
-      .queued    (queued[1]),
-      .count     (fifo_count[1]),
-      .full      (fifo_full[1])
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .push       (evt1.valid),
+      .push_evt   (evt1.evt),
+      .head_valid (head_valid[1]),
+      .head_kind  (head_kind[1]),
+      .head_chan  (head_chan[1]),
+      .head_bank  (head_bank[1]),
+      .pop        (pop[1]),
+      .pop_payload(pop_payload[1]),
+      .queued     (queued[1]),
+      .count      (fifo_count[1])
   );
 
   // Scoreboard and issue
-  state_b_t                   state_b_next;
-  logic     [NumChannels-1:0] busy_q;
-  logic     [NumChannels-1:0] chan_valid_q;
-  logic     [NumChannels-1:0] plock_q;
-  logic     [NumChannels-1:0] queued_any;
-  logic                       init_busy_q;
-  logic                       rr_q;
-  logic                       a_port_busy;
-  logic                       head_ok      [   NumEngines];
-  logic                       init_ok;
-  ctl_t                       issue;
-  ctl_t                       ctl_q        [1:StageRetire];
-  ctl_t                       retire_ctl;
+  state_b_t                     state_b_next;
+  logic       [NumChannels-1:0] busy_q;
+  logic       [NumChannels-1:0] chan_valid_q;
+  logic       [NumChannels-1:0] plock_q;
+  logic       [NumChannels-1:0] queued_any;
+  logic                         init_busy_q;
+  logic                         rr_q;
+  logic                         a_port_busy;
+  logic                         head_ok      [   NumEngines];
+  logic                         init_ok;
+  ctl_t                         issue;
+  ctl_t                         ctl_q        [1:StageRetire];
+  logic                         retire_valid;
+  loop_kind_e                   retire_kind;
+  logic       [      ChanW-1:0] retire_chan;
 
-  assign queued_any = queued[0] | queued[1];
-  assign retire_ctl = ctl_q[StageRetire];
+  assign queued_any   = queued[0] | queued[1];
+  assign retire_valid = ctl_q[StageRetire].valid;
+  assign retire_kind  = ctl_q[StageRetire].kind;
+  assign retire_chan  = ctl_q[StageRetire].chan;
+
+  // The FIFO fill levels are read only by the bound checker
+  logic unused_fifo_count;
+  assign unused_fifo_count = ^{fifo_count[0], fifo_count[1]};
 
   function automatic logic chan_flag(input logic [NumChannels-1:0] flags,
                                      input logic [ChanW-1:0] chan);
@@ -150,57 +155,60 @@ module lfg_loop_proc
       if (issue.valid && issue.kind == LOOP_INIT) begin
         init_busy_q <= 1'b1;
       end
-      if (retire_ctl.valid && retire_ctl.kind == LOOP_INIT) begin
+      if (retire_valid && retire_kind == LOOP_INIT) begin
         init_busy_q <= 1'b0;
-        chan_valid_q[ChanIdxW'(retire_ctl.chan)] <= 1'b1;
+        chan_valid_q[ChanIdxW'(retire_chan)] <= 1'b1;
       end
-      if (retire_ctl.valid) begin
-        busy_q[ChanIdxW'(retire_ctl.chan)] <= 1'b0;
+      if (retire_valid) begin
+        busy_q[ChanIdxW'(retire_chan)] <= 1'b0;
       end
       if (issue.valid) begin
         busy_q[ChanIdxW'(issue.chan)] <= 1'b1;
       end
-      if (retire_ctl.valid && retire_ctl.kind != LOOP_LATCH) begin
-        plock_q[ChanIdxW'(retire_ctl.chan)] <= state_b_next.plock;
+      if (retire_valid && retire_kind != LOOP_LATCH) begin
+        plock_q[ChanIdxW'(retire_chan)] <= state_b_next.plock;
       end
     end
   end
 
   // Configuration banks
   cfg_a_t cfg_a;
+  cfg_b_t cfg_b_read;
   cfg_b_t cfg_b;
-  logic [NumChannels-1:0] copy_pending;
 
   lfg_loop_cfg u_cfg (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .reg_bus     (reg_bus),
-      .bank        (bank),
-      .chan_active (busy_q | queued_any),
-      .pipe_a_req  (issue.valid),
-      .pipe_a_bank (issue.bank),
-      .pipe_a_chan (issue.chan),
-      .cfg_a       (cfg_a),
-      .a_port_busy (a_port_busy),
-      .pipe_b_req  (ctl_q[StageBack-1].valid),
-      .pipe_b_bank (ctl_q[StageBack-1].bank),
-      .pipe_b_chan (ctl_q[StageBack-1].chan),
-      .cfg_b       (cfg_b),
-      .copy_pending(copy_pending)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .reg_bus    (reg_bus),
+      .bank       (bank),
+      .chan_active(busy_q | queued_any),
+      .pipe_a_req (issue.valid),
+      .pipe_a_bank(issue.bank),
+      .pipe_a_chan(ChanIdxW'(issue.chan)),
+      .cfg_a      (cfg_a),
+      .a_port_busy(a_port_busy),
+      .pipe_b_req (ctl_q[StageBack-2].valid),
+      .pipe_b_bank(ctl_q[StageBack-2].bank),
+      .pipe_b_chan(ChanIdxW'(ctl_q[StageBack-2].chan)),
+      .cfg_b      (cfg_b_read)
   );
 
+  // The bank RAM answers late in the cycle and the filters begin with a
+  // multiply, so the filter bank is read a cycle early and registered
+  always_ff @(posedge clk) begin
+    cfg_b <= cfg_b_read;
+  end
+
   // Front state RAM
-  state_a_t state_a_raw;
-  state_a_t state_a;
-  state_a_t state_a_next;
-  ctl_t     front_ctl;
-  ctl_t     write_a_ctl;
-  evt_t     front_evt;
+  state_a_t     state_a_raw;
+  logic         state_a_valid;
+  state_a_t     state_a_next;
+  ctl_t         front_ctl;
+  evt_payload_u front_payload;
 
   assign front_ctl = ctl_q[1];
-  assign write_a_ctl = ctl_q[StageStateAWrite];
-  assign front_evt = front_ctl.src ? pop_evt[1] : pop_evt[0];
-  assign state_a = chan_flag(chan_valid_q, front_ctl.chan) ? state_a_raw : '0;
+  assign front_payload = front_ctl.src ? pop_payload[1] : pop_payload[0];
+  assign state_a_valid = chan_flag(chan_valid_q, front_ctl.chan);
 
   lfg_ram_2p #(
       .DEPTH(NumChannels),
@@ -210,8 +218,8 @@ module lfg_loop_proc
       .rd_en  (issue.valid),
       .rd_addr(ChanIdxW'(issue.chan)),
       .rd_data(state_a_raw),
-      .wr_en  (write_a_ctl.valid && (write_a_ctl.kind != LOOP_LATCH)),
-      .wr_addr(ChanIdxW'(write_a_ctl.chan)),
+      .wr_en  (ctl_q[StageStateAWrite].valid && (ctl_q[StageStateAWrite].kind != LOOP_LATCH)),
+      .wr_addr(ChanIdxW'(ctl_q[StageStateAWrite].chan)),
       .wr_data(state_a_next)
   );
 
@@ -232,8 +240,9 @@ module lfg_loop_proc
       .clk          (clk),
       .kind         (front_ctl.kind),
       .bank         (front_ctl.bank),
-      .dump         (front_evt.p.dump),
-      .state        (state_a),
+      .dump         (front_payload.dump),
+      .state_raw    (state_a_raw),
+      .state_valid  (state_a_valid),
       .cfg          (cfg_a),
       .plock        (chan_flag(plock_q, front_ctl.chan)),
       .state_next   (state_a_next),
@@ -251,10 +260,10 @@ module lfg_loop_proc
   );
 
   // Discriminators
-  logic [AngleW-1:0] phase_angle;
-  logic [AngleW-1:0] freq_angle;
-  logic [  ErrW-1:0] code_disc;
-  logic [  ErrW-1:0] code_disc_back;
+  logic [ErrW-1:0] phase_angle;
+  logic [ErrW-1:0] freq_angle;
+  logic [ErrW-1:0] code_disc;
+  logic [ErrW-1:0] code_disc_back;
 
   lfg_loop_cordic u_cordic_phase (
       .clk          (clk),
@@ -327,17 +336,15 @@ module lfg_loop_proc
   );
 
   // Loop state RAM
-  ctl_t                back_ctl;
   state_b_t            state_b_raw;
   state_b_t            state_b;
   state_b_t            state_b_write;
   logic     [ErrW-1:0] err_phase;
   logic     [ErrW-1:0] err_freq;
 
-  assign back_ctl  = ctl_q[StageBack];
-  assign state_b   = chan_flag(chan_valid_q, back_ctl.chan) ? state_b_raw : '0;
-  assign err_phase = phase_angle[AngleW-1:AngleW-ErrW];
-  assign err_freq  = back_flags.fll_ok ? freq_angle[AngleW-1:AngleW-ErrW] : '0;
+  assign state_b   = chan_flag(chan_valid_q, ctl_q[StageBack].chan) ? state_b_raw : '0;
+  assign err_phase = phase_angle;
+  assign err_freq  = back_flags.fll_ok ? freq_angle : '0;
 
   lfg_ram_2p #(
       .DEPTH(NumChannels),
@@ -347,8 +354,8 @@ module lfg_loop_proc
       .rd_en  (ctl_q[StageBack-1].valid),
       .rd_addr(ChanIdxW'(ctl_q[StageBack-1].chan)),
       .rd_data(state_b_raw),
-      .wr_en  (retire_ctl.valid && (retire_ctl.kind != LOOP_LATCH)),
-      .wr_addr(ChanIdxW'(retire_ctl.chan)),
+      .wr_en  (retire_valid && (retire_kind != LOOP_LATCH)),
+      .wr_addr(ChanIdxW'(retire_chan)),
       .wr_data(state_b_write)
   );
 
@@ -369,7 +376,7 @@ module lfg_loop_proc
       .err_phase(err_phase),
       .err_freq (err_freq),
       .err_code (code_disc_back),
-      .cfg      (cfg_b),
+      .cfg      (cfg_b.gain),
       .freq     (state_b.freq),
       .rate     (state_b.rate),
       .code     (state_b.code),
@@ -389,7 +396,7 @@ module lfg_loop_proc
       .side_hit   (back_flags.side_hit),
       .side_enable(back_cfg.side_enable),
       .window     (back_cfg.window),
-      .cfg        (cfg_b),
+      .cfg        (cfg_b.status),
       .state      (state_b),
       .state_next (status_next),
       .lock_lost  (status_lock_lost)
@@ -410,7 +417,7 @@ module lfg_loop_proc
     state_b_next.rate = rate_next;
     state_b_next.code = code_next;
     state_b_write = state_b_next;
-    if (retire_ctl.kind == LOOP_INIT) begin
+    if (retire_kind == LOOP_INIT) begin
       state_b_write = '0;
       state_b_write.freq = {init.words.car_fw, 8'd0};
       state_b_write.code = {init.words.code_fw, 8'd0};
@@ -430,10 +437,10 @@ module lfg_loop_proc
   assign park_push = front_ctl.valid && (front_ctl.kind == LOOP_LATCH);
   assign park_pop = ctl_q[StageRetire-1].valid && (ctl_q[StageRetire-1].kind == LOOP_LATCH);
   assign park_in = '{
-          core: front_evt.p.latch.core,
-          prompt_i: state_a.prompt_i,
-          prompt_q: state_a.prompt_q,
-          bit_known: (cfg_a.loop.bit_src != BIT_SYNC) || state_a.bs_found
+          core: front_payload.latch.core,
+          prompt_i: state_a_valid ? state_a_raw.prompt_i : '0,
+          prompt_q: state_a_valid ? state_a_raw.prompt_q : '0,
+          bit_known: (cfg_a.loop.bit_src != BIT_SYNC) || (state_a_valid && state_a_raw.bs_found)
       };
 
   always_ff @(posedge clk) begin
@@ -461,15 +468,15 @@ module lfg_loop_proc
 
   // Retire
   always_comb begin
-    upd.upd_valid = retire_ctl.valid && (retire_ctl.kind == LOOP_DUMP) && retire_complete;
-    upd.upd.chan = retire_ctl.chan;
+    upd.upd_valid = retire_valid && (retire_kind == LOOP_DUMP) && retire_complete;
+    upd.upd.chan = retire_chan;
     upd.upd.words.car_fw = car_fw;
     upd.upd.words.code_fw = code_fw;
-    upd.retire_valid = retire_ctl.valid && (retire_ctl.kind != LOOP_INIT);
-    upd.retire_chan = retire_ctl.chan;
+    upd.retire_valid = retire_valid && (retire_kind != LOOP_INIT);
+    upd.retire_chan = retire_chan;
 
-    latch.valid = retire_ctl.valid && (retire_ctl.kind == LOOP_LATCH);
-    latch.obs.chan = retire_ctl.chan;
+    latch.valid = retire_valid && (retire_kind == LOOP_LATCH);
+    latch.obs.chan = retire_chan;
     latch.obs.core = park_out.core;
     latch.obs.prompt_i = park_out.prompt_i;
     latch.obs.prompt_q = park_out.prompt_q;
@@ -479,10 +486,10 @@ module lfg_loop_proc
     };
     latch.obs.slips = state_b_next.slips;
 
-    init.ack = retire_ctl.valid && (retire_ctl.kind == LOOP_INIT);
+    init.ack = retire_valid && (retire_kind == LOOP_INIT);
 
-    lock_lost_valid = retire_ctl.valid && (retire_ctl.kind == LOOP_DUMP) && status_lock_lost;
-    lock_lost_chan = retire_ctl.chan;
+    lock_lost_valid = retire_valid && (retire_kind == LOOP_DUMP) && status_lock_lost;
+    lock_lost_chan = retire_chan;
   end
 
 endmodule

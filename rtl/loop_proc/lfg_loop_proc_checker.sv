@@ -7,8 +7,8 @@ module lfg_loop_proc_checker
     input logic                         rst_n,
     input logic                         push0,
     input logic                         push1,
-    input logic                         full0,
-    input logic                         full1,
+    input logic       [            3:0] count0,
+    input logic       [            3:0] count1,
     input logic                         issue_valid,
     input loop_kind_e                   issue_kind,
     input logic       [      ChanW-1:0] issue_chan,
@@ -20,14 +20,32 @@ module lfg_loop_proc_checker
     input logic       [      FreqW-1:0] upd_code_fw,
     input logic                         park_push,
     input logic                         park_pop,
-    input logic                         latch_valid
+    input logic                         latch_valid,
+    input logic                         complete,
+    input logic       [     AngleW-1:0] cordic_phase_x,
+    input logic       [     AngleW-1:0] cordic_phase_y,
+    input logic       [     AngleW-1:0] cordic_freq_x,
+    input logic       [     AngleW-1:0] cordic_freq_y
 );
 
-  // The event FIFOs never refuse an event
+  localparam int CordicLimit = 2 ** 29;
+
+  function automatic logic in_cordic_range(input logic [AngleW-1:0] value);
+    return ($signed(value) <= CordicLimit) && ($signed(value) >= -CordicLimit);
+  endfunction
+
+  // The event FIFOs never refuse an event, and at the engines' event rate
+  // neither holds more than four
+  localparam int unsigned FifoBound = 4;
+
   a_fifo0_space :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) push0 |-> !full0);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) push0 |-> count0 < EvtFifoDepth);
   a_fifo1_space :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) push1 |-> !full1);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) push1 |-> count1 < EvtFifoDepth);
+  a_fifo0_bound :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) count0 <= FifoBound);
+  a_fifo1_bound :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) count1 <= FifoBound);
 
   // An event issues only when its channel has nothing in the pipeline
   a_scoreboard :
@@ -57,6 +75,18 @@ module lfg_loop_proc_checker
   // Code word clamp
   a_code_word_bound :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1) upd_valid |-> upd_code_fw <= CodeWordMax);
+
+  // Every CORDIC input of a complete integration is within 2^29
+  a_cordic_range :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) complete |-> in_cordic_range(
+      cordic_phase_x
+  ) && in_cordic_range(
+      cordic_phase_y
+  ) && in_cordic_range(
+      cordic_freq_x
+  ) && in_cordic_range(
+      cordic_freq_y
+  ));
 
   // Parked latches never overrun their buffer
   int unsigned parked;

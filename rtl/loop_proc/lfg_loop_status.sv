@@ -5,28 +5,36 @@
 // power and its square over a window and, when the window closes, takes a
 // table square root and two table logarithms; every table step is followed
 // by its own interpolation multiply. Nineteen stages, matching the filters.
+// A bank flip that shrinks the window can close it with up to 128 powers
+// summed, so the moments are kept at full width from the window shift on.
 module lfg_loop_status
   import lfg_pkg::*;
   import lfg_loop_pkg::*;
   import lfg_loop_tables_pkg::*;
 (
-    input  logic                clk,
-    input  logic                complete,
-    input  logic     [ErrW-1:0] err_phase,
-    input  logic     [    15:0] power,
-    input  logic                side_hit,
-    input  logic                side_enable,
-    input  logic     [     2:0] window,
-    input  cfg_b_t              cfg,
-    input  state_b_t            state,
-    output state_b_t            state_next,
-    output logic                lock_lost
+    input  logic                   clk,
+    input  logic                   complete,
+    input  logic        [ErrW-1:0] err_phase,
+    input  logic        [    15:0] power,
+    input  logic                   side_hit,
+    input  logic                   side_enable,
+    input  logic        [     2:0] window,
+    input  status_cfg_t            cfg,
+    input  state_b_t               state,
+    output state_b_t               state_next,
+    output logic                   lock_lost
 );
 
   localparam int unsigned Stages = BackLatency;
   localparam int unsigned LowW = 20;
   localparam int unsigned LogW = 22;
-  localparam int unsigned PowerW = 23;
+  localparam int unsigned M2W = S2W - 1;
+  localparam int unsigned M4W = S4W - 1;
+  localparam int unsigned SplitW = 16;
+  localparam int unsigned M2HighW = M2W - SplitW;
+  localparam int unsigned MomentW = 2 * M2W + 2;
+  localparam int unsigned LowWordW = 32;
+  localparam int unsigned PowerW = MomentW / 2 + 4;
   localparam logic signed [15:0] DbPerOctave = 16'sd12330;
   localparam logic [SpCountW-1:0] SpFull = '1;
 
@@ -44,45 +52,47 @@ module lfg_loop_status
   } log_norm_t;
 
   typedef struct packed {
-    logic                   complete;
-    logic                   side_hit;
-    logic                   side_enable;
-    logic [2:0]             window;
-    cfg_b_t                 cfg;
-    state_b_t               old;
-    state_b_t               upd;
-    logic [15:0]            power;
-    logic [16:0]            abs_err;
-    logic [31:0]            power_sq;
-    logic signed [17:0]     pli_diff;
-    logic [LowW:0]          low;
-    logic                   window_end;
-    logic                   lost;
-    logic [15:0]            m2;
-    logic [31:0]            m4;
-    logic [31:0]            m2_sq;
-    logic signed [34:0]     moment;
-    logic                   moment_pos;
-    sqrt_norm_t             sqrt_norm;
-    logic [16:0]            sqrt_base;
-    logic signed [17:0]     sqrt_step;
-    logic signed [31:0]     sqrt_product;
-    logic [17:0]            sqrt_value;
-    logic [PowerW-1:0]      signal;
-    logic signed [PowerW:0] noise;
-    logic                   noise_pos;
-    log_norm_t              log_signal;
-    log_norm_t              log_noise;
-    logic [16:0]            log_base_signal;
-    logic [16:0]            log_base_noise;
-    logic signed [17:0]     log_step_signal;
-    logic signed [17:0]     log_step_noise;
-    logic signed [31:0]     log_product_signal;
-    logic signed [31:0]     log_product_noise;
-    logic [LogW-1:0]        log_signal_value;
-    logic [LogW-1:0]        log_noise_value;
-    logic signed [15:0]     delta;
-    logic signed [31:0]     db_product;
+    logic                       complete;
+    logic                       side_hit;
+    logic                       side_enable;
+    logic [2:0]                 window;
+    status_cfg_t                cfg;
+    state_b_t                   old;
+    state_b_t                   upd;
+    logic [15:0]                power;
+    logic [16:0]                abs_err;
+    logic [31:0]                power_sq;
+    logic signed [17:0]         pli_diff;
+    logic [LowW:0]              low;
+    logic                       window_end;
+    logic                       lost;
+    logic [M2W-1:0]             m2;
+    logic [M4W-1:0]             m4;
+    logic [MomentW-1:0]         square_term;
+    logic [MomentW-1:0]         middle_term;
+    logic signed [LowWordW+1:0] moment_low;
+    logic signed [MomentW-1:0]  moment;
+    logic                       moment_pos;
+    sqrt_norm_t                 sqrt_norm;
+    logic [16:0]                sqrt_base;
+    logic signed [17:0]         sqrt_step;
+    logic signed [31:0]         sqrt_product;
+    logic [17:0]                sqrt_value;
+    logic [PowerW-1:0]          signal;
+    logic signed [PowerW:0]     noise;
+    logic                       noise_pos;
+    log_norm_t                  log_signal;
+    log_norm_t                  log_noise;
+    logic [16:0]                log_base_signal;
+    logic [16:0]                log_base_noise;
+    logic signed [17:0]         log_step_signal;
+    logic signed [17:0]         log_step_noise;
+    logic signed [31:0]         log_product_signal;
+    logic signed [31:0]         log_product_noise;
+    logic [LogW-1:0]            log_signal_value;
+    logic [LogW-1:0]            log_noise_value;
+    logic signed [15:0]         delta;
+    logic signed [31:0]         db_product;
   } stage_t;
 
   stage_t stage_q[Stages];
@@ -90,13 +100,14 @@ module lfg_loop_status
 
   function automatic log_norm_t log_normalize(input logic [PowerW-1:0] value);
     logic [6:0] length;
-    logic [15:0] mantissa;
+    logic [14:0] mantissa;
     log_norm_t result;
+    // The leading one is implied
     length = bit_length(64'(value));
     if (length > 7'd16) begin
-      mantissa = 16'(value >> (length - 7'd16));
+      mantissa = 15'(value >> (length - 7'd16));
     end else begin
-      mantissa = 16'(value << (7'd16 - length));
+      mantissa = 15'(value << (7'd16 - length));
     end
     result.octave = 5'(length - 7'd1);
     result.index  = mantissa[14:9];
@@ -136,6 +147,7 @@ module lfg_loop_status
       stage_q[1].low[LowW-1:0]
     };
     next[2].window_end = (stage_q[1].upd.n >= (WinCountW'(1) << stage_q[1].window));
+    next[2].m2 = M2W'(stage_q[1].upd.s2 >> stage_q[1].window);
 
     // Lock flags, slips, side peak, window means
     next[3] = stage_q[2];
@@ -161,16 +173,39 @@ module lfg_loop_status
         next[3].upd.side = 1'b0;
       end
     end
-    next[3].m2 = 16'(stage_q[2].upd.s2 >> stage_q[2].window);
-    next[3].m4 = 32'(stage_q[2].upd.s4 >> stage_q[2].window);
+    next[3].m4 = M4W'(stage_q[2].upd.s4 >> stage_q[2].window);
 
-    // Second moment squared
+    // Twice the second moment squared, as two terms from three partial products
+    begin
+      logic [   SplitW-1:0] low;
+      logic [  M2HighW-1:0] high;
+      logic [ 2*SplitW-1:0] low_sq;
+      logic [2*M2HighW-1:0] high_sq;
+      logic [      M2W-1:0] middle;
+      low = stage_q[2].m2[SplitW-1:0];
+      high = stage_q[2].m2[M2W-1:SplitW];
+      low_sq = low * low;
+      middle = high * low;
+      high_sq = high * high;
+      next[3].square_term = MomentW'({high_sq, low_sq, 1'b0});
+      next[3].middle_term = MomentW'(middle) << (SplitW + 2);
+    end
+
+    // Signal moment, low word with its carry, then the high part
     next[4] = stage_q[3];
-    next[4].m2_sq = stage_q[3].m2 * stage_q[3].m2;
+    next[4].moment_low = $signed({2'b0, stage_q[3].square_term[LowWordW-1:0]}) +
+        $signed({2'b0, stage_q[3].middle_term[LowWordW-1:0]}) -
+        $signed({2'b0, stage_q[3].m4[LowWordW-1:0]});
 
-    // Signal moment
     next[5] = stage_q[4];
-    next[5].moment = $signed({2'b0, stage_q[4].m2_sq, 1'b0}) - $signed({3'b0, stage_q[4].m4});
+    begin
+      logic [MomentW-LowWordW-1:0] upper;
+      upper = stage_q[4].square_term[MomentW-1:LowWordW] +
+          stage_q[4].middle_term[MomentW-1:LowWordW] -
+          (MomentW - LowWordW)'(stage_q[4].m4[M4W-1:LowWordW]) +
+          (MomentW - LowWordW)'($signed(stage_q[4].moment_low[LowWordW+1:LowWordW]));
+      next[5].moment = {upper, stage_q[4].moment_low[LowWordW-1:0]};
+    end
 
     // Square root normalization
     next[6] = stage_q[5];
@@ -179,16 +214,16 @@ module lfg_loop_status
       logic [ 6:0] length;
       logic [ 6:0] even;
       logic [15:0] mantissa;
-      length = bit_length(64'(stage_q[5].moment[33:0]));
+      length = bit_length(64'(stage_q[5].moment[MomentW-2:0]));
       // Pairs of bits keep the square root exact in the exponent
       if (length >= 7'd16) begin
         even = (length - 7'd15) & 7'h7e;
-        mantissa = 16'(stage_q[5].moment[33:0] >> even);
+        mantissa = 16'(stage_q[5].moment[MomentW-2:0] >> even);
         next[6].sqrt_norm.shift_left = '0;
         next[6].sqrt_norm.shift_right = even;
       end else begin
         even = (7'd16 - length) & 7'h7e;
-        mantissa = 16'(stage_q[5].moment[33:0] << even);
+        mantissa = 16'(stage_q[5].moment[MomentW-2:0] << even);
         next[6].sqrt_norm.shift_left = even;
         next[6].sqrt_norm.shift_right = '0;
       end
@@ -223,7 +258,7 @@ module lfg_loop_status
 
     // Noise moment
     next[11] = stage_q[10];
-    next[11].noise = $signed({1'b0, 3'b0, stage_q[10].m2, 4'b0}) -
+    next[11].noise = $signed({1'b0, PowerW'({stage_q[10].m2, 4'b0})}) -
         $signed({1'b0, stage_q[10].signal});
     next[11].noise_pos = 1'b0;
 

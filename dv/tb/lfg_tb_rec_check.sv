@@ -1,0 +1,134 @@
+// Compares record units from a ring with the units the transaction model expects
+module lfg_tb_rec_check;
+  import lfg_pkg::*;
+
+  typedef logic [AxiDataW-1:0] beat_t;
+
+  beat_t expected_beats[$];
+  int unsigned expected_first[$];
+  int unsigned expected_length[$];
+  int unsigned checked = 0;
+  int unsigned mismatches = 0;
+  int unsigned report_limit = 20;
+
+  task automatic load(input string path);
+    int file;
+    string line;
+    file = $fopen(path, "r");
+    if (file == 0) begin
+      $fatal(1, "records: cannot open %s", path);
+    end
+    while ($fgets(
+        line, file
+    )) begin
+      int unsigned length;
+      if (line.len() < 2 || line[0] == "#") continue;
+      if (line[0] == "U") begin
+        void'($sscanf(line, "U %d", length));
+        expected_first.push_back(expected_beats.size());
+        expected_length.push_back(length);
+      end else begin
+        beat_t beat;
+        void'($sscanf(line, "%h", beat));
+        expected_beats.push_back(beat);
+      end
+    end
+    $fclose(file);
+    $display("records: %0d expected units from %s", expected_first.size(), path);
+  endtask
+
+  function automatic int unsigned expected_units();
+    return expected_first.size();
+  endfunction
+
+  function automatic string field(input string name, input longint got, input longint want);
+    if (got == want) return "";
+    return $sformatf(" %s=0x%0h(exp 0x%0h)", name, got, want);
+  endfunction
+
+  // Field-level difference of two beats of the same record position
+  function automatic string describe(input beat_t got[2], input beat_t want[2], input bit header);
+    string text;
+    text = "";
+    if (header) begin
+      text = {text, field("count", got[0][11:4], want[0][11:4])};
+      text = {text, field("tick", got[0][63:16], want[0][63:16])};
+      text = {text, field("epoch", got[0][95:64], want[0][95:64])};
+      text = {text, field("drops", got[0][127:96], want[0][127:96])};
+      text = {text, field("mask_lo", got[1][63:0], want[1][63:0])};
+      text = {text, field("mask_hi", got[1][127:64], want[1][127:64])};
+    end else begin
+      text = {text, field("lock", got[0][7:4], want[0][7:4])};
+      text = {text, field("chan", got[0][14:8], want[0][14:8])};
+      text = {text, field("chip", got[0][29:16], want[0][29:16])};
+      text = {text, field("code_frac", got[0][63:32], want[0][63:32])};
+      text = {text, field("car_phase", got[0][95:64], want[0][95:64])};
+      text = {text, field("car_cycles", got[0][127:96], want[0][127:96])};
+      text = {text, field("period", got[1][15:0], want[1][15:0])};
+      text = {text, field("slips", got[1][31:16], want[1][31:16])};
+      text = {text, field("car_fw", got[1][63:32], want[1][63:32])};
+      text = {text, field("prompt_i", got[1][87:64], want[1][87:64])};
+      text = {text, field("prompt_q", got[1][111:88], want[1][111:88])};
+      text = {text, field("cn0", got[1][127:112], want[1][127:112])};
+    end
+    return text;
+  endfunction
+
+  function automatic void mismatch(input string message);
+    mismatches++;
+    if (mismatches <= report_limit) begin
+      $error("records: %s", message);
+    end
+  endfunction
+
+  // Unit number `index` of the ring against the expected unit with the same number
+  function automatic void check_unit(input beat_t unit[$]);
+    int unsigned index;
+    int unsigned first;
+    int unsigned length;
+    index = checked;
+    checked++;
+    if (index >= expected_first.size()) begin
+      return;
+    end
+    first  = expected_first[index];
+    length = expected_length[index];
+    if (unit.size() != length) begin
+      mismatch($sformatf(
+               "unit %0d has %0d beats, expected %0d (header %h, expected %h)",
+               index,
+               unit.size(),
+               length,
+               unit[0],
+               expected_beats[first]
+               ));
+      return;
+    end
+    for (int k = 0; k < length; k += 2) begin
+      beat_t got [2];
+      beat_t want[2];
+      got[0]  = unit[k];
+      got[1]  = (k + 1 < length) ? unit[k+1] : '0;
+      want[0] = expected_beats[first+k];
+      want[1] = (k + 1 < length) ? expected_beats[first+k+1] : '0;
+      if (got[0] !== want[0] || got[1] !== want[1]) begin
+        mismatch($sformatf(
+                 "unit %0d (epoch %0d) %s:%s",
+                 index,
+                 expected_beats[first][95:64],
+                 (k == 0) ? "header" : $sformatf(
+                     "record of channel %0d", want[0][14:8]
+                 ),
+                 describe(
+                     got, want, k == 0
+                 )
+                 ));
+      end
+    end
+  endfunction
+
+  function automatic bit all_checked();
+    return checked >= expected_first.size();
+  endfunction
+
+endmodule

@@ -1,0 +1,565 @@
+// Top-level testbench of lfg_top. A test is chosen with +TEST. The register
+// smoke test is self-contained; the others run a script and expected record
+// units that the test's prepare step wrote with the transaction model.
+`timescale 1ns / 1ps
+module lfg_tb_top;
+  import lfg_pkg::*;
+
+  localparam realtime ClkHalf = 1.111ns;
+  localparam realtime SmpHalf = 12.219ns;
+  localparam int unsigned IdValue = 32'h4c46_4701;
+`ifdef LFG_REDUCED
+  localparam int unsigned BuildValue = 32'h0001_1010;
+`else
+  localparam int unsigned BuildValue = 32'h0004_8060;
+`endif
+
+  // Register addresses used by the scripts' own commands
+  localparam int unsigned RegId = 'h000;
+  localparam int unsigned RegTickLo = 'h00c;
+  localparam int unsigned RegTickHi = 'h010;
+  localparam int unsigned RegSnapStatus = 'h108;
+  localparam int unsigned RegSeqCmd = 'h440;
+  localparam int unsigned RegSeqStatus = 'h444;
+  localparam int unsigned RegSeqStampLo = 'h448;
+  localparam int unsigned RegSeqStampHi = 'h44c;
+  localparam int unsigned RegSeqEpoch = 'h450;
+  localparam int unsigned SnapDone = 3;
+  localparam int unsigned SnapFailed = 4;
+
+  logic clk = 1'b0;
+  logic smp_clk = 1'b0;
+  logic rst_n;
+  logic smp_rst_n;
+  logic l1_i;
+  logic l1_q;
+  logic l5_i;
+  logic l5_q;
+  logic pps_in = 1'b0;
+  logic pps_out;
+  logic [ApbAddrW-1:0] paddr;
+  logic psel;
+  logic penable;
+  logic pwrite;
+  logic [RegW-1:0] pwdata;
+  logic [RegW/8-1:0] pstrb;
+  logic [2:0] pprot;
+  logic [RegW-1:0] prdata;
+  logic pready;
+  logic pslverr;
+  logic [AxiIdW-1:0] awid;
+  logic [AxiAddrW-1:0] awaddr;
+  logic [AxiLenW-1:0] awlen;
+  logic [2:0] awsize;
+  logic [1:0] awburst;
+  logic [3:0] awcache;
+  logic [2:0] awprot;
+  logic awvalid;
+  logic awready;
+  logic [AxiDataW-1:0] wdata;
+  logic [AxiDataW/8-1:0] wstrb;
+  logic wlast;
+  logic wvalid;
+  logic wready;
+  logic [AxiIdW-1:0] bid;
+  logic [1:0] bresp;
+  logic bvalid;
+  logic bready;
+  logic irq_epoch;
+  logic irq_snapshot;
+  logic irq_acq;
+  logic irq_channel;
+  logic irq_time;
+  logic irq_error;
+
+  // Clocks with a random phase between them
+  initial begin
+    realtime offset;
+    offset = $urandom_range(24437) * 1ps;
+    #(offset);
+    forever #(SmpHalf) smp_clk = ~smp_clk;
+  end
+
+  initial forever #(ClkHalf) clk = ~clk;
+
+  lfg_top dut (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .smp_clk     (smp_clk),
+      .smp_rst_n   (smp_rst_n),
+      .l1_i        (l1_i),
+      .l1_q        (l1_q),
+      .l5_i        (l5_i),
+      .l5_q        (l5_q),
+      .pps_in      (pps_in),
+      .pps_out     (pps_out),
+      .paddr       (paddr),
+      .psel        (psel),
+      .penable     (penable),
+      .pwrite      (pwrite),
+      .pwdata      (pwdata),
+      .pstrb       (pstrb),
+      .pprot       (pprot),
+      .prdata      (prdata),
+      .pready      (pready),
+      .pslverr     (pslverr),
+      .awid        (awid),
+      .awaddr      (awaddr),
+      .awlen       (awlen),
+      .awsize      (awsize),
+      .awburst     (awburst),
+      .awcache     (awcache),
+      .awprot      (awprot),
+      .awvalid     (awvalid),
+      .awready     (awready),
+      .wdata       (wdata),
+      .wstrb       (wstrb),
+      .wlast       (wlast),
+      .wvalid      (wvalid),
+      .wready      (wready),
+      .bid         (bid),
+      .bresp       (bresp),
+      .bvalid      (bvalid),
+      .bready      (bready),
+      .irq_epoch   (irq_epoch),
+      .irq_snapshot(irq_snapshot),
+      .irq_acq     (irq_acq),
+      .irq_channel (irq_channel),
+      .irq_time    (irq_time),
+      .irq_error   (irq_error)
+  );
+
+  lfg_tb_resets resets (
+      .clk      (clk),
+      .smp_clk  (smp_clk),
+      .rst_n    (rst_n),
+      .smp_rst_n(smp_rst_n)
+  );
+
+  lfg_tb_front_end front_end (
+      .smp_clk  (smp_clk),
+      .smp_rst_n(smp_rst_n),
+      .l1_i     (l1_i),
+      .l1_q     (l1_q),
+      .l5_i     (l5_i),
+      .l5_q     (l5_q)
+  );
+
+  lfg_tb_apb_master apb (
+      .clk    (clk),
+      .paddr  (paddr),
+      .psel   (psel),
+      .penable(penable),
+      .pwrite (pwrite),
+      .pwdata (pwdata),
+      .pstrb  (pstrb),
+      .pprot  (pprot),
+      .prdata (prdata),
+      .pready (pready),
+      .pslverr(pslverr)
+  );
+
+  lfg_tb_axi_mem axi_mem (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .awid   (awid),
+      .awaddr (awaddr),
+      .awlen  (awlen),
+      .awsize (awsize),
+      .awburst(awburst),
+      .awvalid(awvalid),
+      .awready(awready),
+      .wdata  (wdata),
+      .wstrb  (wstrb),
+      .wlast  (wlast),
+      .wvalid (wvalid),
+      .wready (wready),
+      .bid    (bid),
+      .bresp  (bresp),
+      .bvalid (bvalid),
+      .bready (bready)
+  );
+
+  lfg_tb_watchdog watchdog (.clk(clk));
+
+  lfg_tb_ring_reader #(.Ring(RING_OBS)) obs_ring (.clk(clk));
+
+  lfg_tb_rec_check obs_check ();
+
+  lfg_tb_scoreboard board (.clk(clk));
+
+  lfg_tb_trace trace (.clk(clk));
+
+  // Outputs held at their reset values while the core is in reset. Reset is
+  // synchronous, so the check starts on the second cycle of reset.
+  logic core_reset_seen = 1'b0;
+  always @(posedge clk) begin
+    if (core_reset_seen && dut.core_rst_n === 1'b0) begin
+      if (pready !== 1'b0 || pslverr !== 1'b0 || prdata !== '0 || awvalid !== 1'b0 ||
+          wvalid !== 1'b0 || bready !== 1'b0 ||
+          {irq_epoch, irq_snapshot, irq_acq, irq_channel, irq_time, irq_error} !== '0) begin
+        board.fail("an output is not at its reset value while the core is in reset");
+      end
+    end
+    core_reset_seen = dut.core_rst_n === 1'b0;
+  end
+
+  // AXI write channel properties of the top level
+  always @(posedge clk) begin
+    if (rst_n && awvalid) begin
+      if (awid !== '0 || awsize !== 3'd4 || awburst !== 2'b01 || awcache !== 4'b0011 ||
+          awprot !== 3'b000) begin
+        board.fail($sformatf(
+                   "AW attributes id %0h size %0h burst %0h cache %0h prot %0h",
+                   awid,
+                   awsize,
+                   awburst,
+                   awcache,
+                   awprot
+                   ));
+      end
+      if (awlen > 8'd15) board.fail($sformatf("AW burst of %0d beats", awlen + 1));
+    end
+  end
+
+  initial begin
+    string test;
+    if (!$value$plusargs("TEST=%s", test)) test = "regs_smoke";
+    void'($value$plusargs("APB_GAP=%d", apb.gap_max));
+    void'($value$plusargs("SMP_LEAD=%d", front_end.lead));
+    $display("test %s", test);
+    case (test)
+      "regs_smoke": regs_smoke();
+      default: run_script("script.txt");
+    endcase
+    board.finish();
+  end
+
+  // Register smoke test
+  // Global registers, reset values and unmapped addresses follow the specification's register section
+  task automatic regs_smoke();
+    bit [RegW-1:0] value;
+    int unsigned start_delay;
+
+    // Access in the first cycle after reset ends, at a random offset from it
+    start_delay = $urandom_range(3);
+    fork
+      resets.power_up();
+    join
+    repeat (start_delay) @(posedge clk);
+    apb.read_check(RegId, IdValue);
+    board.note($sformatf(
+               "first access %0d cycles after the raw reset release, %0d wait cycles",
+               start_delay,
+               apb.last_wait
+               ));
+
+    apb.read_check('h004, BuildValue);
+    apb.read_check('h008, 0);
+    apb.write('h008, 32'ha5a5_5a5a);
+    apb.read_check('h008, 32'ha5a5_5a5a);
+    apb.write('h008, 32'h1234_5678, 4'b0101);
+    apb.read_check('h008, 32'ha534_5a78);
+    apb.write_error('h000, 32'h1);
+    apb.write_error('h004, 32'h1);
+    apb.write_error('h00c, 32'h1);
+    apb.write_error('h010, 32'h1);
+    apb.write_error('h014, 32'h1);
+    apb.read_check('h000, IdValue);
+
+    // Interrupt registers at reset
+    for (int unsigned offset = 'h100; offset <= 'h12c; offset += 4) begin
+      apb.read_check(offset, 0);
+    end
+    for (int unsigned offset = 'h140; offset <= 'h148; offset += 4) apb.read_check(offset, 0);
+    for (int unsigned offset = 'h150; offset <= 'h158; offset += 4) apb.read_check(offset, 0);
+    apb.write_error('h118, 32'h1);
+
+    // Unit registers at reset
+    apb.read_check('h200, 32'h0a);
+    apb.read_check('h204, 0);
+    apb.read_check('h218, 0);
+    for (int ring = 0; ring < NumRings; ring++) begin
+      for (int unsigned offset = 0; offset <= 'h24; offset += 4) begin
+        apb.read_check('h300 + 'h40 * ring + offset, 0);
+      end
+    end
+    apb.read_check('h400, 0);
+    apb.read_check('h404, 40920);
+    apb.read_check('h414, 0);
+    apb.read_check('h418, 0);
+    apb.read_check('h424, 0);
+    apb.read_check('h428, 0);
+    apb.read_check('h444, 0);
+    apb.read_check('h800, 0);
+    apb.read_check('h1014, 0);
+    for (int chan = 0; chan < NumChannels; chan += (chan == 0) ? 1 : int'(NumChannels) - 2) begin
+      int unsigned window;
+      window = 'h10000 + 'h100 * chan;
+      apb.read_check(window + 'h04, 0);
+      apb.read_check(window + 'h10, 0);
+      apb.read_check(window + 'h14, 16384);
+      apb.read_check(window + 'h18, 0);
+      apb.read_check(window + 'h44, 1023);
+      apb.read_check(window + 'h6c, 1);
+      apb.read_check(window + 'h80, 32'h0502);
+      apb.read_check(window + 'hac, 32'h0a3d_051f);
+    end
+    apb.read_check('h20000, 0, 0);
+
+    // Unmapped and illegal accesses
+    apb.read_error('h018);
+    apb.read_error('h0fc);
+    apb.read_error('h130);
+    apb.read_error('h1fc);
+    apb.read_error('h02);
+    apb.write_error('h00a, 32'h1);
+    apb.read_error('h0700);
+    apb.read_error('h0900);
+    apb.read_error('h2000);
+    apb.read_error('h1100);
+    apb.read_error('h500);
+    apb.read_error('h600);
+    apb.write_error('h600, 32'h1);
+    apb.read_error('h10000 + 'h20);
+    apb.read_error('h10000 + 'he0);
+    apb.read_error('h10000 + 'hc0);
+    apb.read_error('h10000 + 'h100 * NumChannels);
+    apb.read_error('h16000);
+    apb.read_error('h1f000);
+    apb.read_error('h28000);
+    apb.read_error('hffffc);
+    apb.read_check('h008, 32'ha534_5a78);
+  endtask
+
+  // Scripted tests
+  task automatic read_tick(output longint unsigned tick);
+    bit [RegW-1:0] low;
+    bit [RegW-1:0] high;
+    apb.read(RegTickLo, low);
+    apb.read(RegTickHi, high);
+    tick = {high[15:0], low};
+  endtask
+
+  task automatic wait_tick(input longint unsigned target);
+    longint unsigned tick;
+    do begin
+      repeat (40) @(posedge clk);
+      read_tick(tick);
+    end while (tick < target);
+  endtask
+
+  // Waits until the writer has written words lo to hi of a block
+  task automatic wait_block(input longint unsigned block, input int unsigned low,
+                            input int unsigned high);
+    longint unsigned tick;
+    do begin
+      repeat (8) @(posedge clk);
+      read_tick(tick);
+    end while (tick < block * SamplesPerBlock + low * SamplesPerWord);
+    if (tick > block * SamplesPerBlock + high * SamplesPerWord) begin
+      board.fail($sformatf(
+                 "writer tick %0d passed words %0d to %0d of block %0d", tick, low, high, block));
+    end
+  endtask
+
+  task automatic sequencer(input int unsigned chan, input int unsigned kind,
+                           input longint unsigned expected_block,
+                           input int unsigned expected_epoch);
+    bit [RegW-1:0] status;
+    bit [RegW-1:0] stamp_low;
+    bit [RegW-1:0] stamp_high;
+    bit [RegW-1:0] epoch;
+    longint unsigned block;
+    apb.write(RegSnapStatus, (1 << SnapDone) | (1 << SnapFailed));
+    apb.write(RegSeqCmd, chan | (kind << 8));
+    do begin
+      repeat (16) @(posedge clk);
+      apb.read(RegSnapStatus, status);
+    end while (!status[SnapDone] && !status[SnapFailed]);
+    apb.read(RegSeqStatus, status);
+    apb.read(RegSeqStampLo, stamp_low);
+    apb.read(RegSeqStampHi, stamp_high);
+    apb.read(RegSeqEpoch, epoch);
+    block = {stamp_high[6:0], stamp_low};
+    board.note($sformatf(
+               "sequencer: channel %0d kind %0d status 0x%08h B_eff %0d epoch %0d",
+               chan,
+               kind,
+               status,
+               block,
+               epoch
+               ));
+    if (status[1] || status[0] || status[22:16] != chan) begin
+      board.fail($sformatf(
+                 "sequencer request for channel %0d ended with SEQ_STATUS 0x%08h", chan, status));
+    end
+    if (block != expected_block) begin
+      board.fail(
+          $sformatf(
+          "channel %0d stamped B_eff %0d, the script planned %0d", chan, block, expected_block));
+    end
+    if (epoch != expected_epoch) begin
+      board.fail($sformatf(
+                 "channel %0d next epoch %0d, the model expects %0d", chan, epoch, expected_epoch));
+    end
+  endtask
+
+  // Ring polling in the background while the script runs
+  bit polling = 1'b0;
+  int unsigned poll_interval = 3000;
+
+  task automatic poll_rings();
+    int unsigned new_units;
+    logic [AxiDataW-1:0] unit[$];
+    obs_ring.poll(new_units);
+    while (obs_ring.units_pending() != 0) begin
+      obs_ring.take(unit);
+      obs_check.check_unit(unit);
+    end
+  endtask
+
+  initial begin
+    forever begin
+      repeat (poll_interval) @(posedge clk);
+      if (polling && rst_n) poll_rings();
+    end
+  end
+
+  task automatic wait_records(input longint unsigned limit_cycles);
+    longint unsigned waited = 0;
+    while (!obs_check.all_checked() && waited < limit_cycles) begin
+      repeat (1000) @(posedge clk);
+      waited += 1000;
+    end
+    poll_rings();
+    if (!obs_check.all_checked()) begin
+      board.fail(
+          $sformatf(
+          "only %0d of %0d expected units arrived", obs_check.checked, obs_check.expected_units()));
+    end
+  endtask
+
+  // Engine busy and lag from the scheduler's counters, against a busy limit in percent
+  task automatic engine_report(input int unsigned busy_limit);
+    bit [RegW-1:0] cycles;
+    bit [RegW-1:0] busy[NumEngines];
+    bit [RegW-1:0] bursts[NumEngines];
+    bit [RegW-1:0] max_lag;
+    apb.read('h1000, cycles);
+    apb.read('h1004, busy[0]);
+    apb.read('h1008, busy[1]);
+    apb.read('h100c, bursts[0]);
+    apb.read('h1010, bursts[1]);
+    apb.read('h1014, max_lag);
+    for (int engine = 0; engine < NumEngines; engine++) begin
+      real percent;
+      percent = (cycles == 0) ? 0.0 : 100.0 * real'(busy[engine]) / real'(cycles);
+      board.note($sformatf(
+                 "engine %0d: busy %0d of %0d cycles (%.1f%%), %0d bursts",
+                 engine,
+                 busy[engine],
+                 cycles,
+                 percent,
+                 bursts[engine]
+                 ));
+      if (percent > real'(busy_limit)) begin
+        board.fail($sformatf("engine %0d busy %.1f%%, above %0d%%", engine, percent, busy_limit));
+      end
+    end
+    board.note($sformatf("largest lag at issue: %0d blocks", max_lag));
+    if (max_lag >= LagOverrun) board.fail($sformatf("lag reached %0d blocks", max_lag));
+  endtask
+
+  task automatic wait_units(input int unsigned count, input longint unsigned limit_cycles);
+    longint unsigned waited = 0;
+    while (obs_check.checked < count && waited < limit_cycles) begin
+      repeat (1000) @(posedge clk);
+      waited += 1000;
+    end
+    if (obs_check.checked < count) begin
+      board.fail($sformatf("only %0d of %0d units arrived in time", obs_check.checked, count));
+    end
+  endtask
+
+  task automatic run_script(input string path);
+    int file;
+    string line;
+    string dir;
+    int line_number = 0;
+    dir = ".";
+    void'($value$plusargs("CASE_DIR=%s", dir));
+    front_end.load(dir);
+    obs_check.load({dir, "/expect.txt"});
+    file = $fopen({dir, "/", path}, "r");
+    if (file == 0) $fatal(1, "cannot open script %s/%s", dir, path);
+    while ($fgets(
+        line, file
+    )) begin
+      string command;
+      longint unsigned a;
+      longint unsigned b;
+      longint unsigned c;
+      longint unsigned d;
+      int count;
+      line_number++;
+      if (line.len() < 2 || line[0] == "#") continue;
+      a = 0;
+      b = 0;
+      c = 0;
+      d = 0;
+      count = $sscanf(line, "%s %h %h %h %h", command, a, b, c, d);
+      case (command)
+        "I": resets.power_up();
+        "W": apb.write(20'(a), 32'(b), (count > 3) ? 4'(c) : 4'hf);
+        "E": apb.write_error(20'(a), 32'(b), (count > 3) ? 4'(c) : 4'hf);
+        "R": apb.read_check(20'(a), 32'(b), (count > 3) ? 32'(c) : 32'hffff_ffff);
+        "X": apb.read_error(20'(a));
+        "G": apb.gap_max = int'(a);
+        "T": wait_tick(a);
+        "B": wait_block(a, int'(b), int'(c));
+        "S": sequencer(int'(a), int'(b), c, int'(d));
+        "O": begin
+          obs_ring.setup(a, int'(b));
+          polling = 1'b1;
+        end
+        "N": wait_records(a);
+        "U": wait_units(int'(a), b);
+        "C": begin
+          polling = 1'b0;
+          repeat (poll_interval) @(posedge clk);
+          resets.core_reset(int'(a));
+          repeat (b) @(posedge clk);
+          apb.read_check(RegId, IdValue);
+          board.note($sformatf(
+                     "access %0d cycles after the core reset, %0d wait cycles", b, apb.last_wait));
+        end
+        "P": begin
+          resets.sample_reset(int'(a));
+          @(posedge clk);
+          apb.read_check(RegId, IdValue);
+          board.note($sformatf(
+                     "access in the first core cycle after the sample reset, %0d wait cycles",
+                     apb.last_wait
+                     ));
+        end
+        "A": axi_mem.set_backpressure(int'(a), int'(b), int'(c));
+        "L": axi_mem.stall(a);
+        "K": repeat (a) @(posedge clk);
+        "Q": poll_rings();
+        "Y": engine_report(int'(a));
+        "M": board.note(line.substr(2, line.len() - 2));
+        default: board.fail($sformatf("script line %0d not understood: %s", line_number, line));
+      endcase
+    end
+    $fclose(file);
+    if (obs_check.checked < obs_check.expected_units()) begin
+      board.fail($sformatf(
+                 "script ended with %0d of %0d units checked",
+                 obs_check.checked,
+                 obs_check.expected_units()
+                 ));
+    end
+  endtask
+
+endmodule

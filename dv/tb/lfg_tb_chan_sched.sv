@@ -789,6 +789,7 @@ module lfg_tb_chan_sched;
     logic err;
     // First cycle after reset
     reg_expect(chan_addr(5, 8'h14), 32'd16384);
+    check_reset_counters();
     reg_expect(chan_addr(5, 8'h04), 32'h0);
     reg_expect(chan_addr(5, 8'h08), 32'h0);
     reg_expect(chan_addr(5, 8'h0c), 32'h0);
@@ -833,6 +834,41 @@ module lfg_tb_chan_sched;
     // Stop of an idle channel has no effect
     reg_write(chan_addr(5, 8'h00), 32'h1);
     reg_expect(chan_addr(5, 8'h04), 32'h0);
+
+    // A start stamp alone flips no bank, and its release drops the start as a halt
+    wait_blocks(2);
+    begin
+      bit stamp_err;
+      longint unsigned block;
+      longint unsigned expected;
+      stamp(STAMP_START, 0, stamp_err, block, expected);
+      if (stamp_err) begin
+        $error("start stamp of channel 0 refused");
+        errors++;
+      end
+      reg_expect(chan_addr(0, 8'h08), RegW'(block));
+      reg_expect(chan_addr(0, 8'h0c), RegW'(block >> 32));
+      repeat (8) @(posedge clk);
+      if (bank.active[0] !== 1'b0) begin
+        $error("channel 0 bank flipped without a start write");
+        errors++;
+      end
+      release_chan(0);
+      repeat (8) @(posedge clk);
+      if (!halted_seen[0] || bank.active[0] !== 1'b0) begin
+        $error("dropped start of channel 0: halt %0d, bank %0d", halted_seen[0], bank.active[0]);
+        errors++;
+      end
+    end
+  endtask
+
+  // Counters before any clear, in their reset state
+  task automatic check_reset_counters();
+    logic [RegW-1:0] data;
+    reg_read(GlobalBase + 20'h00, data);
+    for (int offset = 'h04; offset <= 'h14; offset += 4) begin
+      reg_expect(GlobalBase + ApbAddrW'(offset), 32'h0);
+    end
   endtask
 
   initial begin

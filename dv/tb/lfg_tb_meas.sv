@@ -625,7 +625,7 @@ module lfg_tb_meas;
     code_sum = 128'(frac) + elapsed * 128'(code_fw);
     if (writes != writes_before + 1 || inits != inits_before + 1)
       fail("no context write or loop init");
-    if ({written_state.car_cycles, written_state.car_phase} != car_new[63:0]) begin
+    if ({written_state.car_cycles, written_state.car_phase} !== car_new[63:0]) begin
       fail($sformatf(
            "carrier %h, reference %h",
            {
@@ -634,18 +634,20 @@ module lfg_tb_meas;
            car_new[63:0]
            ));
     end
-    if (written_state.code_frac != code_sum[31:0]) fail("code fraction differs");
-    if (seek_advance != code_sum[71:32]) begin
+    if (written_state.code_frac !== code_sum[31:0]) fail("code fraction differs");
+    if (seek_advance !== code_sum[71:32]) begin
       fail($sformatf("advance %0d, reference %0d", seek_advance, code_sum[71:32]));
     end
-    if (seek_chip != chip || seek_sec != sec || seek_period != period) fail("seek origin differs");
-    if (seek_bank != !restore) fail("seek bank differs");
-    if (written_state.code != seek_answer) fail("code state is not the seek answer");
-    if (!written_state.partial || written_state.acc != '0) fail("partial flag or sums wrong");
-    if (written_words.car_fw != car_fw || written_words.code_fw != code_fw) fail("words differ");
-    if (init_words.car_fw != car_fw || init_words.code_fw != code_fw)
+    if (seek_chip !== chip || seek_sec !== sec || seek_period !== period)
+      fail("seek origin differs");
+    if (seek_bank !== !restore) fail("seek bank differs");
+    if (written_state.code !== seek_answer) fail("code state is not the seek answer");
+    if (written_state.partial !== 1'b1 || written_state.acc !== '0)
+      fail("partial flag or sums wrong");
+    if (written_words.car_fw !== car_fw || written_words.code_fw !== code_fw) fail("words differ");
+    if (init_words.car_fw !== car_fw || init_words.code_fw !== code_fw)
       fail("loop init words differ");
-    if (written_start != !restore) fail("wr_start differs");
+    if (written_start !== !restore) fail("wr_start differs");
     if (!restore) begin
       // First epoch at or after the first sample, from the reference grid
       expect_next = ref_index;
@@ -655,7 +657,7 @@ module lfg_tb_meas;
       if (tick_of.exists(ref_index) && tick_before(tick_of[ref_index], {stamp_block_q, 9'h0})) begin
         expect_next = ref_index + 1;
       end
-      if (written_state.next_epoch != expect_next) begin
+      if (written_state.next_epoch !== expect_next) begin
         fail(
             $sformatf(
             "channel %0d next epoch %0d, reference %0d", chan, written_state.next_epoch, expect_next
@@ -663,7 +665,7 @@ module lfg_tb_meas;
       end
     end
     reg_read(GridPage + 20'h48, value);
-    if (value != stamp_block_q[31:0]) fail("SEQ_STAMP_LO differs");
+    if (value !== stamp_block_q[31:0]) fail("SEQ_STAMP_LO differs");
   endtask
 
   // Scenarios

@@ -13,6 +13,13 @@ module lfg_tb_sched_ring
   int unsigned grant_stall_pct = 20;
   bit running = 1'b0;
 
+  // Block number of the first block after reset, so that a test can reach the upper stamp bits
+  longint unsigned first_block = 0;
+
+  initial begin
+    void'($value$plusargs("first_block=%d", first_block));
+  end
+
   longint unsigned words_written;
   longint unsigned blocks_done;
   int unsigned word_timer;
@@ -53,8 +60,8 @@ module lfg_tb_sched_ring
       status.wr_tick    <= '0;
       status.time_lost  <= 1'b0;
       status.band_lost  <= '0;
-      words_written     <= 0;
-      blocks_done       <= 0;
+      words_written     <= first_block * WordsPerBlock;
+      blocks_done       <= first_block;
       word_timer        <= 0;
       slot              <= 0;
       ring_word         <= 0;

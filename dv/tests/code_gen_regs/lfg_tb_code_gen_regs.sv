@@ -265,6 +265,22 @@ module lfg_tb_code_gen_regs;
     repeat (10) @(posedge clk);
     check_window(1, cfg);
 
+    // Inside the copy-forward window a shadow read answers and a shadow write does not
+    for (int chan = 0; chan < 4; chan++) begin
+      flip(chan);
+    end
+    flip(last);
+    begin
+      bit [31:0] rdata;
+      bit err;
+      u_master.access(1'b0, chan_reg(last, 5), '0, '0, rdata, err);
+      checks++;
+      if (err !== 1'b0) fail("shadow read during the copy answered PSLVERR");
+    end
+    write_reg(chan_reg(last, 5), 'h2222, 1'b1);
+    repeat (40) @(posedge clk);
+    check_reg(chan_reg(last, 5), 'h1111);
+
     // Reset with an access waiting, which completes after reset on reset values
     fork
       check_reg(chan_reg(1, 0), 0);

@@ -376,6 +376,10 @@ module lfg_tb_sample_in_bench
     end while (!reg_bus.ack);
     rdata = reg_bus.rdata;
     err   = reg_bus.err;
+    if ((write || err) && rdata !== '0) begin
+      $error("register %h: read data %h on a write or an error", addr, rdata);
+      errors++;
+    end
     // The request stays up through the acknowledge cycle
     @(negedge clk);
     reg_bus.req = 1'b0;

@@ -1,4 +1,5 @@
-// Internal register bus from the APB slave to one unit
+// Internal register bus from the APB slave to one unit. A unit answers zero
+// read data with every write and every error.
 interface lfg_reg_if;
   import lfg_pkg::*;
 

@@ -1,16 +1,12 @@
-# Service bound and single flight of the scheduler at four channels
-[tasks]
-bmc
-prove
-
+# Service bound and single flight of the scheduler at four channels, proved
+# unbounded by k-induction
 [options]
-bmc: mode bmc
-bmc: depth 40
-prove: mode prove
+mode prove
+depth 6
+timeout 1200
 
 [engines]
-bmc: smtbmc yices
-prove: abc pdr
+smtbmc yices
 
 [script]
 read_slang -D LFG_FORMAL lfg_pkg.sv lfg_chan_sched_pkg.sv lfg_chan_sched_pick.sv lfg_chan_sched_ctrl.sv lfg_chan_sched_service_formal.sv --top lfg_chan_sched_service_formal

@@ -4,6 +4,7 @@ module lfg_chan_sched_service_formal
   import lfg_chan_sched_pkg::*;
 (
     input logic                                      clk,
+    input logic                                      rst_in,
     input logic        [           3:0]              engine_choice,
     input logic                                      blk_done,
     input logic        [NumEngines-1:0]              prefetch_end,
@@ -20,17 +21,19 @@ module lfg_chan_sched_service_formal
 );
 
   localparam int unsigned Channels = 4;
-  localparam int unsigned PrefetchMax = 3;
-  localparam int unsigned BurstMax = 4;
+  // A burst takes at most 64 cycles and a prefetch at most 51, and either
+  // may end early
+  localparam int unsigned PrefetchMax = 50;
+  localparam int unsigned BurstMax = 63;
+  localparam int unsigned TimerW = 7;
   localparam int unsigned RetireMax = 3;
-  // One slot is a prefetch, an acceptance and a burst; the latency covers the
-  // pick, the write-back and the retires of the channel's own last burst
-  localparam int unsigned SlotCycles = PrefetchMax + BurstMax + 2;
-  localparam int unsigned LatencyCycles = 2 * SlotCycles + RetireMax * 2 + 4;
-  localparam int unsigned Bound = Channels * SlotCycles + LatencyCycles;
 
-  logic rst_n = 1'b0;
-  always_ff @(posedge clk) rst_n <= 1'b1;
+  // Resets come at any time after the first cycle
+  logic started_q = 1'b0;
+  logic rst_n;
+
+  always_ff @(posedge clk) started_q <= 1'b1;
+  assign rst_n = started_q && rst_in;
 
   // Engine choice is free but fixed after reset
   logic [Channels-1:0] engine_sel;
@@ -57,10 +60,10 @@ module lfg_chan_sched_service_formal
   // Abstract prefetch and engine per engine
   logic [NumEngines-1:0] pf_busy;
   logic [NumEngines-1:0][ChanW-1:0] pf_chan;
-  logic [NumEngines-1:0][2:0] pf_timer;
+  logic [NumEngines-1:0][TimerW-1:0] pf_timer;
   logic [NumEngines-1:0] run_busy;
   logic [NumEngines-1:0][ChanW-1:0] run_chan;
-  logic [NumEngines-1:0][2:0] run_timer;
+  logic [NumEngines-1:0][TimerW-1:0] run_timer;
   logic [NumEngines-1:0] pf_done;
   logic [NumEngines-1:0] run_done;
 
@@ -68,9 +71,9 @@ module lfg_chan_sched_service_formal
     for (int engine = 0; engine < NumEngines; engine++) begin
       take[engine] = !pf_busy[engine] && !pick_valid[engine] && !issue[engine];
       pf_done[engine] = pf_busy[engine] && !run_busy[engine] &&
-          (prefetch_end[engine] || (pf_timer[engine] == 3'(PrefetchMax)));
+          (prefetch_end[engine] || (pf_timer[engine] == TimerW'(PrefetchMax)));
       run_done[engine] = run_busy[engine] &&
-          (burst_end[engine] || (run_timer[engine] == 3'(BurstMax)));
+          (burst_end[engine] || (run_timer[engine] == TimerW'(BurstMax)));
       wb_valid[engine] = run_done[engine];
       wb_chan[engine] = run_chan[engine];
       wb_events[engine] = (burst_events[engine] == 2'd3) ? 2'd2 : burst_events[engine];
@@ -91,7 +94,7 @@ module lfg_chan_sched_service_formal
           pf_timer[engine] <= '0;
         end else if (pf_done[engine]) begin
           pf_busy[engine] <= 1'b0;
-        end else if (pf_busy[engine] && pf_timer[engine] != 3'(PrefetchMax)) begin
+        end else if (pf_busy[engine] && pf_timer[engine] != TimerW'(PrefetchMax)) begin
           pf_timer[engine] <= pf_timer[engine] + 1'b1;
         end
         if (pf_done[engine]) begin
@@ -217,18 +220,149 @@ module lfg_chan_sched_service_formal
     );
   end
 
-  // Properties
-  logic [NumEngines-1:0][Channels-1:0][7:0] waited;
+  // Service bound. Per engine, the gap counts cycles without an issue while
+  // any channel is ready, and for every channel, passed counts the other
+  // channels issued and waited the cycles since it became ready. Round robin
+  // lets at most the other channels of the engine pass, so the wait stays
+  // below one gap per channel on the engine. A pick whose channel has just
+  // halted for overrun is cancelled and costs two cycles, and each channel
+  // can do that at most once in a gap, since it comes back with a lag far
+  // below the overrun lag.
+  localparam int unsigned CountW = 10;
+  localparam int unsigned WideW = 2 * CountW;
+  localparam int unsigned BaseGap = BurstMax + 3;
+  localparam int unsigned CancelCost = 2;
+  localparam int unsigned SpecSlot = 68;
+  localparam int unsigned SpecLatency = 200;
+
+  logic [NumEngines-1:0][  CountW-1:0]             gap;
+  logic [NumEngines-1:0][  CountW-1:0]             gap_max;
+  logic [NumEngines-1:0][  CountW-1:0]             remaining;
+  logic [NumEngines-1:0][Channels-1:0]             cancelled;
+  logic [NumEngines-1:0][  CountW-1:0]             cancels;
+  logic [NumEngines-1:0][Channels-1:0][CountW-1:0] waited;
+  logic [NumEngines-1:0][Channels-1:0][CountW-1:0] passed;
+  logic [NumEngines-1:0][  CountW-1:0]             on_engine;
+  logic [NumEngines-1:0][   WideW-1:0]             bound;
+  logic [NumEngines-1:0][   ChanW-1:0]             pointer;
+
+  assign pointer[0] = g_pick[0].u_pick.pointer_q;
+  assign pointer[1] = g_pick[1].u_pick.pointer_q;
+
+  // Channels of the engine that the pointer reaches before the given one
+  function automatic logic [CountW-1:0] ahead(input logic engine, input logic [ChanW-1:0] from,
+                                              input int unsigned chan);
+    logic [CountW-1:0] count;
+    logic [1:0] target;
+    count  = '0;
+    target = 2'(ChanW'(chan) - from);
+    for (int other = 0; other < Channels; other++) begin
+      if ((other != chan) && (engine_sel[other] == engine) &&
+          (2'(ChanW'(other) - from) < target)) begin
+        count = count + 1'b1;
+      end
+    end
+    return count;
+  endfunction
+
+  // Cycles until the next pick at the latest, from the engine's state
+  always_comb begin
+    for (int engine = 0; engine < NumEngines; engine++) begin
+      remaining[engine] = '0;
+      if (!pick_valid[engine]) begin
+        remaining[engine] = CountW'(1);
+        if (pf_busy[engine]) begin
+          remaining[engine] = CountW'(PrefetchMax) - CountW'(pf_timer[engine]) + CountW'(2);
+          if (run_busy[engine] && (CountW'(BurstMax) - CountW'(run_timer[engine]) + CountW'(3) >
+                                   remaining[engine])) begin
+            remaining[engine] = CountW'(BurstMax) - CountW'(run_timer[engine]) + CountW'(3);
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int engine = 0; engine < NumEngines; engine++) begin
+      on_engine[engine] = '0;
+      cancels[engine]   = '0;
+      for (int chan = 0; chan < Channels; chan++) begin
+        on_engine[engine] = on_engine[engine] + CountW'(engine_sel[chan] == (engine != 0));
+        cancels[engine]   = cancels[engine] + CountW'(cancelled[engine][chan]);
+      end
+      gap_max[engine] = CountW'(BaseGap) + CountW'(CancelCost) * on_engine[engine];
+      bound[engine]   = WideW'(on_engine[engine]) * (WideW'(gap_max[engine]) + 1'b1);
+    end
+  end
 
   always_ff @(posedge clk) begin
     for (int engine = 0; engine < NumEngines; engine++) begin
+      if (!rst_n || issue[engine] || (ready[engine] == '0)) begin
+        gap[engine]       <= '0;
+        cancelled[engine] <= '0;
+      end else begin
+        if (gap[engine] != '1) begin
+          gap[engine] <= gap[engine] + 1'b1;
+        end
+        if (pick_valid[engine] && (pick_chan[engine] < ChanW'(Channels))) begin
+          cancelled[engine][pick_chan[engine][1:0]] <= 1'b1;
+        end
+      end
       for (int chan = 0; chan < Channels; chan++) begin
         if (!rst_n || !ready[engine][chan] ||
             (issue[engine] && pick_chan[engine] == ChanW'(chan))) begin
           waited[engine][chan] <= '0;
-        end else if (waited[engine][chan] != '1) begin
-          waited[engine][chan] <= waited[engine][chan] + 1'b1;
+          passed[engine][chan] <= '0;
+        end else begin
+          if (waited[engine][chan] != '1) begin
+            waited[engine][chan] <= waited[engine][chan] + 1'b1;
+          end
+          if (issue[engine] && (passed[engine][chan] != '1)) begin
+            passed[engine][chan] <= passed[engine][chan] + 1'b1;
+          end
         end
+      end
+    end
+  end
+
+  // Invariants of the control fields and of the abstract engines, which
+  // close the induction
+  always_comb begin
+    if (rst_n) begin
+      for (int engine = 0; engine < NumEngines; engine++) begin
+        assert (pf_timer[engine] <= TimerW'(PrefetchMax));
+        assert (run_timer[engine] <= TimerW'(BurstMax));
+        assert (pick_chan[engine] < ChanW'(Channels));
+        assert (pointer[engine] < ChanW'(Channels));
+        assert (!pick_valid[engine] || !pf_busy[engine]);
+        assert (!(pf_busy[engine] && run_busy[engine]) || (pf_chan[engine] != run_chan[engine]));
+        for (int chan = 0; chan < Channels; chan++) begin
+          assert (inflight[engine][chan] ==
+                  ((pf_busy[engine] && (pf_chan[engine] == ChanW'(chan))) ||
+                   (run_busy[engine] && (run_chan[engine] == ChanW'(chan)))));
+          assert (!inflight[engine][chan] || (engine_sel[chan] == (engine != 0)));
+          assert (!inflight[engine][chan] || (owed[chan] == '0));
+          assert (!ready[engine][chan] || (engine_sel[chan] == (engine != 0)));
+          if (cancelled[engine][chan]) begin
+            assert (engine_sel[chan] == (engine != 0));
+            assert ($signed(u_ctrl.lag_q[chan]) <= $signed({2'b00, gap[engine]}));
+          end
+        end
+      end
+      assert (retire_wait <= 3'(RetireMax));
+      for (int chan = 0; chan < Channels; chan++) begin
+        assert (evt_count[chan] == owed[chan]);
+        assert (owed[chan] <= 3'd2);
+        assert (u_ctrl.state_q[chan] <= 3'(CHAN_HALTED));
+        assert (!u_ctrl.armed_q[chan] || (u_ctrl.state_q[chan] == 3'(CHAN_IDLE)) ||
+                (u_ctrl.state_q[chan] == 3'(CHAN_HALTED)));
+        assert (($signed(
+            u_ctrl.lag_q[chan]
+        ) >= -1) && ($signed(
+            u_ctrl.lag_q[chan]
+        ) < $signed(
+            LagSW'(LagOverrun)
+        )));
       end
     end
   end
@@ -237,8 +371,26 @@ module lfg_chan_sched_service_formal
     if (rst_n) begin
       assert ((inflight[0] & inflight[1]) == '0);
       for (int engine = 0; engine < NumEngines; engine++) begin
+        assert (gap[engine] <= gap_max[engine]);
+        assert (WideW'(gap[engine]) + WideW'(remaining[engine]) <=
+                WideW'(BaseGap) + WideW'(CancelCost) * WideW'(cancels[engine]));
         for (int chan = 0; chan < Channels; chan++) begin
-          assert (waited[engine][chan] <= 8'(Bound));
+          if (engine_sel[chan] == (engine != 0)) begin
+            // The bound itself, and the specification's bound
+            assert (WideW'(waited[engine][chan]) < bound[engine]);
+            assert (WideW'(waited[engine][chan]) <
+                    WideW'(on_engine[engine]) * WideW'(SpecSlot) + WideW'(SpecLatency));
+
+            // Steps to it, which close the induction
+            assert (WideW'(waited[engine][chan]) <=
+                    WideW'(passed[engine][chan]) * (WideW'(gap_max[engine]) + 1'b1) +
+                    WideW'(gap[engine]));
+            assert (WideW'(passed[engine][chan]) + WideW'(ahead(
+                engine != 0, pointer[engine], chan
+            )) < WideW'(on_engine[engine]));
+          end else begin
+            assert (waited[engine][chan] == '0);
+          end
         end
       end
     end

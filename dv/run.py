@@ -23,9 +23,9 @@ class ConfigError(Exception):
     pass
 
 
-def read_config(test_dir):
+def read_config(test_dir, cfg_name="test.cfg"):
     config = {"seeds": "1", "config": "full", "timeout": "600", "plusargs": "", "prepare": ""}
-    cfg = test_dir / "test.cfg"
+    cfg = test_dir / cfg_name
     for number, line in enumerate(cfg.read_text().splitlines(), 1):
         line = line.strip()
         if not line or line.startswith("#"):
@@ -183,8 +183,13 @@ def main():
     parser.add_argument("tests", nargs="*", help="test names (default: every folder with a test.cfg)")
     parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--coverage", action="store_true", help="build and run in Verilator with coverage")
+    parser.add_argument("--long", action="store_true",
+                        help="run the named tests from their long.cfg, which the default run leaves out")
     args = parser.parse_args()
 
+    cfg_name = "long.cfg" if args.long else "test.cfg"
+    if args.long and not args.tests:
+        parser.error("--long needs test names")
     names = args.tests or sorted(d.name for d in TESTS.iterdir() if (d / "test.cfg").is_file())
     known = known_failures()
     jobs = []
@@ -192,9 +197,9 @@ def main():
     passed = 0
     for name in names:
         try:
-            if not (TESTS / name / "test.cfg").is_file():
+            if not (TESTS / name / cfg_name).is_file():
                 raise ConfigError(f"no test named {name}")
-            config = read_config(TESTS / name)
+            config = read_config(TESTS / name, cfg_name)
             seeds = [int(seed) for seed in config["seeds"].split()]
         except (ConfigError, ValueError) as error:
             print(f"FAIL       {name}: {error}", flush=True)

@@ -83,6 +83,15 @@ module lfg_tb_axi_mem #(
     forced_resp[n] = resp;
   endtask
 
+  // Answer the first burst that covers the byte address with resp
+  longint unsigned error_addresses[$];
+  logic [1:0] error_address_resp[$];
+
+  task automatic error_at_address(input longint unsigned addr, input logic [1:0] resp = RespSlverr);
+    error_addresses.push_back(addr);
+    error_address_resp.push_back(resp);
+  endtask
+
   function automatic int unsigned bursts_seen();
     return burst_count;
   endfunction
@@ -136,6 +145,15 @@ module lfg_tb_axi_mem #(
         burst.id     = awid;
         burst.number = burst_count;
         burst.resp   = forced_resp.exists(burst_count) ? forced_resp[burst_count] : RespOkay;
+        for (int k = 0; k < error_addresses.size(); k++) begin
+          if (error_addresses[k] >= burst.addr &&
+              error_addresses[k] < burst.addr + burst.beats * BeatBytes) begin
+            burst.resp = error_address_resp[k];
+            error_addresses.delete(k);
+            error_address_resp.delete(k);
+            break;
+          end
+        end
         burst_count++;
         if (awburst != 2'b01 || (1 << awsize) != BeatBytes) begin
           $error("axi_mem: burst %0d at 0x%0h is not INCR of %0d bytes", burst.number, burst.addr,

@@ -7,6 +7,13 @@ module lfg_tb_rec_check;
   beat_t expected_beats[$];
   int unsigned expected_first[$];
   int unsigned expected_length[$];
+  bit header_only[$];
+
+  // Records checked inside a header-only unit: position k in the unit and the first of its two beats
+  int unsigned unit_checks_first[$];
+  int unsigned unit_checks_count[$];
+  int unsigned record_position[$];
+  int unsigned record_beat[$];
   int unsigned checked = 0;
   int unsigned mismatches = 0;
   int unsigned report_limit = 20;
@@ -23,10 +30,19 @@ module lfg_tb_rec_check;
     )) begin
       int unsigned length;
       if (line.len() < 2 || line[0] == "#") continue;
-      if (line[0] == "U") begin
-        void'($sscanf(line, "U %d", length));
+      if (line[0] == "U" || line[0] == "H") begin
+        void'($sscanf(line.substr(2, line.len() - 1), "%d", length));
         expected_first.push_back(expected_beats.size());
         expected_length.push_back(length);
+        header_only.push_back(line[0] == "H");
+        unit_checks_first.push_back(record_position.size());
+        unit_checks_count.push_back(0);
+      end else if (line[0] == "C") begin
+        int unsigned position;
+        void'($sscanf(line.substr(2, line.len() - 1), "%d", position));
+        record_position.push_back(position);
+        record_beat.push_back(expected_beats.size());
+        unit_checks_count[unit_checks_count.size()-1]++;
       end else begin
         beat_t beat;
         void'($sscanf(line, "%h", beat));
@@ -104,7 +120,8 @@ module lfg_tb_rec_check;
                ));
       return;
     end
-    for (int k = 0; k < length; k += 2) begin
+    // A header-only unit compares its header here and the records it lists below
+    for (int k = 0; k < (header_only[index] ? 2 : length); k += 2) begin
       beat_t got [2];
       beat_t want[2];
       got[0]  = unit[k];
@@ -121,6 +138,38 @@ module lfg_tb_rec_check;
                  ),
                  describe(
                      got, want, k == 0
+                 )
+                 ));
+      end
+    end
+    if (header_only[index]) check_records(index, unit);
+  endfunction
+
+  // The records of a header-only unit that the model predicts
+  function automatic void check_records(input int unsigned index, input beat_t unit[$]);
+    for (int j = 0; j < unit_checks_count[index]; j++) begin
+      int unsigned position;
+      int unsigned first;
+      beat_t got[2];
+      beat_t want[2];
+      position = record_position[unit_checks_first[index]+j];
+      first = record_beat[unit_checks_first[index]+j];
+      want[0] = expected_beats[first];
+      want[1] = expected_beats[first+1];
+      if (3 + 2 * position > unit.size()) begin
+        mismatch($sformatf("unit %0d has no record %0d", index, position));
+        continue;
+      end
+      got[0] = unit[2+2*position];
+      got[1] = unit[3+2*position];
+      if (got[0] !== want[0] || got[1] !== want[1]) begin
+        mismatch($sformatf(
+                 "unit %0d (epoch %0d) record of channel %0d:%s",
+                 index,
+                 expected_beats[expected_first[index]][95:64],
+                 want[0][14:8],
+                 describe(
+                     got, want, 1'b0
                  )
                  ));
       end

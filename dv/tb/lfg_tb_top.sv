@@ -8,6 +8,14 @@ module lfg_tb_top;
   localparam realtime ClkHalf = 1.111ns;
   localparam realtime SmpHalf = 12.219ns;
   localparam int unsigned IdValue = 32'h4c46_4701;
+
+  // Reset value of the tick counter. A test of the 48-bit wrap starts it the
+  // number of blocks before the wrap that LFG_TB_WRAP_BLOCKS gives.
+`ifdef LFG_TB_WRAP_BLOCKS
+  localparam logic [TickW-1:0] TickStart = TickW'(0) - TickW'(`LFG_TB_WRAP_BLOCKS * SamplesPerBlock);
+`else
+  localparam logic [TickW-1:0] TickStart = '0;
+`endif
 `ifdef LFG_REDUCED
   localparam int unsigned BuildValue = 32'h0001_1010;
 `else
@@ -82,7 +90,9 @@ module lfg_tb_top;
 
   initial forever #(ClkHalf) clk = ~clk;
 
-  lfg_top dut (
+  lfg_top #(
+      .TickStart(TickStart)
+  ) dut (
       .clk         (clk),
       .rst_n       (rst_n),
       .smp_clk     (smp_clk),
@@ -341,12 +351,21 @@ module lfg_tb_top;
     tick = {high[15:0], low};
   endtask
 
+  // Tick order modulo 2^48, so waits work across the wrap of receiver time
+  function automatic bit tick_before(input longint unsigned first, input longint unsigned second);
+    logic [TickW-1:0] difference;
+    difference = TickW'(first - second);
+    return difference[TickW-1];
+  endfunction
+
   task automatic wait_tick(input longint unsigned target);
     longint unsigned tick;
     do begin
       repeat (40) @(posedge clk);
       read_tick(tick);
-    end while (tick < target);
+    end while (tick_before(
+        tick, target
+    ));
   endtask
 
   // Waits until the writer has written words lo to hi of a block
@@ -356,8 +375,10 @@ module lfg_tb_top;
     do begin
       repeat (8) @(posedge clk);
       read_tick(tick);
-    end while (tick < block * SamplesPerBlock + low * SamplesPerWord);
-    if (tick > block * SamplesPerBlock + high * SamplesPerWord) begin
+    end while (tick_before(
+        tick, block * SamplesPerBlock + low * SamplesPerWord
+    ));
+    if (tick_before(block * SamplesPerBlock + high * SamplesPerWord, tick)) begin
       board.fail($sformatf(
                  "writer tick %0d passed words %0d to %0d of block %0d", tick, low, high, block));
     end
@@ -471,6 +492,50 @@ module lfg_tb_top;
     if (max_lag >= LagOverrun) board.fail($sformatf("lag reached %0d blocks", max_lag));
   endtask
 
+  // Throughput figures over APB: busy of both engines, the largest lag at issue and the channels
+  // that overran, against a busy limit in percent. Every one of the first `channels` must still track.
+  task automatic throughput_report(input int unsigned busy_limit, input int unsigned channels);
+    localparam int unsigned StateTracking = 2;
+    localparam int unsigned CauseOverrun = 8;
+    bit [RegW-1:0] cycles;
+    bit [RegW-1:0] busy[NumEngines];
+    bit [RegW-1:0] max_lag;
+    bit [RegW-1:0] status;
+    int unsigned percent[NumEngines];
+    int unsigned overruns = 0;
+    int unsigned not_tracking = 0;
+    apb.read('h1000, cycles);
+    apb.read('h1004, busy[0]);
+    apb.read('h1008, busy[1]);
+    apb.read('h1014, max_lag);
+    for (int engine = 0; engine < NumEngines; engine++) begin
+      percent[engine] = (cycles == 0) ? 100 : int'((100.0 * real'(busy[engine])) / real'(cycles) + 0.5);
+    end
+    for (int chan = 0; chan < int'(channels); chan++) begin
+      apb.read('h10000 + 'h100 * chan + 'h04, status);
+      if (status[CauseOverrun]) overruns++;
+      if (status[2:0] != StateTracking) not_tracking++;
+    end
+    $display("engine busy: e0 %0d%%, e1 %0d%%, max lag %0d blocks, overruns %0d", percent[0],
+             percent[1], max_lag, overruns);
+    board.note($sformatf(
+               "over %0d cycles: busy %0d and %0d cycles, %0d channels not tracking",
+               cycles,
+               busy[0],
+               busy[1],
+               not_tracking
+               ));
+    if (cycles == 0) board.fail("CYCLES reads 0");
+    for (int engine = 0; engine < NumEngines; engine++) begin
+      if (real'(busy[engine]) * 100.0 > real'(busy_limit) * real'(cycles)) begin
+        board.fail($sformatf("engine %0d busy above %0d%%", engine, busy_limit));
+      end
+    end
+    if (overruns != 0) board.fail($sformatf("%0d channels overran", overruns));
+    if (max_lag >= LagOverrun) board.fail($sformatf("lag reached %0d blocks", max_lag));
+    if (not_tracking != 0) board.fail($sformatf("%0d channels are not tracking", not_tracking));
+  endtask
+
   task automatic wait_units(input int unsigned count, input longint unsigned limit_cycles);
     longint unsigned waited = 0;
     while (obs_check.checked < count && waited < limit_cycles) begin
@@ -545,9 +610,11 @@ module lfg_tb_top;
         end
         "A": axi_mem.set_backpressure(int'(a), int'(b), int'(c));
         "L": axi_mem.stall(a);
+        "V": axi_mem.error_at_address(a);
         "K": repeat (a) @(posedge clk);
         "Q": poll_rings();
         "Y": engine_report(int'(a));
+        "Z": throughput_report(int'(a), int'(b));
         "M": board.note(line.substr(2, line.len() - 2));
         default: board.fail($sformatf("script line %0d not understood: %s", line_number, line));
       endcase

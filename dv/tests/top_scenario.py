@@ -10,10 +10,11 @@ REPO = Path(os.environ.get("LFG_REPO", Path(__file__).resolve().parents[2]))
 sys.path.insert(0, str(REPO / "dv" / "model"))
 sys.path.insert(0, str(REPO / "dv" / "gen"))
 
-from lfg_model import codes, regs  # noqa: E402
+from lfg_model import codes, records, regs  # noqa: E402
 from lfg_model.meas import EpochGrid  # noqa: E402
 from lfg_model.top import (Chain, ChannelPlan, MODE_NAMES, Script, load_samples, loop_config,  # noqa: E402
                            save_units, truth_image, truth_ram)
+from lfg_model.ring import TICK_MASK, tick_before  # noqa: E402
 import lfg_samples  # noqa: E402
 
 OBS_RING_BASE = 0x80_0000_0000
@@ -52,13 +53,16 @@ def plan_channel(truth, name, chan, engine, block, component=0, spacing=16384, i
                        spacing=spacing, code=config, loop=loop, image=image, block=block)
 
 
-def build(out, words, truth, grid, plans, epochs, ring_size=OBS_RING_SIZE, extra=None):
-    """Runs the model and writes script.txt and expect.txt; returns the chain."""
+def build(out, words, truth, grid, plans, epochs, ring_size=OBS_RING_SIZE, extra=None, first_block=0):
+    """Runs the model and writes script.txt and expect.txt; returns the chain.
+
+    The sample files start at block first_block of receiver time (see Chain)."""
     ram = truth_ram(truth)
     last_index = grid.first_index + epochs - 1
     last_tick = grid.tick(last_index)
-    last_block = min(len(words[0]) // 8 - 1, (last_tick >> 9) + 1)
-    chain = Chain(words, ram, grid, plans)
+    span = (last_tick - 512 * first_block) & TICK_MASK
+    last_block = first_block + min(len(words[0]) // 8 - 1, (span >> 9) + 1)
+    chain = Chain(words, ram, grid, plans, first_block)
     chain.run(last_block)
     units = chain.epoch_units(last_index)
     save_units(out / "expect.txt", units)
@@ -79,7 +83,7 @@ def build(out, words, truth, grid, plans, epochs, ring_size=OBS_RING_SIZE, extra
     for plan in sorted(plans, key=lambda item: item.block):
         script.restore_slot(plan.image)
         script.start(plan, chain.runs[plan.chan].next_epoch)
-    script.add("N", (last_tick + 4096) * CYCLES_PER_TICK)
+    script.add("N", (span + 4096) * CYCLES_PER_TICK)
     script.save(out / "script.txt")
     print(f"scenario: {len(plans)} channels, epochs {grid.first_index} to {last_index}, last tick {last_tick}, "
           f"{sum(len(u[2]) for u in units)} beats expected")
@@ -88,3 +92,36 @@ def build(out, words, truth, grid, plans, epochs, ring_size=OBS_RING_SIZE, extra
 
 def milliseconds_for(grid, epochs):
     return (grid.tick(grid.first_index + epochs - 1) + 3 * 512) / 40920.0 + 0.1
+
+
+def header_unit(grid, plans, index, drops=0, runs=None):
+    """Expected header of one epoch, for runs whose records the model predicts for a few channels only.
+
+    Members are the channels whose first block starts at or before the epoch tick, as in the model's epoch
+    units, with tick comparisons modulo 2^48. Records of the channels in runs are listed by their position in
+    the unit."""
+    tick = grid.tick(index)
+    members = sorted(plan.chan for plan in plans if not tick_before(tick, (512 * plan.block) & TICK_MASK))
+    mask = sum(1 << chan for chan in members)
+    header = records.EPOCH_HEADER.encode(count=len(members), tick=tick, epoch=index, drops=drops, mask=mask)
+    checked = []
+    for position, chan in enumerate(members):
+        if runs and chan in runs:
+            checked.append((position, records.OBSERVABLE.encode(**runs[chan].observables[index])))
+    return index, tick, 2 + 2 * len(members), header, checked
+
+
+def header_units(grid, plans, first_index, last_index, runs=None):
+    return [header_unit(grid, plans, index, 0, runs) for index in range(first_index, last_index + 1)]
+
+
+def save_headers(path, units):
+    """Header-only expectations: the unit length and the two header beats, then each listed record."""
+    lines = []
+    for _, _, length, header, checked in units:
+        lines.append(f"H {length}")
+        lines += [f"{beat:032x}" for beat in header]
+        for position, beats in checked:
+            lines.append(f"C {position}")
+            lines += [f"{beat:032x}" for beat in beats]
+    Path(path).write_text("\n".join(lines) + "\n")

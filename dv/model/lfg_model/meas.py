@@ -4,6 +4,7 @@ from dataclasses import dataclass
 
 from . import records
 from .engine import MASK32, MASK64, signed
+from .ring import tick_before
 
 TICK_MASK = (1 << 48) - 1
 GRID_MASK = (1 << 80) - 1
@@ -64,10 +65,10 @@ class EpochGrid:
         return result
 
     def first_at_or_after(self, tick):
-        """Index of the first epoch whose tick is at or after the given tick."""
+        """Index of the first epoch whose tick is at or after the given tick, modulo 2^48."""
         value = (self.first & TICK_MASK) << 32
         index = self.first_index
-        while value >> 32 < tick:
+        while tick_before(value >> 32, tick & TICK_MASK):
             value = (value + (self.period << 32) + self.frac) & GRID_MASK
             index += 1
         return index

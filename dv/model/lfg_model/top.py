@@ -9,7 +9,7 @@ from .code import CodeConfig, CodeGenerator, CodeRam, SOURCE_MEMORY
 from .engine import Burst, EngineState, NUM_SUMS, DUMP, run_burst, chips_advanced
 from .loop import LoopConfig, LoopProcessor, gain_register
 from .meas import EpochGrid, StateImage, propagate, observable, epoch_unit
-from .ring import block_words
+from .ring import BLOCK_MASK, TICK_MASK, block_before, block_words, tick_before
 
 SAMPLE_RATE = 40.92e6
 WINDOW_ADVANCE_MASK = 0xFF
@@ -49,7 +49,10 @@ class ChannelRun:
 class Chain:
     """Tracks every planned channel through its blocks; channels never interact, so each runs alone."""
 
-    def __init__(self, band_words, ram, grid, plans):
+    def __init__(self, band_words, ram, grid, plans, first_block=0):
+        # Block numbers run on past 2^39 here and are reduced where they meet ticks. The sample files start
+        # at block first_block, which is not zero when the tick counter starts elsewhere.
+        self.first_block = first_block
         self.band_words = band_words
         self.ram = ram
         self.grid = grid
@@ -70,7 +73,7 @@ class Chain:
             raise ValueError(f"channel {plan.chan}: source tick out of range")
         image = plan.image
         base = generator.seek(image.chip, image.sec, image.period, moved.advance)
-        next_epoch = self.grid.first_at_or_after(512 * plan.block)
+        next_epoch = self.grid.first_at_or_after((512 * plan.block) & TICK_MASK)
         state = EngineState(moved.car_cycles, moved.car_phase, moved.code_frac, base, (0,) * NUM_SUMS, next_epoch,
                             True)
         self.loop.banks[plan.chan][ACTIVE_AFTER_START] = plan.loop
@@ -81,14 +84,14 @@ class Chain:
         final = last_block if plan.stop_block is None else min(last_block, plan.stop_block - 1)
         for block in range(plan.block, final + 1):
             tick = self.grid.tick(state.next_epoch)
-            latch = tick >> 9 == block
-            if (tick >> 9) < block:
+            latch = (tick >> 9) == (block & BLOCK_MASK)
+            if block_before(tick >> 9, block & BLOCK_MASK):
                 raise ValueError(f"channel {plan.chan} missed epoch {state.next_epoch} at tick {tick}")
             advance = chips_advanced(state.code_frac, code_fw) & WINDOW_ADVANCE_MASK
             window = generator.window(state.code, advance)
-            samples = block_words(self.band_words[plan.band], block)
-            burst = Burst(plan.chan, ACTIVE_AFTER_START, block, state, car_fw, code_fw, plan.spacing, plan.boc,
-                          latch, tick & 511 if latch else 0, window, samples)
+            samples = block_words(self.band_words[plan.band], block - self.first_block)
+            burst = Burst(plan.chan, ACTIVE_AFTER_START, block & BLOCK_MASK, state, car_fw, code_fw, plan.spacing,
+                          plan.boc, latch, tick & 511 if latch else 0, window, samples)
             outcome = run_burst(burst)
             state = outcome.writeback.state
             for event in outcome.events:
@@ -114,8 +117,9 @@ class Chain:
         while index <= last_index:
             tick = self.grid.tick(index)
             members = [run for run in self.runs.values()
-                       if 512 * run.plan.block <= tick
-                       and (run.plan.stop_block is None or tick < 512 * run.plan.stop_block)]
+                       if not tick_before(tick, (512 * run.plan.block) & TICK_MASK)
+                       and (run.plan.stop_block is None
+                            or tick_before(tick, (512 * run.plan.stop_block) & TICK_MASK))]
             missing = [run.plan.chan for run in members if index not in run.observables]
             if missing:
                 raise ValueError(f"epoch {index} at tick {tick} lacks channels {missing}")
@@ -217,8 +221,8 @@ class Script:
 
     def start(self, plan, next_epoch):
         """Stamp while the writer is early in the block before B_eff, so B_eff is known here."""
-        self.add("B", plan.block - 1, 1, 5)
-        self.add("S", plan.chan, 0, plan.block, next_epoch)
+        self.add("B", (plan.block - 1) & BLOCK_MASK, 1, 5)
+        self.add("S", plan.chan, 0, plan.block & BLOCK_MASK, next_epoch)
 
     def grid(self, grid, enable=True):
         self.write(0x404, grid.period)

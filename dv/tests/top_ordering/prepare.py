@@ -26,7 +26,7 @@ def plans_for(truth, load):
         plan_channel(truth, "L5-0", chan=33, engine=0, block=10 + shift, component=1),
     ]
     if load == "full":
-        chan = 3
+        chan = 0
         block = 11 + shift
         while len(plans) < 95:
             if chan in (1, 2, 33, 50):

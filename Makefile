@@ -32,7 +32,7 @@ endif
 VERILATOR_LINT := verilator --lint-only -Wall --timing $(WAIVERS)
 SLANG_LINT     := slang --quiet
 
-.PHONY: all lint test elab synth coverage formal mutants pnr format clean
+.PHONY: all lint test throughput elab synth synth-reduced coverage formal mutants pnr format clean
 all: lint test elab
 
 $(BUILD)/lint/%.f: FORCE
@@ -52,7 +52,12 @@ lint: $(LINT_LISTS)
 	@echo "lint: passed"
 
 test:
+	python3 -m pytest -q -p no:cacheprovider dv/model/tests
 	python3 dv/run.py -j $(JOBS)
+
+# Full-load throughput over a long span, outside the test target
+throughput:
+	python3 dv/run.py --long top_throughput
 
 elab:
 	$(MAKE) -s -f tools/tools.mk tool-elab ELAB_TOP=$(TOP) ELAB_LIST=$(FULL_LIST)
@@ -63,6 +68,12 @@ synth:
 	@mkdir -p $(BUILD)/synth
 	$(MAKE) -s -f tools/tools.mk tool-synth SYNTH_LIST=$(FULL_LIST) SYNTH_TOP=$(TOP) \
 	  SYNTH_SDC=syn/lfg_top.sdc SYNTH_DIR=$(BUILD)/synth/full
+
+# The reduced build, for its figures only
+synth-reduced:
+	@mkdir -p $(BUILD)/synth
+	$(MAKE) -s -f tools/tools.mk tool-synth SYNTH_LIST=$(REDUCED_LIST) SYNTH_TOP=$(TOP) \
+	  SYNTH_SDC=syn/lfg_top.sdc SYNTH_DIR=$(BUILD)/synth/reduced
 
 coverage:
 	rm -rf $(BUILD)/coverage

@@ -1,0 +1,126 @@
+Llanfyllin-GNSS design
+======================
+
+Llanfyllin-GNSS is the baseband of a geodetic reference receiver. It takes
+one-bit complex samples from two RF front ends, tracks up to 96 channels with
+two time-shared correlator engines and one shared loop processor, and writes
+carrier-phase observables for every channel at the same sample tick into
+memory rings. This note explains how the pieces fit, for a new colleague. The
+exact arithmetic, registers and record formats are in the interface
+specification.
+
+Block diagram
+-------------
+
+::
+
+              smp_clk domain          |                clk domain (450 MHz)
+                                      |
+   L1 i/q --> packer --> async FIFO ---+--> ring writer --> ring L1 (2 ms)
+   L5 i/q --> packer --> async FIFO ---+-->      |     --> ring L5 (2 ms)
+              tick counter            |          | blocks, tick
+                                      |          v
+                                      |    +-------------+   windows   +----------+
+                                      |    | chan_sched  |<----------->| code_gen |
+                                      |    | 96 contexts |             | code RAM |
+                                      |    +-------------+             +----------+
+                                      |      |  bursts  ^ write-back        ^ seek
+                                      |      v          |                   |
+                                      |    +---------------+  events  +-----------+
+                                      |    | corr_engine x2|--------->| loop_proc |
+                                      |    +---------------+          +-----------+
+                                      |          ^ loop words  |          | latches
+                                      |          +-------------+          v
+                                      |                              +---------+
+                                      |                              |  meas   |
+                                      |                              +---------+
+                                      |                                  | epochs
+   APB4 ------------------------------+--> regs --> every unit           v
+   AXI4 <-----------------------------+---------------------------- dma (3 rings)
+
+Time is counted in samples
+--------------------------
+
+The most important idea in the block is that nothing depends on core cycles.
+Receiver time is a 48-bit count of sample ticks kept in the sample domain, and
+each 64-sample word carries the tick of its first sample across the clock
+crossing. Blocks of 512 samples are the unit of work: a channel processes its
+blocks in order, one burst per block, and every request from software is
+stamped with the block at which it takes effect. Because of this, a record is
+a function of the samples and the register writes only, which is what lets
+the Python transaction model predict every bit, and why one channel's change
+cannot move another channel's records.
+
+Tick arithmetic wraps modulo 2^48 and compares by the sign of the difference,
+so the 79.6-day wrap of receiver time is a normal event.
+
+Tracking path
+-------------
+
+The ring writer in ``lfg_sample_in`` writes one word pair every 704 core
+cycles and announces every completed block. The scheduler keeps a lag counter
+per channel in flops. A channel with a nonzero lag, not in flight and with its
+previous events retired is ready, and each engine picks the next ready
+channel of its own with a rotating priority encoder, so nothing ever scans the
+state RAM.
+
+One burst ahead of each engine, the scheduler reads the channel's context,
+asks that engine's window generator in ``lfg_code_gen`` for a window of 160
+chips starting two chips behind the prompt, reads the block's eight ring words
+and hands the lot to the engine in one transfer. The engine then runs eight
+samples per cycle through its carrier and code NCOs, the wipe table and five
+taps, and 64 cycles later writes the context back. The context is split by
+writer: the engine writes its dynamic state, the loop processor writes the
+carrier and code words into a RAM of their own, and the scheduler owns the
+control fields. We merge the three at prefetch, so a loop update can never be
+lost under a write-back that carried old words.
+
+Dumps happen at each channel's own code-period boundary, exactly at the
+sample where the prompt crosses into the next period, even in the middle of
+an eight-sample group. Latches happen at the epoch tick that the scheduler
+places into the burst. Both go to the loop processor as events in sample
+order.
+
+Loops and measurements
+----------------------
+
+``lfg_loop_proc`` is shared by both engines. It sums dumps into
+integrations, runs the discriminators and filters, and writes the new carrier
+and code words back. A channel's next burst waits until every event of its
+previous burst has retired, so loop outputs from block b apply from block
+b+1, whatever the load. A per-channel scoreboard keeps a latch behind the dump
+before it, so the latch always reports the status that the dump produced.
+
+``lfg_meas`` fixes every epoch tick one period ahead and publishes the open
+epochs to the scheduler. Each epoch owns a slot of per-channel records, and
+when every member has latched (or halted) the whole epoch goes to the DMA as
+one unit. Latch records never wait, so AXI backpressure cannot reach the
+engines; if the slots run out, whole epochs are dropped and counted.
+
+Starting a channel is a restore from a state that software wrote into the
+restore slot. The sequencer stamps it with B_eff, propagates the carrier and
+code phases from the source tick to the first sample of block B_eff, has the
+code generator seek its LFSRs there, initialises the loop state and releases
+the channel.
+
+DMA and registers
+-----------------
+
+``lfg_dma`` reserves ring space for a whole unit before it accepts it, writes
+bursts of up to 16 beats with up to eight outstanding, and publishes the
+write pointer only over units whose every response was OKAY. An error
+response drops the unit and everything after it that was in flight, rewinds
+and stops the ring.
+
+``lfg_regs`` decodes APB and forwards each unit's window on an internal
+register bus, so every unit keeps its registers beside the logic that uses
+them. It also holds the six interrupt classes.
+
+Clocks, resets and RAMs
+-----------------------
+
+Only the sample FIFOs and two PPS handshakes cross between the domains. Each
+domain has its own reset synchronizer, and either can be reset alone; the
+interface specification states what each does. All RAMs go through one
+single-port and one two-port wrapper, which map arrays over 4,096 bits onto
+the ASAP7 macros and keep a one-cycle read latency either way.

@@ -1,0 +1,154 @@
+Design review
+=============
+
+The architecture was reviewed before design work by reviewers who had only
+the requirements and the plan. They worked concrete cases through it and
+reported the faults they could show. A second reading of the plan added the
+cases marked R2. Each fault below was fixed in the plan, and the table names
+the test or run that covers it. A row whose test does not exist yet says so.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 10 30 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-01
+     - A full 1,023-chip search drains 1,024 lanes through one squarer into a
+       one-port store every millisecond, so a bin takes 24,500 to 30,700
+       array cycles against the wipe's 20,460 and the search misses 520,000
+       cycles.
+     - High
+     - Eight lanes per cycle through eight squarers into a store of eight
+       entries per word, about 256 cycles per drain.
+     - Not built yet (acquisition).
+   * - DR-02
+     - 20-bit noncoherent entries wrap for a 50 dB-Hz satellite after four
+       sums, so the wrong bin wins.
+     - High
+     - 32-bit noncoherent entries.
+     - Not built yet (acquisition).
+   * - DR-03
+     - A loop update written early in a block is overwritten by the burst
+       write-back that carried the old words.
+     - High
+     - Context split by writer, merged at prefetch.
+     - ``top_ordering`` (dumps early, mid and late in a block, records against
+       the model); the scheduler checker's one-writer assertion.
+   * - DR-04
+     - A request acting at "the next block boundary" lands on a block that
+       depends on engine load and APB timing, and a commit can stay pending.
+     - High
+     - Every request is stamped with B_eff and the block is held until armed.
+     - Start stamps: ``top_one_channel`` and ``top_ordering`` check the stamp
+       against the model, ``chan_sched_basic``. The isolation test of a commit
+       waits for reconfiguration.
+   * - DR-05
+     - With a zero PPS offset the epoch tick is fixed only when the writer
+       reaches it, too late for the sample-domain comparator.
+     - High
+     - Epoch ticks are fixed one period ahead, negative offsets are limited to
+       that lead, and a late target raises a status bit.
+     - Not built yet (time unit).
+   * - DR-06
+     - A dump and a latch on one tick: the latch reads status before or after
+       the dump's update depending on the queue.
+     - High
+     - Per-channel scoreboard in the loop processor.
+     - ``top_ordering`` (latch on a dump sample and on the next, light load),
+       ``loop_proc_basic`` (two events of one channel back to back). The full
+       load variant is ``make throughput`` territory and runs outside CI.
+   * - DR-07
+     - Four events per 64 cycles, not two, load the loop processor to 100%.
+     - Medium
+     - A latch takes one issue cycle and a dump at most twelve, and the event
+       FIFO is sized so it cannot fill.
+     - ``loop_proc_basic`` and ``loop_model_exact`` (four events per 64
+       cycles), with the checker's FIFO bound asserted in every test.
+   * - DR-08
+     - A commit landing inside an integration sums two spacings in one
+       integration and kicks the loops.
+     - High
+     - A commit lands on a period that starts an integration under both
+       lengths; the FLL history is cleared at the flip.
+     - Not built yet (reconfiguration).
+   * - DR-09
+     - A channel started long after reset with next-epoch index 0 joins every
+       later epoch that it can never latch, so all slots fill and the
+       observable stream stops.
+     - High
+     - A start sets the next-epoch index from its first sample, and
+       membership needs the first sample at or before the epoch tick.
+     - ``top_ordering`` (channel started after epoch 3 while others log),
+       ``meas_late_start``.
+   * - DR-10
+     - An AXI error in mid-epoch leaves a header for 96 channels followed by
+       31 records.
+     - High
+     - The write pointer advances per unit; on an error the failing unit and
+       later units in flight are dropped whole and the reservation rewinds.
+     - ``dma_error``, ``top_axi_stress``, proof ``dma_no_loss`` (bounded).
+   * - DR-11
+     - One shared code generator cannot feed two 10.23 Mchip/s engines and
+       the seeks.
+     - High
+     - One window generator per engine at eight chips per cycle, and a third
+       for seeks and fills.
+     - ``code_gen_window`` (both window ports and register traffic at once).
+       A throughput run with every channel at 10.23 Mchip/s has not been
+       made.
+   * - DR-12
+     - 5 ms of AXI stall at 96 channels and 1 kHz needs eight epoch slots,
+       not four.
+     - Low
+     - Eight epoch slots.
+     - ``top_axi_stress`` (5 ms stall at 96 channels, no drop),
+       ``meas_stall_5ms``, ``meas_stall_long``, ``dma_stall_5ms``,
+       ``dma_stall_long``.
+   * - R2-1
+     - Receiver time wraps after 79.6 days, and a tag check that treats the
+       wrap as going backwards halts every channel.
+     - High
+     - Tick arithmetic is modulo 2^48 and ordered by the sign of the
+       difference; the ring slot is its own counter.
+     - ``top_tick_wrap`` (tracking and epochs through the wrap, records
+       against the model), ``sample_in_wrap``.
+   * - R2-2
+     - After a code change the window base can still lie in the old period
+       when the old bank has already been copied over.
+     - High
+     - Chips before the target period come from the old bank, and the commit
+       stays pending until the window base has passed the target period.
+     - Not built yet (reconfiguration).
+   * - R2-3
+     - A commit that changes the chip rate runs the new code at the old rate
+       until the block ends, about 93 chips late.
+     - High
+     - The burst carries a second code word that applies from the first
+       sample of the target period.
+     - Not built yet (reconfiguration).
+   * - R2-4
+     - A channel that halts with a commit pending or guarded keeps its shadow
+       locked and its guard slot occupied.
+     - Medium
+     - Every halt cancels the pending commit or guard, frees the slot and
+       reports the commit as aborted.
+     - Not built yet (reconfiguration).
+   * - R2-5
+     - Snapshots during a 5 ms AXI stall fill the staging FIFO, the
+       one-at-a-time sequencer waits and a held channel overruns.
+     - High
+     - The DMA accepts a snapshot only with staging space for the whole
+       record, and otherwise drops and counts it.
+     - The DMA's admission rule is in ``dma_random``; snapshots themselves
+       are not built yet.
+   * - R2-6
+     - At 1 Hz epochs with a positive PPS offset, each new schedule replaces
+       the pulse still waiting, so no pulse appears.
+     - High
+     - The next target waits in a second register until the armed pulse has
+       fired or been cancelled.
+     - Not built yet (time unit).

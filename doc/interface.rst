@@ -491,6 +491,8 @@ whose lag reaches 158 blocks is halted as overrun.
 
 .. include:: interface/meas.rst
 
+.. include:: interface/time.rst
+
 .. include:: interface/acq.rst
 
 Records and rings

@@ -18,8 +18,11 @@ of fraction. With P the integer period (EPOCH_PERIOD) and F the fraction
 .. code-block:: text
 
    X(first) = FIRST * 2^32
-   X(e + 1) = (X(e) + P * 2^32 + F) mod 2^80
+   X(e + 1) = (X(e) + (P + S_e) * 2^32 + F) mod 2^80
    T_e      = X(e) >> 32
+
+S_e is the phase step taken when epoch e is reached, and zero at every other
+epoch.
 
 The writer reaches T_e at the ``word_done`` of the word that holds T_e, that
 is the cycle in which ``wr_tick`` becomes ``(T_e & ~63) + 64``. In that cycle
@@ -36,6 +39,25 @@ NEXT_INDEX. Otherwise ENABLE clears, GRID_STATUS bit 1 sets and nothing is
 fixed. Clearing ENABLE stops the grid after the epoch already fixed, which is
 still reached, latched and published. Setting it again before that epoch is
 reached continues the grid as if it had never been cleared.
+
+Software steers the grid through the period fraction and the phase step, and
+both act only on epochs not yet fixed. EPOCH_FRAC (like EPOCH_PERIOD) is read
+when an epoch is reached. A signed step S from -20,460 to +20,460 ticks
+written to GRID_STEP waits, with GRID_STATUS bit 3 set, until the next epoch
+is reached and is then added once, to the interval of the epoch fixed there.
+Every later epoch moves with it. The first epoch of an arm takes no step,
+since FIRST places it. A write to GRID_STEP while a step waits, or with a
+value out of range, answers PSLVERR, and time lost cancels a waiting step. As
+an example, at 1 kHz with F = 0 a step of -1,234 written after epoch 7 is
+fixed gives T_8 - T_7 = 39,686 and leaves every other interval at 40,920.
+With a step, every epoch is still fixed at least 20,396 ticks before the
+writer reaches it.
+
+Each time an epoch is fixed, ``epoch_fix_valid`` pulses for one cycle with
+``epoch_fix_index`` and ``epoch_fix_tick`` (the index and T_e), in the first
+cycle in which the new table entry is visible. The first epoch of an arm
+pulses too. The time unit schedules the PPS output from these pulses. A pulse
+in the cycle of ``time_lost`` belongs to the epoch that time lost withdraws.
 
 Epoch indices count from 0 after reset and never restart, so a channel's next
 epoch index stays meaningful across a stop and a new arm. NEXT_INDEX is the
@@ -229,8 +251,8 @@ Registers
      - RO
      - 0
      - Bit 0 an epoch is fixed and not yet reached, bit 1 arm refused,
-       bit 2 stopped by time lost, bits 7:4 slots in use. Bits 1 and 2 clear
-       on any write to EPOCH_CTRL.
+       bit 2 stopped by time lost, bit 3 phase step waiting, bits 7:4 slots
+       in use. Bits 1 and 2 clear on any write to EPOCH_CTRL.
    * - 0x418
      - NEXT_INDEX
      - RO
@@ -256,6 +278,13 @@ Registers
      - RO
      - 0
      - Epochs dropped, wrapping (the header drop field)
+   * - 0x42c
+     - GRID_STEP
+     - RW
+     - 0
+     - Bits 15:0 phase step S in ticks, two's complement, -20,460 to
+       20,460. Each accepted write arms the step. PSLVERR while a step
+       waits or for a value out of range.
    * - 0x440
      - SEQ_CMD
      - WO
@@ -310,6 +339,8 @@ normally.
      - Outcome
    * - Writer reaches T_e and a write to EPOCH_PERIOD or EPOCH_FRAC
      - The value stored before that cycle is used for T_(e+1)
+   * - Writer reaches T_e and a write to GRID_STEP
+     - The step waits for the next epoch reached
    * - Writer reaches T_e and ``halt_valid`` for a channel
      - The epoch opens without the halted channel
    * - Latch and halt of one channel in one cycle

@@ -328,7 +328,7 @@ module lfg_tb_top;
     apb.read_error('h0900);
     apb.read_error('h2000);
     apb.read_error('h1100);
-    apb.read_error('h500);
+    apb.read_error('h5fc);
     apb.read_error('h600);
     apb.write_error('h600, 32'h1);
     apb.read_error('h10000 + 'h20);

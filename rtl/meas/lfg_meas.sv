@@ -25,7 +25,12 @@ module lfg_meas
     lfg_reg_if.unit        reg_bus,
 
     output logic [31:0] epoch_irq_set,
-    output logic [31:0] snap_irq_set
+    output logic [31:0] snap_irq_set,
+
+    // Each newly fixed epoch, for the PPS output
+    output logic              epoch_fix_valid,
+    output logic [EpochW-1:0] epoch_fix_index,
+    output logic [ TickW-1:0] epoch_fix_tick
 );
 
   localparam int unsigned RamDepth = EpochSlots * NumChannels;
@@ -38,6 +43,9 @@ module lfg_meas
   logic                         enable_clear;
   logic                         arm_refused;
   logic                         lost_stop;
+  logic                         step_pend;
+  logic        [     StepW-1:0] step_ticks;
+  logic                         step_taken;
   logic                         reach;
   logic        [    EpochW-1:0] reach_index;
   logic        [     TickW-1:0] reach_tick;
@@ -73,6 +81,9 @@ module lfg_meas
       .period_int  (period_int),
       .period_frac (period_frac),
       .first_tick  (first_tick),
+      .step_pend   (step_pend),
+      .step_ticks  (step_ticks),
+      .step_taken  (step_taken),
       .enable_clear(enable_clear),
       .arm_refused (arm_refused),
       .lost_stop   (lost_stop),
@@ -101,6 +112,8 @@ module lfg_meas
       .period_int  (period_int),
       .period_frac (period_frac),
       .first_tick  (first_tick),
+      .step_pend   (step_pend),
+      .step_ticks  (step_ticks),
       .reach       (reach),
       .reach_index (reach_index),
       .reach_tick  (reach_tick),
@@ -111,7 +124,11 @@ module lfg_meas
       .table_entry (epoch.entry),
       .enable_clear(enable_clear),
       .arm_refused (arm_refused),
-      .lost_stop   (lost_stop)
+      .lost_stop   (lost_stop),
+      .step_taken  (step_taken),
+      .fix_valid   (epoch_fix_valid),
+      .fix_index   (epoch_fix_index),
+      .fix_tick    (epoch_fix_tick)
   );
 
   lfg_meas_slots u_slots (

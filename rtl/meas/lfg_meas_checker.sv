@@ -56,8 +56,8 @@ module lfg_meas_checker
   // Latches of channels whose events were in flight at time lost drain
   // within this many cycles
   localparam int unsigned DrainCycles = 512;
-  localparam int unsigned MinPeriod = 40_920;
-  localparam int unsigned MaxPeriod = 40_920_001;
+  localparam int unsigned MinPeriod = 40_920 - StepMax;
+  localparam int unsigned MaxPeriod = 40_920_001 + StepMax;
 
   default clocking @(posedge clk);
   endclocking
@@ -103,8 +103,8 @@ module lfg_meas_checker
   assert property (pend_valid && !reach && !time_lost |-> !tick_before(pend_tick, wr_tick))
   else $error("meas: writer passed epoch tick %0d unseen", pend_tick);
 
-  // A newly fixed tick lies one period after the one just reached, so at
-  // least a period less one word ahead of the writer
+  // A newly fixed tick lies one period, give or take a phase step, after
+  // the one just reached
   assign step = pend_tick - reached_tick_q;
 
   always_ff @(posedge clk) begin

@@ -24,6 +24,8 @@ module lfg_meas_epoch
     input logic [PeriodIntW-1:0] period_int,
     input logic [     FracW-1:0] period_frac,
     input logic [     TickW-1:0] first_tick,
+    input logic                  step_pend,
+    input logic [     StepW-1:0] step_ticks,
 
     // Grid state
     output logic                          reach,
@@ -36,7 +38,13 @@ module lfg_meas_epoch
     output epoch_entry_t [OpenEpochs-1:0] table_entry,
     output logic                          enable_clear,
     output logic                          arm_refused,
-    output logic                          lost_stop
+    output logic                          lost_stop,
+    output logic                          step_taken,
+
+    // Newly fixed epoch
+    output logic              fix_valid,
+    output logic [EpochW-1:0] fix_index,
+    output logic [ TickW-1:0] fix_tick
 );
 
   typedef enum logic [3:0] {
@@ -73,6 +81,8 @@ module lfg_meas_epoch
   logic                          enable_clear_q;
   logic                          arm_refused_q;
   logic                          lost_stop_q;
+  logic                          step_taken_q;
+  logic                          fix_q;
 
   logic                          arm_start;
   logic         [          32:0] sum_low;
@@ -83,10 +93,15 @@ module lfg_meas_epoch
   logic         [ TickHighW-1:0] arm_high;
   logic                          lead_borrow;
   logic         [ TickHighW-1:0] lead_high;
+  logic         [PeriodIntW-1:0] stepped_int;
 
   assign reach = word_done && pend_q && (wr_tick == pass_tick_q) && !time_lost;
   assign arm_start = (state_q == GRID_IDLE) && !pend_q && enable && time_valid && word_done &&
       !time_lost;
+
+  // A phase step lengthens or shortens one interval; the range check on
+  // the register keeps the sum positive and below 2^26
+  assign stepped_int = period_int + {{(PeriodIntW - StepW) {step_ticks[StepW-1]}}, step_ticks};
 
   // Fixed-point step, one part per cycle
   assign sum_low = {1'b0, work_q[31:0]} + {1'b0, step_frac_q};
@@ -112,10 +127,14 @@ module lfg_meas_epoch
       enable_clear_q <= 1'b0;
       arm_refused_q  <= 1'b0;
       lost_stop_q    <= 1'b0;
+      step_taken_q   <= 1'b0;
+      fix_q          <= 1'b0;
     end else begin
       enable_clear_q <= 1'b0;
       arm_refused_q  <= 1'b0;
       lost_stop_q    <= 1'b0;
+      step_taken_q   <= 1'b0;
+      fix_q          <= 1'b0;
       if (time_lost) begin
         // The fixed epoch's index goes to the next arm
         state_q        <= GRID_IDLE;
@@ -132,7 +151,8 @@ module lfg_meas_epoch
             if (reach) begin
               pend_q <= 1'b0;
               if (enable) begin
-                state_q <= GRID_FIX_LOW;
+                state_q      <= GRID_FIX_LOW;
+                step_taken_q <= step_pend;
               end
             end else if (arm_start) begin
               state_q <= GRID_ARM_LOW;
@@ -154,6 +174,7 @@ module lfg_meas_epoch
           GRID_PASS_HIGH: begin
             state_q <= GRID_IDLE;
             pend_q <= 1'b1;
+            fix_q <= 1'b1;
             next_index_q <= next_index_q + 1'b1;
             table_q <= {
               table_q[OpenEpochs-2:0], epoch_entry_t'{1'b1, next_index_q, work_q[FixedW-1:FracW]}
@@ -189,7 +210,7 @@ module lfg_meas_epoch
       GRID_IDLE: begin
         if (reach) begin
           work_q      <= pend_fixed_q;
-          step_int_q  <= period_int;
+          step_int_q  <= step_pend ? stepped_int : period_int;
           step_frac_q <= period_frac;
         end else if (arm_start) begin
           work_q     <= {first_tick, FracW'(0)};
@@ -222,5 +243,9 @@ module lfg_meas_epoch
   assign enable_clear = enable_clear_q;
   assign arm_refused  = arm_refused_q;
   assign lost_stop    = lost_stop_q;
+  assign step_taken   = step_taken_q;
+  assign fix_valid    = fix_q;
+  assign fix_index    = pend_index_q;
+  assign fix_tick     = pend_fixed_q[FixedW-1:FracW];
 
 endmodule

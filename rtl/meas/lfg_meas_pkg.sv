@@ -26,6 +26,8 @@ package lfg_meas_pkg;
   localparam logic [RegW-1:0] PeriodMax = 32'd40_920_000;
   localparam int unsigned TickHighW = TickW - 32;
   localparam int unsigned WordTickW = 6;
+  localparam int unsigned StepW = 16;
+  localparam int unsigned StepMax = 20_460;
 
   // Epoch slots
   localparam int unsigned SlotW = $clog2(EpochSlots);

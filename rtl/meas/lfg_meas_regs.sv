@@ -13,6 +13,9 @@ module lfg_meas_regs
     output logic [PeriodIntW-1:0] period_int,
     output logic [     FracW-1:0] period_frac,
     output logic [     TickW-1:0] first_tick,
+    output logic                  step_pend,
+    output logic [     StepW-1:0] step_ticks,
+    input  logic                  step_taken,
     input  logic                  enable_clear,
     input  logic                  arm_refused,
     input  logic                  lost_stop,
@@ -38,6 +41,7 @@ module lfg_meas_regs
   localparam logic [PageW-1:0] SlotPage = 12'h008;
   localparam int unsigned ByteW = 8;
   localparam int unsigned KindBit = 8;
+  localparam logic [StepW-1:0] StepLimit = StepW'(StepMax);
 
   typedef enum logic [OffsetW-1:0] {
     OFF_EPOCH_CTRL     = 8'h00,
@@ -51,6 +55,7 @@ module lfg_meas_regs
     OFF_NEXT_TICK_HI   = 8'h20,
     OFF_PUBLISHED      = 8'h24,
     OFF_DROPPED        = 8'h28,
+    OFF_GRID_STEP      = 8'h2c,
     OFF_SEQ_CMD        = 8'h40,
     OFF_SEQ_STATUS     = 8'h44,
     OFF_SEQ_STAMP_LO   = 8'h48,
@@ -67,6 +72,8 @@ module lfg_meas_regs
   logic   [     TickW-1:0] first_q;
   logic                    refused_q;
   logic                    stopped_q;
+  logic                    step_pend_q;
+  logic   [     StepW-1:0] step_q;
   logic                    cmd_valid_q;
   logic   [     ChanW-1:0] cmd_chan_q;
   logic                    cmd_restore_q;
@@ -89,6 +96,7 @@ module lfg_meas_regs
   logic   [      RegW-1:0] image_mask;
   logic   [      RegW-1:0] grid_status;
   logic   [      RegW-1:0] seq_status;
+  logic                    step_in_range;
 
   assign access     = reg_bus.req && !ack_q;
   assign offset     = reg_bus.addr[OffsetW-1:0];
@@ -114,7 +122,7 @@ module lfg_meas_regs
     endcase
   end
 
-  assign grid_status = RegW'({slots_used, 1'b0, stopped_q, refused_q, pend_valid});
+  assign grid_status = RegW'({slots_used, step_pend_q, stopped_q, refused_q, pend_valid});
 
   assign seq_status = RegW'({
     seq_result.chan, 7'h0, seq_result.kind, 3'h0, seq_result.cause, seq_result.failed, seq_busy
@@ -153,6 +161,10 @@ module lfg_meas_regs
         OFF_NEXT_TICK_HI: current = RegW'(pend_tick[TickW-1:32]);
         OFF_PUBLISHED:    current = published;
         OFF_DROPPED:      current = dropped;
+        OFF_GRID_STEP: begin
+          current  = RegW'(step_q);
+          writable = 1'b1;
+        end
         OFF_SEQ_CMD:      writable = 1'b1;
         OFF_SEQ_STATUS:   current = seq_status;
         OFF_SEQ_STAMP_LO: current = seq_result.stamp[31:0];
@@ -174,6 +186,7 @@ module lfg_meas_regs
   end
 
   assign merged = (current & ~strobe_bits) | (reg_bus.wdata & strobe_bits);
+  assign step_in_range = (merged[StepW-1:0] <= StepLimit) || (merged[StepW-1:0] >= -StepLimit);
 
   // Write rules
   always_comb begin
@@ -181,6 +194,9 @@ module lfg_meas_regs
     if (page == GridPage) begin
       if (offset == OFF_EPOCH_PERIOD) begin
         write_ok = write_ok && (merged >= PeriodMin) && (merged <= PeriodMax);
+      end
+      if (offset == OFF_GRID_STEP) begin
+        write_ok = write_ok && !step_pend_q && step_in_range;
       end
       if (offset == OFF_SEQ_CMD) begin
         write_ok = write_ok && !locked &&
@@ -203,6 +219,8 @@ module lfg_meas_regs
       first_q       <= '0;
       refused_q     <= 1'b0;
       stopped_q     <= 1'b0;
+      step_pend_q   <= 1'b0;
+      step_q        <= '0;
       cmd_valid_q   <= 1'b0;
       cmd_chan_q    <= '0;
       cmd_restore_q <= 1'b0;
@@ -234,6 +252,10 @@ module lfg_meas_regs
             OFF_EPOCH_FRAC:     frac_q <= merged;
             OFF_EPOCH_FIRST_LO: first_q[31:0] <= merged;
             OFF_EPOCH_FIRST_HI: first_q[TickW-1:32] <= merged[TickHighW-1:0];
+            OFF_GRID_STEP: begin
+              step_q      <= merged[StepW-1:0];
+              step_pend_q <= 1'b1;
+            end
             OFF_SEQ_CMD: begin
               if (reg_bus.wstrb[0]) begin
                 cmd_valid_q   <= 1'b1;
@@ -262,6 +284,9 @@ module lfg_meas_regs
       if (lost_stop) begin
         stopped_q <= 1'b1;
       end
+      if (step_taken || lost_stop) begin
+        step_pend_q <= 1'b0;
+      end
     end
   end
 
@@ -273,6 +298,8 @@ module lfg_meas_regs
   assign period_int    = period_q;
   assign period_frac   = frac_q;
   assign first_tick    = first_q;
+  assign step_pend     = step_pend_q;
+  assign step_ticks    = step_q;
   assign cmd_valid     = cmd_valid_q;
   assign cmd_chan      = cmd_chan_q;
   assign cmd_restore   = cmd_restore_q;

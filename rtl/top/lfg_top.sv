@@ -2,7 +2,9 @@
 // scheduler, the shared loop processor, the measurement unit and the DMA, with
 // APB control and an AXI4 write master. Units talk through interfaces; the
 // ports here are flat.
-module lfg_top (
+module lfg_top #(
+    parameter logic [lfg_pkg::TickW-1:0] TickStart = '0
+) (
     input  logic                         clk,
     input  logic                         rst_n,
     input  logic                         smp_clk,
@@ -104,9 +106,15 @@ module lfg_top (
   logic [       31:0] acq_set;
   logic [       31:0] time_set;
   logic [       31:0] err_set;
+  logic               epoch_fix_valid;
+  logic [ EpochW-1:0] epoch_fix_index;
+  logic [  TickW-1:0] epoch_fix_tick;
+  logic [       31:0] time_irq_set;
 
   // Sample input and rings
-  lfg_sample_in u_sample_in (
+  lfg_sample_in #(
+      .TickStart(TickStart)
+  ) u_sample_in (
       .clk      (clk),
       .rst_n    (core_rst_n),
       .smp_clk  (smp_clk),
@@ -191,20 +199,40 @@ module lfg_top (
 
   // Measurements
   lfg_meas u_meas (
-      .clk          (clk),
-      .rst_n        (core_rst_n),
-      .status       (ring_status),
-      .latch        (latch),
-      .epoch        (epoch),
-      .ctx          (ctx),
-      .seek         (seek),
-      .init         (loop_init),
-      .bank         (bank),
-      .obs_rec      (rec_obs),
-      .snap_rec     (rec_snap),
-      .reg_bus      (meas_reg),
-      .epoch_irq_set(epoch_irq_set),
-      .snap_irq_set (snap_irq_set)
+      .clk            (clk),
+      .rst_n          (core_rst_n),
+      .status         (ring_status),
+      .latch          (latch),
+      .epoch          (epoch),
+      .ctx            (ctx),
+      .seek           (seek),
+      .init           (loop_init),
+      .bank           (bank),
+      .obs_rec        (rec_obs),
+      .snap_rec       (rec_snap),
+      .reg_bus        (meas_reg),
+      .epoch_irq_set  (epoch_irq_set),
+      .snap_irq_set   (snap_irq_set),
+      .epoch_fix_valid(epoch_fix_valid),
+      .epoch_fix_index(epoch_fix_index),
+      .epoch_fix_tick (epoch_fix_tick)
+  );
+
+  // PPS input and output
+  lfg_time u_time (
+      .clk            (clk),
+      .rst_n          (core_rst_n),
+      .smp_clk        (smp_clk),
+      .smp_rst_n      (smp_rst_n),
+      .smp_tick       (smp_tick),
+      .pps_in         (pps_in),
+      .pps_out        (pps_out),
+      .status         (ring_status),
+      .epoch_fix_valid(epoch_fix_valid),
+      .epoch_fix_index(epoch_fix_index),
+      .epoch_fix_tick (epoch_fix_tick),
+      .reg_bus        (time_reg),
+      .time_irq_set   (time_irq_set)
   );
 
   // No acquisition records in this build
@@ -246,13 +274,7 @@ module lfg_top (
       .ring_axi_err  (ring_axi_err)
   );
 
-  // Windows of units not in this build
-  lfg_reg_unmapped u_time_unmapped (
-      .clk    (clk),
-      .rst_n  (core_rst_n),
-      .reg_bus(time_reg)
-  );
-
+  // Window of a unit not in this build
   lfg_reg_unmapped u_acq_unmapped (
       .clk    (clk),
       .rst_n  (core_rst_n),
@@ -261,19 +283,26 @@ module lfg_top (
 
   // Interrupt sources
   always_comb begin
-    epoch_set = epoch_irq_set;
+    epoch_set    = epoch_irq_set;
+    epoch_set[1] = epoch_irq_set[1] | ring_dropped[RING_OBS];
     epoch_set[2] = epoch_irq_set[2] | ring_threshold[RING_OBS];
-    snap_set = snap_irq_set;
-    snap_set[1] = snap_irq_set[1] | ring_dropped[RING_SNAP];
-    snap_set[2] = snap_irq_set[2] | ring_threshold[RING_SNAP];
-    acq_set = '0;
-    acq_set[1] = ring_dropped[RING_ACQ];
-    acq_set[2] = ring_threshold[RING_ACQ];
-    time_set = '0;
-    err_set = '0;
+    snap_set     = snap_irq_set;
+    snap_set[0]  = snap_irq_set[0] | ring_published[RING_SNAP];
+    snap_set[1]  = snap_irq_set[1] | ring_dropped[RING_SNAP];
+    snap_set[2]  = snap_irq_set[2] | ring_threshold[RING_SNAP];
+    acq_set      = '0;
+    acq_set[1]   = ring_dropped[RING_ACQ];
+    acq_set[2]   = ring_threshold[RING_ACQ];
+    time_set     = time_irq_set;
+    err_set      = '0;
     err_set[2:0] = sample_err_set;
     err_set[5:3] = ring_axi_err;
   end
+
+  // The observable ring's publish is reported by the measurement unit when the
+  // DMA accepts the epoch, and the acquisition ring has no producer yet
+  logic unused_published;
+  assign unused_published = ^{ring_published[RING_OBS], ring_published[RING_ACQ]};
 
   // Registers and interrupts
   lfg_regs u_regs (
@@ -313,8 +342,5 @@ module lfg_top (
       .irq_time    (irq_time),
       .irq_error   (irq_error)
   );
-
-  // The PPS output belongs to the time unit, which is not in this build
-  assign pps_out = 1'b0;
 
 endmodule

@@ -1,0 +1,28 @@
+// Checker binding for the time unit
+bind lfg_time lfg_time_checker u_time_checker (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .smp_clk         (smp_clk),
+    .smp_rst_n       (smp_rst_sync_n),
+    .reg_req         (reg_bus.req),
+    .reg_ack         (reg_bus.ack),
+    .time_lost       (status.time_lost),
+    .out_en          (out_en),
+    .match           (match),
+    .cancel_pend     (u_sched.cancel_q),
+    .sched_src_valid (sched_src_valid),
+    .sched_src_ready (sched_src_ready),
+    .sched_src       (sched_src),
+    .report_dst_valid(report_dst_valid),
+    .core_up         (core_up_at_smp),
+    .tick            (smp_tick),
+    .sched_dst_valid (sched_dst_valid),
+    .sched_dst       (sched_dst),
+    .report_src_valid(report_src_valid),
+    .report_src_ready(report_src_ready),
+    .arm_valid       (u_pps.arm_valid_q),
+    .arm_target      (u_pps.arm_target_q),
+    .wait_valid      (u_pps.wait_valid_q),
+    .fire            (u_pps.fire),
+    .pps_out         (pps_out)
+);

@@ -32,7 +32,7 @@ endif
 VERILATOR_LINT := verilator --lint-only -Wall --timing $(WAIVERS)
 SLANG_LINT     := slang --quiet
 
-.PHONY: all lint test throughput elab synth synth-reduced coverage formal mutants pnr format clean
+.PHONY: all lint test throughput accuracy elab synth synth-reduced coverage formal mutants pnr format clean
 all: lint test elab
 
 $(BUILD)/lint/%.f: FORCE
@@ -58,6 +58,12 @@ test:
 # Full-load throughput over a long span, outside the test target
 throughput:
 	python3 dv/run.py --long top_throughput
+	@grep -h "engine busy:" $(BUILD)/tests/top_throughput/s*/sim.log
+
+# Carrier-phase accuracy of the loop processor, also part of the test target
+accuracy:
+	python3 dv/run.py loop_accuracy
+	@grep -h "loop accuracy:" $(BUILD)/tests/loop_accuracy/s*/sim.log
 
 elab:
 	$(MAKE) -s -f tools/tools.mk tool-elab ELAB_TOP=$(TOP) ELAB_LIST=$(FULL_LIST)

@@ -203,8 +203,10 @@ The sample domain holds the input registers, the two 64-sample packers, the
 timestamp and the PPS output comparator. Everything else runs on ``clk``. Each
 raw reset passes through a reset synchronizer, and every flop uses the
 synchronized reset of its own domain synchronously. A raw reset must
-therefore be held low for at least four cycles of its own domain's clock,
-with that clock running, and it takes effect two cycles after it arrives.
+therefore be held low, with both clocks running, for at least 16 cycles of
+the slower clock (the sample FIFOs and handshakes exchange reset state across
+the crossing), and two resets of one domain must be at least as far apart. A
+reset takes effect two cycles of its own clock after it arrives.
 
 A reset of the sample domain alone zeroes the tick counter and empties the
 packers. The core sees the next word's tick tag out of sequence and enters the

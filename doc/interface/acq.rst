@@ -42,13 +42,66 @@ Sizes
 A millisecond of snapshot is 40,920 samples. The snapshot holds a few
 samples more than the whole milliseconds, and a search does not read them.
 
+Unit ports
+~~~~~~~~~~
+
+The unit ``lfg_acq`` sits in the core domain and has these ports besides
+``clk`` and ``rst_n``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Description
+   * - ``tap_valid``, ``tap_words``
+     - in
+     - Word tap of the ring writer. ``tap_valid`` pulses with ``word_done``,
+       and ``tap_words`` holds the pair just written (band b in bits
+       128b+127 to 128b).
+   * - ``status`` (``lfg_ring_status_if.dst``)
+     - in
+     - ``time_valid``, ``blk_done``, ``wr_tick`` and ``time_lost`` are used.
+   * - ``fill`` (``lfg_fill_if.acq``)
+     - out
+     - Code buffer fill from the code generator's third path.
+   * - ``rec`` (``lfg_rec_if.producer``)
+     - out
+     - Result records into the acquisition ring.
+   * - ``reg_bus`` (``lfg_reg_if.unit``)
+     - in
+     - Register window 0x600-0x6ff.
+   * - ``handover`` (``lfg_handover_if.acq``)
+     - out
+     - Start of a channel from a peak, to the measurement sequencer.
+   * - ``irq_set``
+     - out
+     - ACQ_STATUS set pulses for bits 0, 3, 4, 5 and 6. Bits 1 and 2 come
+       from the DMA.
+
+The fill interface works like this. The unit holds ``req_valid`` with
+``chan`` and ``active`` (1 for the active bank, 0 for the shadow) until
+``req_ready``. The generator then sends the code, eight chips a beat with
+chip 8w+j in bit j of beat w, one beat per ``data_valid`` and without
+backpressure, and marks the last beat with ``data_last`` and the code length
+in ``length``. A refused fill is a single beat with ``data_last`` and ``err``.
+
+On the handover interface the unit holds ``req`` with ``chan`` and the start
+image (``src_tick``, ``chip``, ``code_frac``, ``period`` and the carrier and
+code words in ``words``) until the sequencer pulses ``ack``. The sequencer
+later pulses ``done`` once for that request, with ``err`` and the
+sequencer's ``cause`` when it failed.
+
 Snapshot capture
 ~~~~~~~~~~~~~~~~
 
 Writing ACQ_CMD with the capture bit starts a capture. The unit takes the
 block after the one the ring writer is filling in the acceptance cycle,
-B_cap, and sets T_snap = 512 x B_cap. It then copies every word pair that
-the ring writer writes, from block B_cap on, into the two snapshot RAMs,
+B_cap, and sets T_snap = 512 x B_cap. In terms of the ring status, the
+capture starts with the word pair after the first ``blk_done`` at or after
+the acceptance cycle, and T_snap is ``wr_tick`` in that ``blk_done`` cycle.
+It then copies every word pair that the ring writer writes, from block
+B_cap on, into the two snapshot RAMs,
 until block B_cap + 319 (79 in the reduced build) is complete. Both bands
 are therefore captured from the same tick. Sample n of the snapshot
 (n counted from 0) is the sample at tick T_snap + n.
@@ -256,8 +309,9 @@ the peaks in order. The phase field of a peak is phi in half chips, and the
 bin field is ``k - (K-1)/2``, signed. Unused peak entries (fewer than three
 distinct cells) are all zero, and the record's peak count says how many are
 valid. The same record is readable in RESULT0 to RESULT7, and it updates
-the per-band memory used for aiding. ACQ_STATUS bit 0 pulses when the
-record is offered, whether the DMA accepts it or drops it (a drop also sets
+the per-band memory used for aiding (a result without peaks leaves the
+memory and ACQ_STATE bits 24 and 25 unchanged). ACQ_STATUS bit 0 pulses
+when the record is offered, whether the DMA accepts it or drops it (a drop also sets
 bit 1).
 
 A search fails, and writes no record, when PHASE_FIRST is not below 2L,
@@ -330,14 +384,17 @@ the reduced build the array has 128 lanes and a full 1,023-chip search takes
 16 passes per bin. Its time is measured but not held to the target.
 
 CYCLES holds the cycles from the start command to the record offer of the
-last search, which is how the test measures the target.
+last search, which is how the test measures the target. The offer ends in
+the cycle in which the DMA takes or drops the unit (``unit_ready``), and the
+set pulse of ACQ_STATUS bit 0 follows in the next cycle. The acceptance
+cycle of the command counts as cycle 0.
 
 Acquisition registers
 ~~~~~~~~~~~~~~~~~~~~~
 
-Unlisted bits read as zero and must be written as zero. A write of a value
-outside a listed range answers PSLVERR and changes nothing. Writes to the
-search registers are allowed during a search.
+Unlisted bits read as zero and must be written as zero, and a write ignores
+them. A write of a value outside a listed range answers PSLVERR and changes
+nothing. Writes to the search registers are allowed during a search.
 
 .. list-table::
    :header-rows: 1

@@ -28,7 +28,11 @@ module lfg_sample_in
     lfg_reg_if.unit        reg_bus,
 
     output logic [      2:0] err_set,
-    output logic [TickW-1:0] smp_tick
+    output logic [TickW-1:0] smp_tick,
+
+    // Word pair written in the cycle before, valid with word_done
+    output logic                           tap_valid,
+    output logic [NumBands-1:0][WordW-1:0] tap_words
 );
 
   localparam int unsigned WindowLogW = 5;
@@ -119,6 +123,21 @@ module lfg_sample_in
   assign status.time_lost = time_lost;
   assign status.band_lost = band_lost;
   assign err_set          = {band_lost, time_lost};
+
+  // Word tap
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tap_valid <= 1'b0;
+    end else begin
+      tap_valid <= ring_we;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ring_we) begin
+      tap_words <= ring_wdata;
+    end
+  end
 
   // Rings and read ports
   lfg_sample_ring u_ring (

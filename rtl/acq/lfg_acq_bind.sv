@@ -1,0 +1,26 @@
+// Checker binding for simulation
+bind lfg_acq lfg_acq_checker u_checker (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .unit_valid    (rec.unit_valid),
+    .unit_beats    (rec.unit_beats),
+    .unit_ready    (rec.unit_ready),
+    .unit_accept   (rec.unit_accept),
+    .beat_valid    (rec.beat_valid),
+    .beat_ready    (rec.beat_ready),
+    .beat_last     (rec.beat_last),
+    .reg_req       (reg_bus.req),
+    .reg_ack       (reg_bus.ack),
+    .fill_req_valid(fill.req_valid),
+    .fill_req_ready(fill.req_ready),
+    .capturing     (capturing),
+    .searching     (searching),
+    .snap_write    (u_snapshot.write),
+    .decbuf_push   (u_decbuf.fifo_push),
+    .decbuf_full   (u_decbuf.fifo_full),
+    .code_push     (u_code.pend_q),
+    .code_count    (u_code.fifo_count),
+    .op            (op),
+    .word_valid    (word_valid),
+    .serial_left   (u_select.serial_left_q)
+);

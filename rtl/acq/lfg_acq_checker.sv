@@ -1,0 +1,108 @@
+// Assertions on the acquisition unit's ports, FIFOs and sequencing, bound into lfg_acq
+module lfg_acq_checker
+  import lfg_pkg::*;
+  import lfg_acq_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Result stream
+    input logic                  unit_valid,
+    input logic [UnitBeatsW-1:0] unit_beats,
+    input logic                  unit_ready,
+    input logic                  unit_accept,
+    input logic                  beat_valid,
+    input logic                  beat_ready,
+    input logic                  beat_last,
+
+    // Register bus
+    input logic reg_req,
+    input logic reg_ack,
+
+    // Fill
+    input logic fill_req_valid,
+    input logic fill_req_ready,
+
+    // Internals
+    input logic           capturing,
+    input logic           searching,
+    input logic           snap_write,
+    input logic           decbuf_push,
+    input logic           decbuf_full,
+    input logic           code_push,
+    input logic     [2:0] code_count,
+    input lane_op_t       op,
+    input logic           word_valid,
+    input logic     [3:0] serial_left
+);
+
+  logic [1:0] beats_left_q;
+
+  // Units and beats
+  a_unit_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    unit_valid && !unit_ready |=> unit_valid && $stable(
+      unit_beats
+  ));
+
+  a_unit_beats :
+  assert property (@(posedge clk) disable iff (!rst_n) unit_valid |-> unit_beats == UnitBeatsW'(2));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      beats_left_q <= '0;
+    end else if (unit_valid && unit_ready && unit_accept) begin
+      beats_left_q <= 2'd2;
+    end else if (beat_valid && beat_ready) begin
+      beats_left_q <= beats_left_q - 1'b1;
+    end
+  end
+
+  a_beat_after_accept :
+  assert property (@(posedge clk) disable iff (!rst_n) beat_valid |-> beats_left_q != '0);
+
+  a_beat_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    beat_valid |-> beat_last == (beats_left_q == 2'd1));
+
+  a_no_unit_during_beats :
+  assert property (@(posedge clk) disable iff (!rst_n) unit_valid |-> beats_left_q == '0);
+
+  // Register bus
+  a_ack_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) reg_ack |=> !reg_ack);
+
+  a_ack_needs_req :
+  assert property (@(posedge clk) disable iff (!rst_n) reg_ack |-> $past(reg_req));
+
+  // Fill request
+  a_fill_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fill_req_valid && !fill_req_ready |=> fill_req_valid);
+
+  // Capture and search exclude each other, and only a capture writes the snapshot
+  a_capture_or_search :
+  assert property (@(posedge clk) disable iff (!rst_n) !(capturing && searching));
+
+  a_snapshot_write :
+  assert property (@(posedge clk) disable iff (!rst_n) snap_write |-> capturing);
+
+  // FIFOs never overflow
+  a_decbuf_fifo :
+  assert property (@(posedge clk) disable iff (!rst_n) decbuf_push |-> !decbuf_full);
+
+  a_code_fifo :
+  assert property (@(posedge clk) disable iff (!rst_n) code_push |-> code_count < 3'd4);
+
+  // A lane operation never both adds and drains
+  a_op_exclusive :
+  assert property (@(posedge clk) disable iff (!rst_n) !(op.acc_en && op.drain_en));
+
+  a_sample_shifts :
+  assert property (@(posedge clk) disable iff (!rst_n) op.acc_en |-> op.shift_en);
+
+  // The selector has emptied its serializer before the next word
+  a_serial_free :
+  assert property (@(posedge clk) disable iff (!rst_n) word_valid |-> serial_left <= 4'd1);
+
+endmodule

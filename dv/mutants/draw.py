@@ -28,6 +28,8 @@ UNITS = {
                                 "lfg_meas_mul.sv": "meas_start_prop"}),
     "dma": ("dma_random", {}),
     "regs": ("regs_sweep", {"lfg_regs_global.sv": "regs_globals"}),
+    "time": ("time_pps_out", {"lfg_time_regs.sv": "time_regs"}),
+    "acq": ("acq_reduced", {}),
 }
 
 HEADER = """\

@@ -117,11 +117,15 @@ module lfg_chan_sched_ctrl
 
   // Per-channel events of this cycle
   logic [NumEngines-1:0][ Channels-1:0] ready_live;
+  logic [NumEngines-1:0][ Channels-1:0] pick_hit;
   logic [NumEngines-1:0][ Channels-1:0] issue_hit;
   logic [NumEngines-1:0][ Channels-1:0] land_hit;
   logic [  Channels-1:0]                issue_any;
   logic [  Channels-1:0]                picked_now;
   logic [  Channels-1:0]                counting;
+  logic [  Channels-1:0]                lag_inc;
+  logic [  Channels-1:0][    LagSW-1:0] lag_up;
+  logic [  Channels-1:0][    LagSW-1:0] lag_down;
   logic [  Channels-1:0][    LagSW-1:0] lag_step;
   logic [  Channels-1:0][EvtCountW-1:0] evc_next;
   logic [  Channels-1:0]                overrun;
@@ -180,37 +184,47 @@ module lfg_chan_sched_ctrl
     end
   end
 
-  // Issue confirmation
+  // Issue confirmation. Each channel matches the picks against its own ready
+  // bit, so the wide select by channel number stays off the per-channel paths.
   always_comb begin
     for (int engine = 0; engine < NumEngines; engine++) begin
-      issue[engine] = 1'b0;
       issue_lag[engine] = '0;
       if (pick_chan[engine] < ChanW'(Channels)) begin
-        issue[engine] = pick_valid[engine] && ready_live[engine][pick_chan[engine][AddrW-1:0]];
         issue_lag[engine] = lag_q[pick_chan[engine][AddrW-1:0]];
       end
-    end
-  end
-
-  // Per-channel hits
-  always_comb begin
-    for (int chan = 0; chan < Channels; chan++) begin
-      picked_now[chan] = 1'b0;
-      for (int engine = 0; engine < NumEngines; engine++) begin
-        issue_hit[engine][chan] = issue[engine] && (pick_chan[engine] == ChanW'(chan));
-        land_hit[engine][chan] = wb_land[engine] && (wb_land_chan[engine] == ChanW'(chan));
-        picked_now[chan] = picked_now[chan] ||
-            (pick_valid[engine] && (pick_chan[engine] == ChanW'(chan)));
+      for (int chan = 0; chan < Channels; chan++) begin
+        pick_hit[engine][chan]  = pick_valid[engine] && (pick_chan[engine] == ChanW'(chan));
+        issue_hit[engine][chan] = pick_hit[engine][chan] && ready_live[engine][chan];
+        land_hit[engine][chan]  = wb_land[engine] && (wb_land_chan[engine] == ChanW'(chan));
       end
-      issue_any[chan] = issue_hit[0][chan] || issue_hit[1][chan];
+      issue[engine] = |issue_hit[engine];
     end
   end
 
-  // Lag, overrun and halts
   always_comb begin
     for (int chan = 0; chan < Channels; chan++) begin
-      lag_step[chan] = lag_q[chan] + LagSW'(blk_done && counting[chan]) - LagSW'(issue_any[chan]);
-      overrun[chan] = counting[chan] && (lag_step[chan] == LagOverrunS);
+      picked_now[chan] = pick_hit[0][chan] || pick_hit[1][chan];
+      issue_any[chan]  = issue_hit[0][chan] || issue_hit[1][chan];
+    end
+  end
+
+  // Lag, overrun and halts. Both lag steps and the overrun compares come from
+  // the registers, and the late issue bit only selects among them.
+  always_comb begin
+    for (int chan = 0; chan < Channels; chan++) begin
+      lag_inc[chan]  = blk_done && counting[chan];
+      lag_up[chan]   = lag_q[chan] + 1'b1;
+      lag_down[chan] = lag_q[chan] - 1'b1;
+      if (lag_inc[chan] && !issue_any[chan]) begin
+        lag_step[chan] = lag_up[chan];
+        overrun[chan]  = counting[chan] && (lag_q[chan] == LagOverrunS - 1'b1);
+      end else if (!lag_inc[chan] && issue_any[chan]) begin
+        lag_step[chan] = lag_down[chan];
+        overrun[chan]  = counting[chan] && (lag_q[chan] == LagOverrunS + 1'b1);
+      end else begin
+        lag_step[chan] = lag_q[chan];
+        overrun[chan]  = counting[chan] && (lag_q[chan] == LagOverrunS);
+      end
 
       cause_set[chan] = '0;
       cause_set[chan][CauseOverrun] = overrun[chan];

@@ -107,6 +107,7 @@ module lfg_chan_sched_regs
   logic      [  CounterW-1:0]               cycles_q;
   logic      [NumEngines-1:0][CounterW-1:0] busy_q;
   logic      [NumEngines-1:0][CounterW-1:0] bursts_q;
+  logic      [NumEngines-1:0][CounterW-1:0] bursts_plus_one;
   logic      [NumEngines-1:0][CounterW-1:0] busy_cap_q;
   logic      [NumEngines-1:0][CounterW-1:0] bursts_cap_q;
   logic      [      LagW-1:0]               max_lag_q;
@@ -443,6 +444,13 @@ module lfg_chan_sched_regs
     end
   end
 
+  // The issue bit comes late from the picker check, so it only selects the sum
+  always_comb begin
+    for (int engine = 0; engine < NumEngines; engine++) begin
+      bursts_plus_one[engine] = bursts_q[engine] + 1'b1;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       cycles_q     <= '0;
@@ -462,8 +470,10 @@ module lfg_chan_sched_regs
       end else begin
         cycles_q <= cycles_q + 1'b1;
         for (int engine = 0; engine < NumEngines; engine++) begin
-          busy_q[engine]   <= busy_q[engine] + CounterW'(engine_busy[engine]);
-          bursts_q[engine] <= bursts_q[engine] + CounterW'(issue[engine]);
+          busy_q[engine] <= busy_q[engine] + CounterW'(engine_busy[engine]);
+          if (issue[engine]) begin
+            bursts_q[engine] <= bursts_plus_one[engine];
+          end
         end
       end
       if (take && acc_capture && !acc_err) begin

@@ -162,22 +162,25 @@ module lfg_corr_accum
     end
   end
 
-  // Stage 7: accumulators
+  // Stage 7: accumulators. The burst's start sums are loaded while its first
+  // group is in stage 6, so no select sits in front of the 24-bit adds. The
+  // group then in stage 7 belongs to an earlier burst, and its sums leave
+  // through the outputs only.
   logic [NumSums-1:0][AccW-1:0] acc_q;
-  logic [NumSums-1:0][AccW-1:0] acc_base;
   logic [NumSums-1:0][AccW-1:0] old_total;
   logic [NumSums-1:0][AccW-1:0] acc_next;
 
   always_comb begin
-    acc_base = s7_first_q ? slots[s7_tag_q].acc : acc_q;
     for (int sum = 0; sum < NumSums; sum++) begin
-      old_total[sum] = acc_base[sum] + AccW'($signed(s7_old_sum_q[sum]));
+      old_total[sum] = acc_q[sum] + AccW'($signed(s7_old_sum_q[sum]));
       acc_next[sum]  = s7_dump_q ? AccW'($signed(s7_new_sum_q[sum])) : old_total[sum];
     end
   end
 
   always_ff @(posedge clk) begin
-    if (s7_valid_q) begin
+    if (s6_valid_q && s6_first_q) begin
+      acc_q <= slots[s6_tag_q].acc;
+    end else if (s7_valid_q) begin
       acc_q <= acc_next;
     end
   end

@@ -24,33 +24,38 @@ module lfg_corr_engine
 );
 
   // Slots
-  slot_t          [NumSlots-1:0] slot_q;
-  burst_samples_t [NumSlots-1:0] samples_q;
-  burst_const_t   [NumSlots-1:0] const_q;
-  logic           [NumSlots-1:0] slot_valid_q;
-  logic           [NumSlots-1:0] slot_ready_q;
-  logic                          write_slot_q;
-  logic                          desc_ready_q;
-  logic                          accept;
-  slot_t                         incoming;
+  slot_t          [ NumSlots-1:0] slot_q;
+  burst_samples_t [ NumSlots-1:0] samples_q;
+  burst_const_t   [ NumSlots-1:0] const_q;
+  logic           [ NumSlots-1:0] slot_valid_q;
+  logic           [ NumSlots-1:0] slot_ready_q;
+  logic                           write_slot_q;
+  logic                           desc_ready_q;
+  logic                           accept;
+  slot_t                          incoming;
 
   // Issue
-  logic                          run_q;
-  logic           [  GroupW-1:0] group_q;
-  logic                          run_slot_q;
-  logic                          next_slot_q;
-  logic                          start;
+  logic                           run_q;
+  logic           [   GroupW-1:0] group_q;
+  logic                           run_slot_q;
+  logic                           next_slot_q;
+  logic                           start;
 
   // Setup
-  logic                          setup_go_q;
-  logic                          setup_tag_q;
-  logic                          setup_valid;
-  logic                          setup_tag;
-  burst_const_t                  setup_const;
+  logic                           setup_go_q;
+  logic                           setup_tag_q;
+  logic           [    FreqW-1:0] setup_car_fw_q;
+  logic           [    FreqW-1:0] setup_code_fw_q;
+  logic           [   PhaseW-1:0] setup_car_phase_q;
+  logic           [CodeFracW-1:0] setup_code_frac_q;
+  logic           [   CycleW-1:0] setup_car_cycles_q;
+  logic                           setup_valid;
+  logic                           setup_tag;
+  burst_const_t                   setup_const;
 
   // Write-back
-  logic                          wb_valid;
-  logic                          wb_tag;
+  logic                           wb_valid;
+  logic                           wb_tag;
 
   assign accept = burst.desc_valid && burst.desc_ready;
 
@@ -83,6 +88,18 @@ module lfg_corr_engine
     end
     if (setup_valid) begin
       const_q[setup_tag] <= setup_const;
+    end
+  end
+
+  // The setup adders take their words from a copy made at accept, which keeps
+  // the slot select and its fan-out ahead of the 32-bit carries.
+  always_ff @(posedge clk) begin
+    if (accept) begin
+      setup_car_fw_q    <= incoming.words.car_fw;
+      setup_code_fw_q   <= incoming.words.code_fw;
+      setup_car_phase_q <= incoming.car_phase;
+      setup_code_frac_q <= incoming.code_frac;
+      setup_car_cycles_q <= incoming.car_cycles;
     end
   end
 
@@ -134,12 +151,12 @@ module lfg_corr_engine
       .rst_n     (rst_n),
       .in_valid  (setup_go_q),
       .in_tag    (setup_tag_q),
-      .car_fw    (slot_q[setup_tag_q].words.car_fw),
-      .code_fw   (slot_q[setup_tag_q].words.code_fw),
+      .car_fw    (setup_car_fw_q),
+      .code_fw   (setup_code_fw_q),
       .spacing   (slot_q[setup_tag_q].spacing),
-      .car_cycles(slot_q[setup_tag_q].car_cycles),
-      .car_phase (slot_q[setup_tag_q].car_phase),
-      .code_frac (slot_q[setup_tag_q].code_frac),
+      .car_cycles(setup_car_cycles_q),
+      .car_phase (setup_car_phase_q),
+      .code_frac (setup_code_frac_q),
       .period    (slot_q[setup_tag_q].period),
       .next_epoch(slot_q[setup_tag_q].next_epoch),
       .latch     (slot_q[setup_tag_q].latch),

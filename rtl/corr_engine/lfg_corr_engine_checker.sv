@@ -8,16 +8,24 @@ module lfg_corr_engine_checker
 #(
     parameter int unsigned EngineId = 0
 ) (
-    input logic        clk,
-    input logic        rst_n,
-    input logic        desc_valid,
-    input logic        desc_ready,
-    input burst_desc_t desc,
-    input logic        wb_valid,
-    input burst_wb_t   wb,
-    input logic        busy,
-    input logic        evt_valid,
-    input evt_t        evt
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    desc_valid,
+    input logic                    desc_ready,
+    input burst_desc_t             desc,
+    input logic                    wb_valid,
+    input burst_wb_t               wb,
+    input logic                    busy,
+    input logic                    evt_valid,
+    input evt_t                    evt,
+    input logic                    acc_load,
+    input logic                    acc_step,
+    input logic                    acc_step_last,
+    input logic                    run,
+    input logic        [FreqW-1:0] run_car_fw,
+    input logic        [FreqW-1:0] run_code_fw,
+    input logic        [FreqW-1:0] slot_car_fw,
+    input logic        [FreqW-1:0] slot_code_fw
 );
 
   localparam int unsigned Depth = 2;
@@ -244,5 +252,17 @@ module lfg_corr_engine_checker
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       !busy && busy_q && unstarted != 2'd0 |-> ##[1:MaxIdle] busy)
   else $error("engine %0d: more than %0d idle cycles with a burst waiting", EngineId, MaxIdle);
+
+  // The accumulators load a burst's start sums while its first group is one
+  // stage ahead, which is safe only behind the last group of the burst before
+  a_acc_load_clear :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) acc_load && acc_step |-> acc_step_last)
+  else $error("engine %0d: start sums loaded under a running burst", EngineId);
+
+  // The group adds use copies of the running slot's words made at its start
+  a_run_words :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      run |-> run_car_fw == slot_car_fw && run_code_fw == slot_code_fw)
+  else $error("engine %0d: burst word copies differ from the running slot", EngineId);
 
 endmodule

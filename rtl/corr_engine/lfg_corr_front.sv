@@ -7,7 +7,7 @@
 // the second stage. The second stage forms the eight sample phases, the third
 // adds the tap offsets and the fourth picks the chips from the window. We
 // gather the latch state on the way, adding the 32-bit cycle count only in
-// the fourth stage.
+// the fifth stage.
 module lfg_corr_front
   import lfg_pkg::*;
   import lfg_corr_pkg::*;
@@ -60,8 +60,15 @@ module lfg_corr_front
   logic [       NcoW-1:0] code_fw1;
   logic [SampleBitsW-1:0] samples1;
 
-  assign car_fw1 = slots[s1_tag].words.car_fw;
-  assign code_fw1 = slots[s1_tag].words.code_fw;
+  // The burst's words are copied at its start, so the slot select and its
+  // fan-out stay ahead of the 32-bit group adds
+  always_ff @(posedge clk) begin
+    if (start) begin
+      car_fw1  <= slots[start_tag].words.car_fw;
+      code_fw1 <= slots[start_tag].words.code_fw;
+    end
+  end
+
   assign car_step_hi = {car_fw1[NcoW-1], car_fw1[NcoW-1-:MulHiW]} + (MulHiW + 1)'(car_carry_q);
   assign samples1 = samples[s1_tag];
 
@@ -263,7 +270,6 @@ module lfg_corr_front
   logic [        PosIntW-1:0]              latch_next_chip4;
   logic [          ChipW-1:0]              latch_chip4;
   logic [        PeriodW-1:0]              latch_period4;
-  logic [         CycleW-1:0]              latch_cycles4;
 
   // Chips past the window read as 0. Only a code word above the
   // specification's limit can reach them.
@@ -291,8 +297,6 @@ module lfg_corr_front
     // period, but its dump belonged to the previous burst
     dump_side4 = consts[s4_tag_q].dump_armed ? past_wrap4 : '0;
 
-    latch_cycles4 = slots[s4_tag_q].car_cycles
-        + {{(CycleW - CycleDeltaW) {s4_latch_delta_q[CycleDeltaW-1]}}, s4_latch_delta_q};
     latch_prompt4 = s4_prompt_q[s4_lane_q];
     latch_next_chip4 = latch_prompt4 - wrap_off4;
     if (past_wrap4[s4_lane_q]) begin
@@ -301,19 +305,6 @@ module lfg_corr_front
     end else begin
       latch_chip4   = slots[s4_tag_q].chip + ChipW'(latch_prompt4);
       latch_period4 = slots[s4_tag_q].period;
-    end
-  end
-
-  // Latch state, written as the latch group passes stages 3 and 4
-  always_ff @(posedge clk) begin
-    if (s3_valid_q && s3_latch_q) begin
-      latch_parts[s3_tag_q].car_phase <= s3_latch_phase_q;
-      latch_parts[s3_tag_q].code_frac <= s3_code_q[s3_lane_q];
-    end
-    if (s4_valid_q && s4_latch_q) begin
-      latch_parts[s4_tag_q].car_cycles <= latch_cycles4;
-      latch_parts[s4_tag_q].chip <= latch_chip4;
-      latch_parts[s4_tag_q].period <= latch_period4;
     end
   end
 
@@ -347,6 +338,34 @@ module lfg_corr_front
       s5_dump_side_q <= dump_side4;
       s5_latch_q <= s4_latch_q;
       s5_lane_q <= s4_lane_q;
+    end
+  end
+
+  // Latch state, written as the latch group passes stages 3 to 5. The cycle
+  // count takes its 32-bit add in stage 5, after the slot select of stage 4,
+  // and is read in stage 7.
+  logic [     CycleW-1:0] s5_latch_cycles_q;
+  logic [CycleDeltaW-1:0] s5_latch_delta_q;
+
+  always_ff @(posedge clk) begin
+    if (s4_valid_q && s4_latch_q) begin
+      s5_latch_cycles_q <= slots[s4_tag_q].car_cycles;
+      s5_latch_delta_q  <= s4_latch_delta_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s3_valid_q && s3_latch_q) begin
+      latch_parts[s3_tag_q].car_phase <= s3_latch_phase_q;
+      latch_parts[s3_tag_q].code_frac <= s3_code_q[s3_lane_q];
+    end
+    if (s4_valid_q && s4_latch_q) begin
+      latch_parts[s4_tag_q].chip   <= latch_chip4;
+      latch_parts[s4_tag_q].period <= latch_period4;
+    end
+    if (s5_valid_q && s5_latch_q) begin
+      latch_parts[s5_tag_q].car_cycles <= s5_latch_cycles_q
+          + {{(CycleW - CycleDeltaW) {s5_latch_delta_q[CycleDeltaW-1]}}, s5_latch_delta_q};
     end
   end
 

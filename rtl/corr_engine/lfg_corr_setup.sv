@@ -41,26 +41,27 @@ module lfg_corr_setup
   localparam int unsigned EndHighW = BurstShift;
 
   // First stage
-  logic [NcoW-1:0] car_x3;
-  logic [NcoW-1:0] car_x5;
-  logic [NcoW-1:0] car_x7;
-  logic            car_c3;
-  logic            car_c5;
-  logic            car_b7;
-  logic [NcoW-1:0] code_x3;
-  logic [NcoW-1:0] code_x5;
-  logic [NcoW-1:0] code_x7;
-  logic            code_c3;
-  logic            code_c5;
-  logic            code_b7;
-  logic [NcoW-1:0] delay_one;
-  logic [NcoW-1:0] delay_two;
-  logic [NcoW-1:0] neg_one;
-  logic [NcoW-1:0] neg_two;
-  logic [NcoW-1:0] end_phase;
-  logic            end_carry;
-  logic [NcoW-1:0] end_frac;
-  logic            frac_below_word;
+  logic [  NcoW-1:0] car_x3;
+  logic [  NcoW-1:0] car_x5;
+  logic [  NcoW-1:0] car_x7;
+  logic              car_c3;
+  logic              car_c5;
+  logic              car_b7;
+  logic [  NcoW-1:0] code_x3;
+  logic [  NcoW-1:0] code_x5;
+  logic [  NcoW-1:0] code_x7;
+  logic              code_c3;
+  logic              code_c5;
+  logic              code_b7;
+  logic [  NcoW-1:0] delay_one;
+  logic [  NcoW-1:0] delay_two;
+  logic [  NcoW-1:0] neg_one;
+  logic [  NcoW-1:0] neg_two;
+  logic [  NcoW-1:0] end_phase;
+  logic              end_carry;
+  logic [CycleW-1:0] end_high;
+  logic [  NcoW-1:0] end_frac;
+  logic              frac_below_word;
 
   always_comb begin
     {car_c3, car_x3} = {1'b0, car_fw << 1} + {1'b0, car_fw};
@@ -77,6 +78,7 @@ module lfg_corr_setup
     neg_two = NcoW'(0) - delay_two;
 
     {end_carry, end_phase} = {1'b0, car_phase} + {1'b0, car_fw << BurstShift};
+    end_high = {{(CycleW - EndHighW) {car_fw[NcoW-1]}}, car_fw[NcoW-1-:EndHighW]};
     end_frac = code_frac + (code_fw << BurstShift);
 
     // P(-1) lies in window chip 1 instead of 2 when the fraction is below the code word
@@ -98,7 +100,7 @@ module lfg_corr_setup
   logic [ SpacingW-1:0] s1_spacing_q;
   logic [     NcoW-1:0] s1_neg_one_q;
   logic [     NcoW-1:0] s1_neg_two_q;
-  logic [   CycleW-1:0] s1_car_cycles_q;
+  logic [   CycleW-1:0] s1_cycles_step_q;
   logic [   PhaseW-1:0] s1_end_phase_q;
   logic                 s1_end_carry_q;
   logic [CodeFracW-1:0] s1_end_frac_q;
@@ -133,7 +135,7 @@ module lfg_corr_setup
       s1_spacing_q <= spacing;
       s1_neg_one_q <= neg_one;
       s1_neg_two_q <= neg_two;
-      s1_car_cycles_q <= car_cycles;
+      s1_cycles_step_q <= car_cycles + end_high;
       s1_end_phase_q <= end_phase;
       s1_end_carry_q <= end_carry;
       s1_end_frac_q <= end_frac;
@@ -157,7 +159,6 @@ module lfg_corr_setup
   logic [         MulHiW-1:0]             code_hi3;
   logic [SamplesPerCycle-1:0][MulHiW-1:0] car_hi;
   logic                                   spacing_top;
-  logic [         EndHighW:0]             end_step;
   logic [        PosIntW-1:0]             prior_int;
 
   always_comb begin
@@ -221,10 +222,7 @@ module lfg_corr_setup
         + PosIntW'(s1_spacing_q[SpacingW-2:0] == '0);
 
     out_const.end_phase = s1_end_phase_q;
-    end_step = {s1_car_fw_q[NcoW-1], s1_car_fw_q[NcoW-1-:EndHighW]}
-        + (EndHighW + 1)'(s1_end_carry_q);
-    out_const.end_cycles = s1_car_cycles_q
-        + {{(CycleW - EndHighW - 1) {end_step[EndHighW]}}, end_step};
+    out_const.end_cycles = s1_cycles_step_q + CycleW'(s1_end_carry_q);
     out_const.end_frac = s1_end_frac_q;
     out_const.period_next = s1_period_next_q;
     out_const.epoch_next = s1_epoch_next_q;

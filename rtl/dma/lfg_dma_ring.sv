@@ -124,6 +124,10 @@ module lfg_dma_ring
   logic err_event;
   logic pub_event;
   logic [RegW-1:0] drop_inc;
+  logic drop_one;
+  logic [RegW-1:0] drops_base;
+  logic [RegW-1:0] drops_plus_one;
+  logic [RegW-1:0] drops_plus_flight;
 
   // Fill and threshold
   logic signed [RingCalcW-1:0] fill_diff;
@@ -366,14 +370,22 @@ module lfg_dma_ring
   assign cand = plan_burst;
 
   // Pointers, counters and control
+  assign drop_one = adm_answer && !adm_accept;
+
   always_comb begin
     drop_inc = '0;
     if (err_event) begin
       drop_inc = RegW'(inflight);
-    end else if (adm_answer && !adm_accept) begin
+    end else if (drop_one) begin
       drop_inc = RegW'(1);
     end
   end
+
+  // Both sums of the drop counter are formed from registers, and the late
+  // admission answer only picks one. This keeps it off the 32-bit carry.
+  assign drops_base = (cfg_valid && cfg_write && (cfg_index == DMA_DROPS)) ? drops_merged : drops;
+  assign drops_plus_one = drops_base + RegW'(1);
+  assign drops_plus_flight = drops_base + RegW'(inflight);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -414,10 +426,12 @@ module lfg_dma_ring
         endcase
       end
 
-      if (cfg_valid && cfg_write && (cfg_index == DMA_DROPS)) begin
-        drops <= drops_merged + drop_inc;
+      if (err_event) begin
+        drops <= drops_plus_flight;
+      end else if (drop_one) begin
+        drops <= drops_plus_one;
       end else begin
-        drops <= drops + drop_inc;
+        drops <= drops_base;
       end
 
       // Admission and issue

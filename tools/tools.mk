@@ -24,12 +24,29 @@ tool-elab:
 	$(SYNTH) lint --top $(ELAB_TOP) $(ELAB_RULES) \
 	  $(foreach model,$(shell cat $(MACRO_LIST)),--ours $(model)) -f $(ELAB_LIST)
 
-# Full-size synthesis with timing
+# Synthesis with timing. The run passes only where the FLOW-040 note, the
+# estimate of the layout that gatesyn builds against, says the clocks are met.
+# It fails on a constraint that was passed over (SDC-002) and on a note that
+# is missing or not understood. The slack of report_checks, with ideal clocks
+# and unbuffered fan-out, goes into summary.rpt beside it.
+SYNTH_THREADS ?= $(shell nproc)
+
 .PHONY: tool-synth
 tool-synth:
-	set -o pipefail; FLOW_HOME=$(FLOW_HOME) $(SYNTH) tools/synth.tcl $(SYNTH_LIST) $(SYNTH_TOP) $(SYNTH_SDC) $(SYNTH_DIR) \
+	@mkdir -p $(SYNTH_DIR)
+	set -o pipefail; FLOW_HOME=$(FLOW_HOME) SYNTH_THREADS=$(SYNTH_THREADS) \
+	  $(SYNTH) tools/synth.tcl $(SYNTH_LIST) $(SYNTH_TOP) $(SYNTH_SDC) $(SYNTH_DIR) \
 	  2>&1 | tee $(SYNTH_DIR).log
-	@! grep -q '^ERROR' $(SYNTH_DIR).log
+	@! grep '^ERROR' $(SYNTH_DIR).log
+	@if grep 'SDC-002' $(SYNTH_DIR).log; then echo "synth: a constraint was not applied"; exit 1; fi
+	@grep -q '^clock ' $(SYNTH_DIR)/summary.rpt || { echo "synth: no clock in the summary"; exit 1; }
+	@note=$$(grep -h '\[FLOW-040\]' $(SYNTH_DIR).log) || { echo "synth: no FLOW-040 note in the log"; exit 1; }; \
+	echo "estimate $${note#*] }" >> $(SYNTH_DIR)/summary.rpt; \
+	cat $(SYNTH_DIR)/summary.rpt; \
+	if echo "$$note" | grep -q 'missed'; then echo "synth: the layout estimate misses the clock"; exit 1; fi; \
+	echo "$$note" | grep -Eq 'is met with [0-9.]+ ps to spare' || { echo "synth: FLOW-040 note not understood"; exit 1; }
+	@awk '$$1 == "clock" && $$6 + 0 < 0 { print "synth: report_checks shows negative slack on " $$2 ", see failing.rpt" }' \
+	  $(SYNTH_DIR)/summary.rpt
 
 .PHONY: tool-versions
 tool-versions:

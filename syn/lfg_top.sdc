@@ -7,6 +7,12 @@ create_clock -name clk -period $core_period [get_ports clk]
 create_clock -name smp_clk -period $sample_period [get_ports smp_clk]
 set_clock_groups -asynchronous -group [get_clocks clk] -group [get_clocks smp_clk]
 
+# Synthesis spends every spare picosecond on area and keeps no margin of its
+# own, so we hold back 5% of each period for what layout loses on wires and
+# clock skew. This tightens the clocks and relaxes no path.
+set_clock_uncertainty -setup [expr {0.05 * $core_period}] [get_clocks clk]
+set_clock_uncertainty -setup [expr {0.05 * $sample_period}] [get_clocks smp_clk]
+
 # Port groups
 set core_inputs [get_ports {paddr* psel penable pwrite pwdata* pstrb* pprot* awready wready bid* bresp* bvalid}]
 set core_outputs [get_ports {prdata* pready pslverr awid* awaddr* awlen* awsize* awburst* awcache* awprot* awvalid wdata* wstrb* wlast wvalid bready irq_*}]

@@ -84,6 +84,7 @@ EPOCH_HEADER = Layout(REC_HEADER, 2, [
 
 ACQ_RESULT = Layout(REC_ACQ, 2, [
     Field("band", 0, 4, 1),
+    Field("peaks", 0, 5, 2),
     Field("tag", 0, 16, 16),
     Field("noise", 0, 32, 32),
     Field("power1", 0, 64, 32),
@@ -95,12 +96,18 @@ ACQ_RESULT = Layout(REC_ACQ, 2, [
     Field("bin2", 1, 72, 8, signed=True),
     Field("phase3", 1, 80, 16),
     Field("bin3", 1, 96, 8, signed=True),
+    Field("snapshot", 1, 104, 8),
 ])
 
 SNAPSHOT_HEADER = Layout(REC_SNAP, 1, [
+    Field("state", 0, 4, 3),
+    Field("bank", 0, 7, 1),
     Field("chan", 0, 8, 7),
+    Field("pending", 0, 15, 1),
     Field("source", 0, 16, 2),
-    Field("block", 0, 24, 40),
+    Field("guard_open", 0, 18, 1),
+    Field("guard_slot", 0, 20, 3),
+    Field("block", 0, 24, 39),
 ])
 
 SNAP_SOFTWARE = 0
@@ -108,9 +115,12 @@ SNAP_GUARD = 1
 SNAP_HANDOVER = 2
 
 
-def encode_snapshot(chan, source, block, image_words):
-    """Header beat and the state image, four 32-bit words to a beat, word 0 in bits 31:0."""
-    beats = SNAPSHOT_HEADER.encode(chan=chan, source=source, block=block)
+def encode_snapshot(chan, source, block, image_words, **flags):
+    """Header beat and the state image, four 32-bit words to a beat, word 0 in bits 31:0.
+
+    flags are the other header fields (state, bank, pending, guard_open, guard_slot), zero when left out.
+    """
+    beats = SNAPSHOT_HEADER.encode(chan=chan, source=source, block=block, **flags)
     for start in range(0, len(image_words), 4):
         beat = 0
         for index, word in enumerate(image_words[start:start + 4]):

@@ -45,8 +45,8 @@ def test_epoch_unit():
 
 
 def test_acquisition_and_snapshot():
-    values = {"band": 1, "tag": 0x55AA, "noise": 1000, "power1": 5, "power2": 4, "power3": 3, "phase1": 2045,
-              "bin1": -10, "phase2": 0, "bin2": 10, "phase3": 7, "bin3": 0}
+    values = {"band": 1, "peaks": 3, "tag": 0x55AA, "noise": 1000, "power1": 5, "power2": 4, "power3": 3,
+              "phase1": 2045, "bin1": -10, "phase2": 0, "bin2": 10, "phase3": 7, "bin3": 0, "snapshot": 0xC3}
     beats = ACQ_RESULT.encode(**values)
     assert (beats[1] >> 48) & 0xFF == 0xF6
     assert ACQ_RESULT.decode(beats) == {"type": 3, **values}
@@ -61,3 +61,31 @@ def test_register_addresses():
     assert regs.ring(2, "DROPS") == 0x3A0
     assert regs.code_ram(8191) == 0x27FFC
     assert regs.sched_cfg(1, 1, regs.SIG_BPSK10) == 0b1011
+
+
+def test_acquisition_peak_count_and_snapshot_number():
+    beats = ACQ_RESULT.encode(band=0, peaks=2, tag=0x1234, snapshot=0xFF)
+    assert beats[0] == 0x3 | (2 << 5) | (0x1234 << 16)
+    assert beats[1] == 0xFF << 104
+    decoded = ACQ_RESULT.decode(beats)
+    assert decoded["peaks"] == 2 and decoded["snapshot"] == 0xFF and decoded["band"] == 0
+    with pytest.raises(ValueError):
+        ACQ_RESULT.encode(peaks=4)
+    with pytest.raises(ValueError):
+        ACQ_RESULT.decode([beats[0] | (1 << 7), beats[1]])
+    with pytest.raises(ValueError):
+        ACQ_RESULT.decode([beats[0], beats[1] | (1 << 112)])
+
+
+def test_snapshot_header_fields():
+    beats = encode_snapshot(95, 2, (1 << 39) - 1, [0] * 12, state=2, bank=1, pending=1, guard_open=1,
+                            guard_slot=7)
+    assert beats[0] == (0x2 | (2 << 4) | (1 << 7) | (95 << 8) | (1 << 15) | (2 << 16) | (1 << 18) | (7 << 20)
+                        | (((1 << 39) - 1) << 24))
+    assert len(beats) == 4
+    header = decode_snapshot(beats)
+    assert (header["state"], header["bank"], header["guard_slot"], header["block"]) == (2, 1, 7, (1 << 39) - 1)
+    with pytest.raises(ValueError):
+        decode_snapshot([beats[0] | (1 << 63)] + beats[1:])
+    with pytest.raises(ValueError):
+        encode_snapshot(0, 0, 1 << 39, [])

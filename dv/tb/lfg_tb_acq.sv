@@ -454,6 +454,8 @@ module lfg_tb_acq;
     write_reg(RegCount, 32'd0, 1'b1);
     write_reg(RegIntegration, 32'h051, 1'b1);
     write_reg(Base + 20'h3c, 32'd0, 1'b1);
+    // A channel number at or above NumChannels answers PSLVERR
+    write_reg(RegSearchCfg, (mode << 2) | (NumChannels << 8), 1'b1);
     setup_search();
 
     if (scenario == "reset") begin

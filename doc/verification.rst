@@ -1,6 +1,114 @@
 Verification
 ============
 
+The bit-exact transaction model in ``dv/model`` and the tests that use it
+(engine, code generator, loop processor and top level) were written from the
+interface specification by engineers who did not read the RTL bodies. The
+other unit tests were written by each unit's designer.
+Expected values come from the model, from the NumPy floating-point loop
+model, or from an independent reference written in a unit's testbench. Every
+test prints ``TEST PASSED`` or ``TEST FAILED`` and fails the simulator's exit
+code on any mismatch or assertion. ``make test`` runs the model's own pytest
+suite and every folder under ``dv/tests`` on its fixed seeds, with the bound
+checkers of every unit active. Tests listed in
+``dv/tests/known_failures.txt`` still run and are reported, but do not fail
+the target.
+
+Simulation tests
+----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Tests
+     - What they show
+   * - Top level
+     - ``top_one_channel``, ``top_multi``, ``top_ordering``,
+       ``top_tick_wrap``, ``top_axi_stress``, ``top_resets``,
+       ``top_regs_smoke``, ``regs_header_top``
+     - Samples from the NumPy generator through the whole block to AXI
+       records, compared with the model; dumps early, mid and late in a
+       block; a latch on a dump sample; a start long after reset; receiver
+       time wrapping at 2^48; a 5 ms AXI stall and an error response in
+       mid-epoch; each reset alone in mid-traffic with an access in the first
+       cycle after it; every register address of the built units
+   * - Long runs
+     - ``top_throughput`` (``make throughput``), ``top_ordering_full``
+     - 96 channels over 20 ms with engine busy and lag; latch on a dump
+       sample under full load
+   * - Engine and code generator
+     - ``engine_model``, ``engine_period_edge``, ``engine_reset``,
+       ``code_gen_model``, ``corr_engine_smoke``, ``code_gen_window``,
+       ``code_gen_seek``, ``code_gen_regs``, ``code_gen_reduced``
+     - Every event and write-back against the model for every signal mode,
+       spacing limit, both Doppler signs, period ends and secondary flips
+       inside a group of eight; windows, seeks and registers
+   * - Loop processor
+     - ``loop_model_exact``, ``loop_accuracy`` (``make accuracy``),
+       ``loop_bank_flip``, ``loop_cn0_window``, ``loop_cordic_edge``,
+       ``loop_proc_basic``, ``loop_proc_reduced``
+     - Every update, retire and latch record against the model; the
+       closed-loop carrier-phase accuracy against the float model's theory;
+       integrator saturation, C/N0 range, bit sync, four events per 64
+       cycles
+   * - Other units
+     - ``sample_in_*``, ``dma_*``, ``regs_*``, ``chan_sched_*``, ``meas_*``,
+       ``time_*``, ``acq_*``, ``common_*``
+     - Each unit on its own with behavioural neighbours, including errors,
+       backpressure, resets in mid-traffic and the reduced build
+
+The accuracy figure comes from a closed loop run in Python around the
+bit-exact model, with correlator sums made by the float model from the
+model's own NCO words. The testbench replays the same event stream into the
+RTL and compares every update, so the RTL follows the same path and its
+error is the model's.
+
+Planted faults
+--------------
+
+``dv/mutants/mutants.tsv`` holds one-line faults drawn with ``shuf`` on a
+fixed seed across the units, half in control logic. They are deliberate test
+bugs: ``make mutants`` applies each to a copy of the tree under
+``build/mutants`` and runs the test named in its row, and a fault counts as
+killed only when that test fails in simulation. At most two rows may be
+waived, each with its reason in the table.
+
+Test plan for parts not built yet
+---------------------------------
+
+These cases are written into the specification and wait for their units.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Planned test
+   * - A code change whose target period starts in the last 80 samples of a
+       block, so the next window base lies in the old period (R2-2)
+     - Commit from a 1,023-chip to a 10,230-chip code at every target offset
+       in the last 80 samples of a block, records against the model, no loss
+       of lock
+   * - A commit that changes the chip rate (R2-3)
+     - BPSK 1.023 to BPSK 10.23 with the target period at sample 100 of a
+       block, no slip against the model
+   * - A halt with a commit pending or a guard window open (R2-4)
+     - Sample-domain reset, overrun and stop with a commit pending and with
+       a guard open; the commit reported aborted, the guard slot freed and
+       nine guarded commits in a row accepted afterwards
+   * - Snapshots during a 5 ms AXI stall (R2-5)
+     - Six snapshot requests during the stall; records dropped and counted,
+       no held channel overruns
+   * - Isolation under change
+     - The same commit with 1 and with 48 other channels on the engine; the
+       other channels' records bit-identical to a run without the commit
+   * - A commit on the dump cycle, a restore while the other engine migrates
+       the channel
+     - Directed top-level cases against the model
+   * - Acquisition handover
+     - A handover from the best peak, the started channel's first records
+       against the model
+
 Formal proofs
 -------------
 

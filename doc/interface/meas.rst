@@ -85,7 +85,8 @@ epoch was dropped for want of a slot, or time was lost just before.
 
 A ``halt_valid`` for channel c removes c from the owed set of every open
 epoch. A record that c delivered before the halt stays in its epoch. A latch
-and a halt of the same channel in the same cycle count as the latch first.
+and a halt of the same channel in the same cycle count as the latch first, so
+the record is kept. A latch from c in any later cycle is ignored.
 
 An epoch is complete when no channel is owed. Epochs are published strictly
 in the order they opened, so a complete epoch waits behind an older open one.

@@ -81,17 +81,12 @@ module lfg_meas_latch_formal
   // Environment. Indices do not wrap within one reset, so at most 31 epochs
   // follow each reset and the ring of eight slots wraps three times. A latch
   // for an epoch comes from the burst that holds the epoch tick, so it never
-  // arrives in the cycle in which the writer reaches that tick. Unless
-  // LATCH_WITH_HALT is defined, a latch and a halt of one channel never meet
-  // in one cycle. The slots drop such a latch where the specification keeps
-  // it, and the latch_halt task checks that case on its own.
+  // arrives in the cycle in which the writer reaches that tick. A latch and
+  // a halt of one channel may meet in one cycle.
   always_comb begin
     if (rst_n) begin
       assume (!(reach && (next_index_q == '1)));
       assume (!(latch_valid && reach && (latch_epoch == EpochW'(next_index_q))));
-`ifndef LATCH_WITH_HALT
-      assume (!(latch_valid && halt_valid && (latch_chan == halt_chan)));
-`endif
     end
   end
 
@@ -336,18 +331,23 @@ module lfg_meas_latch_formal
 
   // Invariants that close the induction: the ring of slots, increasing
   // indices, and the watched slot against our view. A latch taken in our
-  // view reaches the slot one cycle later, which w_take_q covers.
+  // view reaches the slot one cycle later, which w_take_q covers, and so does
+  // a halt, which w_halted_q covers.
   logic [Channels-1:0] w_take_q;
-  logic [   SlotW-1:0] position  [EpochSlots];
-  logic                in_ring   [EpochSlots];
+  logic [Channels-1:0] w_halted_q;
+  logic [   SlotW-1:0] position   [EpochSlots];
+  logic                in_ring    [EpochSlots];
   logic                alive;
   logic [   SlotW-1:0] ring_span;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      w_take_q <= '0;
+      w_take_q   <= '0;
+      w_halted_q <= '0;
     end else begin
       w_take_q <= w_take;
+      w_halted_q <= (w_open_q && !w_dead_q && !(reach && (next_index_q == watch_q))) ?
+          (w_owed_q & ~w_take & halt_mask) : '0;
     end
   end
 
@@ -400,13 +400,20 @@ module lfg_meas_latch_formal
               (u_slots.lat_obs_q.chan < ChanW'(Channels))));
       assert ((w_owed_q & w_got_q) == '0);
       assert ((w_owed_q & w_take_q) == '0);
+      assert ((w_halted_q & (w_owed_q | w_take_q | w_got_q)) == '0);
+      assert ((w_halted_q == '0) || (u_slots.halt_valid_q &&
+              (w_halted_q == (Channels'(1) << u_slots.halt_chan_q[1:0])) &&
+              (u_slots.halt_chan_q < ChanW'(Channels))));
+      assert (!(w_open_q && !w_dead_q && u_slots.halt_valid_q &&
+                (u_slots.halt_chan_q < ChanW'(Channels))) ||
+              !w_owed_q[u_slots.halt_chan_q[1:0]]);
       assert ((w_take_q & ~w_got_q) == '0);
       assert (!w_offered_q || (w_open_q && !w_dead_q && (w_owed_q == '0) && (w_take_q == '0)));
       if (alive) begin
         assert (u_slots.tick_q[w_slot_q] == w_tick_q);
         if (u_slots.state_q[w_slot_q] == SLOT_OPEN) begin
           assert (!w_dead_q);
-          assert (u_slots.owed_q[w_slot_q] == (w_owed_q | w_take_q));
+          assert (u_slots.owed_q[w_slot_q] == (w_owed_q | w_take_q | w_halted_q));
           assert (u_slots.recv_q[w_slot_q] == (w_got_q & ~w_take_q));
           assert ((u_slots.lat_accept && (u_slots.lat_slot == w_slot_q)) == (w_take_q != '0));
         end

@@ -1,6 +1,7 @@
 # Epoch latch of the measurement unit at four channels. The latch and stream
-# tasks are unbounded proofs by k-induction. The latch_halt task checks a
-# latch and a halt of one channel in one cycle, which the other two exclude.
+# tasks are unbounded proofs by k-induction. The latch_halt task is a bounded
+# run of the port checks alone, without the invariants that close the
+# induction.
 [tasks]
 latch
 stream

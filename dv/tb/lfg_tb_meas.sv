@@ -31,20 +31,23 @@ module lfg_tb_meas;
   logic [31:0] snap_irq_set;
 
   lfg_meas dut (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .status       (status),
-      .latch        (latch),
-      .epoch        (epoch),
-      .ctx          (ctx),
-      .seek         (seek),
-      .init         (init),
-      .bank         (bank),
-      .obs_rec      (obs_rec),
-      .snap_rec     (snap_rec),
-      .reg_bus      (reg_bus),
-      .epoch_irq_set(epoch_irq_set),
-      .snap_irq_set (snap_irq_set)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .status         (status),
+      .latch          (latch),
+      .epoch          (epoch),
+      .ctx            (ctx),
+      .seek           (seek),
+      .init           (init),
+      .bank           (bank),
+      .obs_rec        (obs_rec),
+      .snap_rec       (snap_rec),
+      .reg_bus        (reg_bus),
+      .epoch_irq_set  (epoch_irq_set),
+      .snap_irq_set   (snap_irq_set),
+      .epoch_fix_valid(),
+      .epoch_fix_index(),
+      .epoch_fix_tick ()
   );
 
   // Scenario settings
@@ -58,7 +61,7 @@ module lfg_tb_meas;
   initial clk = 1'b0;
   always #1 clk = !clk;
 
-  always_ff @(posedge clk) cycle <= cycle + 1;
+  always @(posedge clk) cycle <= cycle + 1;
 
   task automatic fail(input string message);
     errors++;
@@ -78,7 +81,7 @@ module lfg_tb_meas;
   assign status.blk_slot   = '0;
   assign status.band_lost  = {NumBands{status.time_lost}};
 
-  always_ff @(posedge clk) begin
+  always @(posedge clk) begin
     if (!rst_n) begin
       status.word_done <= 1'b0;
       status.time_lost <= 1'b0;
@@ -192,9 +195,20 @@ module lfg_tb_meas;
     int unsigned chan;
     int unsigned index;
   } latch_req_t;
-  latch_req_t  latch_queue[$];
-  obs_t        sent_obs   [int unsigned][int unsigned];
-  int unsigned halt_queue [$];
+  latch_req_t  latch_queue       [$];
+  obs_t        sent_obs          [int unsigned][int unsigned];
+  int unsigned halt_queue        [$];
+
+  // Directed halts against a latch of the same channel: one in the latch's
+  // own cycle, which the unit must keep, and one a cycle ahead of it, which
+  // must leave the latch out
+  int          halt_on_latch;
+  int          halt_ahead_latch;
+  int unsigned halts_on_latch;
+  int unsigned halts_ahead_latch;
+  logic        late_latch_q;
+  logic        halt_busy;
+  obs_t        late_obs_q;
 
   assign epoch.member = member_q;
   assign bank.active = '0;
@@ -233,10 +247,11 @@ module lfg_tb_meas;
 
   // Latches are scheduled once the writer has passed the channel's next
   // epoch, after a random processing lag, and sent one per cycle
-  always_ff @(posedge clk) begin
+  always @(posedge clk) begin
     if (!rst_n) begin
       latch.valid      <= 1'b0;
       epoch.halt_valid <= 1'b0;
+      late_latch_q     <= 1'b0;
       latch_queue.delete();
     end else begin
       latch.valid      <= 1'b0;
@@ -258,23 +273,51 @@ module lfg_tb_meas;
           end
         end
       end
+      halt_busy = (halt_queue.size() != 0);
       if (halt_queue.size() != 0) begin
         epoch.halt_valid <= 1'b1;
         epoch.halt_chan  <= ChanW'(halt_queue.pop_front());
       end
-      if (latch_queue.size() != 0) begin
+      late_latch_q <= 1'b0;
+      if (late_latch_q) begin
+        latch.valid <= 1'b1;
+        latch.obs   <= late_obs_q;
+      end else if (latch_queue.size() != 0) begin
         latch_req_t request;
         obs_t obs;
         request = latch_queue.pop_front();
         if (tracking[request.chan]) begin
           obs = random_obs(request.chan, request.index);
-          sent_obs[request.index][request.chan] = obs;
-          latch.valid <= 1'b1;
-          latch.obs   <= obs;
+          if (!halt_busy && request.chan == halt_ahead_latch) begin
+            halt_now(request.chan);
+            halt_ahead_latch = -1;
+            halts_ahead_latch++;
+            late_latch_q <= 1'b1;
+            late_obs_q   <= obs;
+          end else begin
+            sent_obs[request.index][request.chan] = obs;
+            latch.valid <= 1'b1;
+            latch.obs   <= obs;
+            if (!halt_busy && request.chan == halt_on_latch) begin
+              halt_now(request.chan);
+              halt_on_latch = -1;
+              halts_on_latch++;
+            end
+          end
         end
       end
     end
   end
+
+  function automatic void halt_now(input int unsigned chan);
+    tracking[chan]  = 1'b0;
+    due_cycle[chan] = -1;
+    foreach (latch_queue[k]) begin
+      if (latch_queue[k].chan == chan) latch_queue.delete(k);
+    end
+    epoch.halt_valid <= 1'b1;
+    epoch.halt_chan  <= ChanW'(chan);
+  endfunction
 
   // A halt drops the channel's queued latches first, so the model knows
   // exactly which records reached the unit
@@ -516,6 +559,10 @@ module lfg_tb_meas;
     end
     sent_obs.delete();
     halt_queue.delete();
+    halt_on_latch     = -1;
+    halt_ahead_latch  = -1;
+    halts_on_latch    = 0;
+    halts_ahead_latch = 0;
     tick_of.delete();
     reached_list.delete();
     ref_index     = 0;
@@ -683,6 +730,8 @@ module lfg_tb_meas;
     if (published < epochs - 2) fail($sformatf("only %0d epochs published", published));
   endtask
 
+  logic [31:0] status_word_g;
+
   task automatic scenario_halt();
     set_period(Period1k, 32'h1234_5678);
     track_from_reset(NumChannels);
@@ -697,7 +746,39 @@ module lfg_tb_meas;
     if (status_word_g != 0) fail("epochs dropped");
   endtask
 
-  logic [31:0] status_word_g;
+  task automatic scenario_latch_halt();
+    set_period(Period1k, 32'h0bad_f00d);
+    track_from_reset(NumChannels);
+    arm(wr_tick + 48'd45_000);
+    wait_epochs(3);
+
+    // Halt in the latch's own cycle
+    halt_on_latch = 2;
+    while (halt_on_latch >= 0) @(posedge clk);
+    wait_epochs(1);
+
+    // Halt one cycle ahead of the latch
+    halt_ahead_latch = 6;
+    while (halt_ahead_latch >= 0) @(posedge clk);
+    wait_epochs(1);
+
+    // Both again, back to back
+    halt_on_latch = NumChannels - 1;
+    while (halt_on_latch >= 0) @(posedge clk);
+    halt_ahead_latch = NumChannels - 2;
+    while (halt_ahead_latch >= 0) @(posedge clk);
+    wait_epochs(3);
+    drain_and_count();
+    reg_read(GridPage + 20'h28, status_word_g);
+    if (status_word_g != 0) fail("epochs dropped");
+    if (halts_on_latch != 2 || halts_ahead_latch != 2) begin
+      fail($sformatf(
+           "%0d halts on a latch and %0d ahead of one, expected 2 and 2",
+           halts_on_latch,
+           halts_ahead_latch
+           ));
+    end
+  endtask
 
   task automatic scenario_late_start();
     set_period(Period1k, 32'hc000_0000);
@@ -900,6 +981,7 @@ module lfg_tb_meas;
       "grid":       scenario_grid(30, Period1k, 32'h8000_0001);
       "grid_1hz":   scenario_grid(3, 32'd40_920_000, 32'hdead_beef);
       "halt":       scenario_halt();
+      "latch_halt": scenario_latch_halt();
       "late_start": scenario_late_start();
       "prop":       scenario_prop();
       "stall_5ms":  scenario_stall(5, 1'b0);

@@ -88,6 +88,9 @@ module lfg_meas_slots
   logic                                        free_head;
   logic                                        pub_drop;
   logic        [  Channels-1:0]                halt_hit;
+  logic                                        halt_valid_q;
+  logic        [     ChanW-1:0]                halt_chan_q;
+  logic        [  Channels-1:0]                halt_late;
 
   // Latch pipeline
   logic                                        lat_valid_q;
@@ -149,9 +152,27 @@ module lfg_meas_slots
   endfunction
 
   // Halts
+  // A halt leaves the open slots one cycle late, in step with the latch
+  // lookup, so a latch from the same cycle still finds its channel owed and
+  // is kept. An epoch opening in the halt cycle leaves the channel out at once.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      halt_valid_q <= 1'b0;
+    end else begin
+      halt_valid_q <= halt_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (halt_valid) begin
+      halt_chan_q <= halt_chan;
+    end
+  end
+
   always_comb begin
     for (int chan = 0; chan < Channels; chan++) begin
-      halt_hit[chan] = halt_valid && (halt_chan == ChanW'(chan));
+      halt_hit[chan]  = halt_valid && (halt_chan == ChanW'(chan));
+      halt_late[chan] = halt_valid_q && (halt_chan_q == ChanW'(chan));
     end
   end
 
@@ -223,9 +244,9 @@ module lfg_meas_slots
         end else if (free_head && (head_q == SlotW'(slot))) begin
           state_q[slot] <= SLOT_FREE;
         end else if (state_q[slot] == SLOT_OPEN) begin
-          owed_q[slot] <= owed_q[slot] & ~halt_hit;
+          owed_q[slot] <= owed_q[slot] & ~halt_late;
           if (lat_accept && (lat_slot == SlotW'(slot))) begin
-            owed_q[slot]  <= owed_q[slot] & ~halt_hit & ~lat_onehot;
+            owed_q[slot]  <= owed_q[slot] & ~halt_late & ~lat_onehot;
             recv_q[slot]  <= recv_q[slot] | lat_onehot;
             count_q[slot] <= count_q[slot] + 1'b1;
           end

@@ -171,7 +171,7 @@ one holds only up to the depth given.
      - A latch and a halt of one channel in one cycle keep the latch
      - abc bmc3
      - Bounded, 12 steps
-     - Fail, counterexample at step 5 (15 s)
+     - Pass (13 s)
      - ``make formal``
 
 The DMA proofs in the same folder are run by ``make formal`` as well and are
@@ -193,12 +193,11 @@ of W follows the specification's rules for membership, latches, halts and
 time lost, and the slot RAM model stores only the watched entry, so a record
 read from the wrong slot or channel shows a wrong tag.
 
-Two things are assumed of the inputs. A latch for an epoch never arrives in
+One thing is assumed of the inputs. A latch for an epoch never arrives in
 the cycle in which the writer reaches the epoch tick, because it comes from
-the burst that holds that tick. A latch and a halt of one channel never meet
-in one cycle in the ``latch`` and ``stream`` tasks. The ``latch_halt`` task
-lifts that assumption and fails: the slots apply the halt first and drop the
-latch, where the specification keeps it. This is an open fault of the RTL.
+the burst that holds that tick. A latch and a halt of one channel in one
+cycle are free in every task, and the ``latch_halt`` task checks that the
+latch is kept, as the specification orders it.
 
 Channel scheduler
 ~~~~~~~~~~~~~~~~~

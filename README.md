@@ -106,7 +106,6 @@ Features not built yet:
 
 Failing checks and misses:
 
-- FORMAL_LATCH_HALT
 - Synthesis timing: the full build meets the clock only by the tool's layout
   estimate. Its ideal-clock report before repair shows -447 ps worst slack,
   mostly in loop processor stages (CORDIC iterations, normalisation,

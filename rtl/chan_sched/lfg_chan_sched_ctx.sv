@@ -282,6 +282,11 @@ module lfg_chan_sched_ctx
     end
   end
 
+  // Register reads are range-checked before they get here, so the channel
+  // number's upper bits go unused in the reduced build
+  logic unused_reg_chan;
+  assign unused_reg_chan = ^reg_chan;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       read_valid_q <= 1'b0;

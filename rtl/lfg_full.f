@@ -6,6 +6,8 @@ rtl/if/lfg_chip_if.sv
 rtl/if/lfg_ctx_if.sv
 rtl/if/lfg_epoch_if.sv
 rtl/if/lfg_evt_if.sv
+rtl/if/lfg_fill_if.sv
+rtl/if/lfg_handover_if.sv
 rtl/if/lfg_latch_if.sv
 rtl/if/lfg_loop_init_if.sv
 rtl/if/lfg_loop_upd_if.sv
@@ -21,6 +23,7 @@ rtl/if/lfg_seek_if.sv
 -f rtl/loop_proc/loop_proc.f
 -f rtl/meas/meas.f
 -f rtl/dma/dma.f
+-f rtl/acq/acq.f
 -f rtl/regs/regs.f
 -f rtl/time/time.f
 -f rtl/top/top.f

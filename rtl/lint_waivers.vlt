@@ -15,3 +15,13 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/common/lfg_ram_2p.sv" -match "*macro_rd_
 // The package holds the parameters of every unit, and a unit linted on its
 // own, like some builds, uses only a part of them
 lint_off -rule UNUSEDPARAM -file "*rtl/pkg/lfg_pkg.sv"
+
+// Interface records carry fields that only some consumers read (the block
+// number and window state reach the engine's checker but not its datapath,
+// and the snapshot read path is not used until snapshots are built)
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/*.sv"
+
+// The engine's setup constants are one struct whose later fields are derived
+// from earlier ones; Verilator cannot order the fields separately, but there
+// is no combinational loop (the synthesis elaboration finds none)
+lint_off -rule UNOPTFLAT -file "*rtl/corr_engine/lfg_corr_engine.sv" -match "*setup_const*"

@@ -160,6 +160,24 @@ division, one quotient bit a cycle, and the register stepping makes eight
 chips a cycle, so a seek takes at most about 2,110 cycles. ``req_ready`` is high only while no seek is in
 progress.
 
+Acquisition fill
+^^^^^^^^^^^^^^^^
+
+The fill port streams the primary code of one channel's bank to the
+acquisition unit, from chip 0 to chip L-1 without the secondary code. The bank
+is the channel's active bank when ``active`` is 1 and its shadow bank
+otherwise, taken when the request is accepted. Beat w carries chips 8w to
+8w+7 in bits 0 to 7, the last beat has ``data_last`` and ``length`` = L, and
+chips past L in the last beat are zero. ``req_ready`` is high only while no
+fill is in progress. A channel number at or above ``NumChannels`` is refused
+with a single beat that has ``data_last`` and ``err``.
+
+The fill path has a window generator of its own, which steps the code 152
+chips a request, and it sends each window's 19 beats while the next window is
+made. A 1,023-chip code takes about 200 cycles and a 10,230-chip code about
+2,000. The path does not wait for the seek generator, so a fill takes the same
+time while a seek runs.
+
 Resets and ordering
 ^^^^^^^^^^^^^^^^^^^
 
@@ -167,9 +185,11 @@ No request is taken while the core is in reset, from the first reset cycle
 on, and a request presented in the first cycle after reset is accepted one
 cycle later. A window or seek accepted before a reset gets no response.
 
-The two window generators, the seek path and the register window share one
-read port of the configuration RAM, in that order of priority. The window
-generators and the register window share the code RAM port the same way. A
+The two window generators, the seek path, the fill path's window, the fill
+path and the register window share one read port of the configuration RAM, in
+that order of priority. The window generators, the fill path's window and the
+register window share the code RAM port the same way. A fill accepted before a
+reset gets no further beats. A
 register access therefore waits a few cycles at most and always answers
 within the 64 cycles of the register bus. A code RAM write and a window read
 of the same word in one cycle give the old word to the window.

@@ -20,6 +20,8 @@ rtl/regs/lfg_regs_checker.sv
 rtl/regs/lfg_regs_bind.sv
 rtl/time/lfg_time_checker.sv
 rtl/time/lfg_time_bind.sv
+rtl/acq/lfg_acq_checker.sv
+rtl/acq/lfg_acq_bind.sv
 dv/tb/lfg_tb_axi_mem.sv
 dv/tb/lfg_tb_front_end.sv
 dv/tb/lfg_tb_apb_master.sv

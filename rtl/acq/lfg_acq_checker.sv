@@ -40,13 +40,13 @@ module lfg_acq_checker
 
   // Units and beats
   a_unit_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
     unit_valid && !unit_ready |=> unit_valid && $stable(
       unit_beats
   ));
 
   a_unit_beats :
-  assert property (@(posedge clk) disable iff (!rst_n) unit_valid |-> unit_beats == UnitBeatsW'(2));
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) unit_valid |-> unit_beats == UnitBeatsW'(2));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -59,50 +59,50 @@ module lfg_acq_checker
   end
 
   a_beat_after_accept :
-  assert property (@(posedge clk) disable iff (!rst_n) beat_valid |-> beats_left_q != '0);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) beat_valid |-> beats_left_q != '0);
 
   a_beat_last :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
     beat_valid |-> beat_last == (beats_left_q == 2'd1));
 
   a_no_unit_during_beats :
-  assert property (@(posedge clk) disable iff (!rst_n) unit_valid |-> beats_left_q == '0);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) unit_valid |-> beats_left_q == '0);
 
   // Register bus
   a_ack_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) reg_ack |=> !reg_ack);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) reg_ack |=> !reg_ack);
 
   a_ack_needs_req :
-  assert property (@(posedge clk) disable iff (!rst_n) reg_ack |-> $past(reg_req));
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) reg_ack |-> $past(reg_req));
 
   // Fill request
   a_fill_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
     fill_req_valid && !fill_req_ready |=> fill_req_valid);
 
   // Capture and search exclude each other, and only a capture writes the snapshot
   a_capture_or_search :
-  assert property (@(posedge clk) disable iff (!rst_n) !(capturing && searching));
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !(capturing && searching));
 
   a_snapshot_write :
-  assert property (@(posedge clk) disable iff (!rst_n) snap_write |-> capturing);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) snap_write |-> capturing);
 
   // FIFOs never overflow
   a_decbuf_fifo :
-  assert property (@(posedge clk) disable iff (!rst_n) decbuf_push |-> !decbuf_full);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) decbuf_push |-> !decbuf_full);
 
   a_code_fifo :
-  assert property (@(posedge clk) disable iff (!rst_n) code_push |-> code_count < 3'd4);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) code_push |-> code_count < 3'd4);
 
   // A lane operation never both adds and drains
   a_op_exclusive :
-  assert property (@(posedge clk) disable iff (!rst_n) !(op.acc_en && op.drain_en));
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !(op.acc_en && op.drain_en));
 
   a_sample_shifts :
-  assert property (@(posedge clk) disable iff (!rst_n) op.acc_en |-> op.shift_en);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) op.acc_en |-> op.shift_en);
 
   // The selector has emptied its serializer before the next word
   a_serial_free :
-  assert property (@(posedge clk) disable iff (!rst_n) word_valid |-> serial_left <= 4'd1);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) word_valid |-> serial_left <= 4'd1);
 
 endmodule

@@ -1,12 +1,13 @@
 // Code generator: per-channel code configuration, the code RAM, one chip window
-// generator per engine and the seek generator
+// generator per engine, the seek generator and the acquisition fill
 //
 // The configuration banks sit in one two-port RAM whose read port is shared by
-// the window generators, the seek generator and the register window, in that
-// order of priority. Entries that software has never written read as the
+// the window generators, the seek generator, the fill path and the register
+// window, in that order of priority. Entries that software has never written read as the
 // register reset values, which we track with one flop per entry instead of
 // sweeping the RAM after reset. The code RAM has one port, shared by the
-// window generators and the register window in the same way.
+// window generators, the fill path's window and the register window in the
+// same way.
 module lfg_code_gen
   import lfg_pkg::*;
   import lfg_code_gen_pkg::*;
@@ -16,25 +17,29 @@ module lfg_code_gen
           lfg_chip_if.generator chip0,
           lfg_chip_if.generator chip1,
           lfg_seek_if.generator seek,
+          lfg_fill_if.generator fill,
           lfg_bank_if.unit      bank,
           lfg_reg_if.unit       reg_bus
 );
 
-  typedef enum logic [1:0] {
-    CFG_WINDOW0 = 2'd0,
-    CFG_WINDOW1 = 2'd1,
-    CFG_SEEK    = 2'd2,
-    CFG_REGS    = 2'd3
+  typedef enum logic [2:0] {
+    CFG_WINDOW0     = 3'd0,
+    CFG_WINDOW1     = 3'd1,
+    CFG_SEEK        = 3'd2,
+    CFG_FILL_WINDOW = 3'd3,
+    CFG_FILL        = 3'd4,
+    CFG_REGS        = 3'd5
   } cfg_reader_e;
 
   typedef enum logic [1:0] {
-    CODE_WINDOW0 = 2'd0,
-    CODE_WINDOW1 = 2'd1,
-    CODE_REGS    = 2'd2
+    CODE_WINDOW0     = 2'd0,
+    CODE_WINDOW1     = 2'd1,
+    CODE_FILL_WINDOW = 2'd2,
+    CODE_REGS        = 2'd3
   } code_user_e;
 
-  localparam int unsigned CfgReaders = 4;
-  localparam int unsigned CodeUsers = 3;
+  localparam int unsigned CfgReaders = 6;
+  localparam int unsigned CodeUsers = 4;
 
   // Configuration RAM read port
   logic      [  CfgReaders-1:0]               cfg_req;
@@ -57,6 +62,7 @@ module lfg_code_gen
   logic      [   CodeUsers-1:0]               code_gnt;
   logic      [CodeRamAddrW-1:0]               code_window_addr0;
   logic      [CodeRamAddrW-1:0]               code_window_addr1;
+  logic      [CodeRamAddrW-1:0]               code_fill_addr;
   logic                                       code_regs_we;
   logic      [CodeRamAddrW-1:0]               code_regs_addr;
   logic      [    CodeRamW-1:0]               code_regs_wdata;
@@ -136,7 +142,8 @@ module lfg_code_gen
     code_ram_req = |code_gnt;
     code_ram_we = code_gnt[CODE_REGS] && code_regs_we;
     code_ram_addr = code_gnt[CODE_WINDOW0] ? code_window_addr0 :
-        code_gnt[CODE_WINDOW1] ? code_window_addr1 : code_regs_addr;
+        code_gnt[CODE_WINDOW1] ? code_window_addr1 :
+        code_gnt[CODE_FILL_WINDOW] ? code_fill_addr : code_regs_addr;
   end
 
   lfg_ram_sp #(
@@ -193,6 +200,37 @@ module lfg_code_gen
       .cfg_rd_addr(cfg_addr[CFG_SEEK]),
       .cfg_rd_gnt (cfg_gnt[CFG_SEEK]),
       .cfg_rd_data(cfg_rd_data)
+  );
+
+  // Acquisition fill and its own window generator
+  lfg_chip_if fill_chip ();
+
+  lfg_code_gen_fill u_fill (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .fill       (fill),
+      .bank_active(bank.active),
+      .cfg_rd_req (cfg_req[CFG_FILL]),
+      .cfg_rd_addr(cfg_addr[CFG_FILL]),
+      .cfg_rd_gnt (cfg_gnt[CFG_FILL]),
+      .cfg_rd_data(cfg_rd_data),
+      .chip       (fill_chip)
+  );
+
+  lfg_code_gen_window #(
+      .Secondary(1'b0)
+  ) u_fill_window (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .chip        (fill_chip),
+      .cfg_rd_req  (cfg_req[CFG_FILL_WINDOW]),
+      .cfg_rd_addr (cfg_addr[CFG_FILL_WINDOW]),
+      .cfg_rd_gnt  (cfg_gnt[CFG_FILL_WINDOW]),
+      .cfg_rd_data (cfg_rd_data),
+      .code_rd_req (code_req[CODE_FILL_WINDOW]),
+      .code_rd_addr(code_fill_addr),
+      .code_rd_gnt (code_gnt[CODE_FILL_WINDOW]),
+      .code_rd_data(code_ram_rdata)
   );
 
   // Register window

@@ -9,7 +9,10 @@
 module lfg_code_gen_window
   import lfg_pkg::*;
   import lfg_code_gen_pkg::*;
-(
+#(
+    // The acquisition fill wants the bare primary code
+    parameter bit Secondary = 1'b1
+) (
     input  logic                                    clk,
     input  logic                                    rst_n,
            lfg_chip_if.generator                    chip,
@@ -294,8 +297,8 @@ module lfg_code_gen_window
   always_ff @(posedge clk) begin
     if ((state_q == GEN_POWERS) || (state_q == GEN_MEM_READ)) begin
       before_wrap_q <= before_wrap;
-      sec_bit0_q    <= sec_ext[req_q.base.sec];
-      sec_bit1_q    <= sec_ext[sec_after];
+      sec_bit0_q    <= Secondary && sec_ext[req_q.base.sec];
+      sec_bit1_q    <= Secondary && sec_ext[sec_after];
       wrap_q        <= (to_wrap != '0) && (to_wrap < CodeSpanW'(WinOffMax));
       wrap_off_q    <= wrap_clamp;
       if (next_sum >= CodeSpanW'(cfg_q.code_len)) begin

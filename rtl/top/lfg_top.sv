@@ -1,54 +1,54 @@
 // Llanfyllin-GNSS top level: two sample ports, two correlator engines under one
-// scheduler, the shared loop processor, the measurement unit and the DMA, with
-// APB control and an AXI4 write master. Units talk through interfaces; the
+// scheduler, the shared loop processor, the measurement unit, the acquisition
+// unit and the DMA, with APB control and an AXI4 write master. Units talk through interfaces; the
 // ports here are flat.
 module lfg_top #(
     parameter logic [lfg_pkg::TickW-1:0] TickStart = '0
 ) (
-    input  logic                         clk,
-    input  logic                         rst_n,
-    input  logic                         smp_clk,
-    input  logic                         smp_rst_n,
-    input  logic                         l1_i,
-    input  logic                         l1_q,
-    input  logic                         l5_i,
-    input  logic                         l5_q,
-    input  logic                         pps_in,
-    output logic                         pps_out,
-    input  logic [lfg_pkg::ApbAddrW-1:0] paddr,
-    input  logic                         psel,
-    input  logic                         penable,
-    input  logic                         pwrite,
-    input  logic [     lfg_pkg::RegW-1:0] pwdata,
-    input  logic [   lfg_pkg::RegW/8-1:0] pstrb,
-    input  logic [                   2:0] pprot,
-    output logic [     lfg_pkg::RegW-1:0] prdata,
-    output logic                         pready,
-    output logic                         pslverr,
-    output logic [  lfg_pkg::AxiIdW-1:0] awid,
-    output logic [lfg_pkg::AxiAddrW-1:0] awaddr,
-    output logic [ lfg_pkg::AxiLenW-1:0] awlen,
-    output logic [                   2:0] awsize,
-    output logic [                   1:0] awburst,
-    output logic [                   3:0] awcache,
-    output logic [                   2:0] awprot,
-    output logic                         awvalid,
-    input  logic                         awready,
-    output logic [lfg_pkg::AxiDataW-1:0] wdata,
+    input  logic                           clk,
+    input  logic                           rst_n,
+    input  logic                           smp_clk,
+    input  logic                           smp_rst_n,
+    input  logic                           l1_i,
+    input  logic                           l1_q,
+    input  logic                           l5_i,
+    input  logic                           l5_q,
+    input  logic                           pps_in,
+    output logic                           pps_out,
+    input  logic [  lfg_pkg::ApbAddrW-1:0] paddr,
+    input  logic                           psel,
+    input  logic                           penable,
+    input  logic                           pwrite,
+    input  logic [      lfg_pkg::RegW-1:0] pwdata,
+    input  logic [    lfg_pkg::RegW/8-1:0] pstrb,
+    input  logic [                    2:0] pprot,
+    output logic [      lfg_pkg::RegW-1:0] prdata,
+    output logic                           pready,
+    output logic                           pslverr,
+    output logic [    lfg_pkg::AxiIdW-1:0] awid,
+    output logic [  lfg_pkg::AxiAddrW-1:0] awaddr,
+    output logic [   lfg_pkg::AxiLenW-1:0] awlen,
+    output logic [                    2:0] awsize,
+    output logic [                    1:0] awburst,
+    output logic [                    3:0] awcache,
+    output logic [                    2:0] awprot,
+    output logic                           awvalid,
+    input  logic                           awready,
+    output logic [  lfg_pkg::AxiDataW-1:0] wdata,
     output logic [lfg_pkg::AxiDataW/8-1:0] wstrb,
-    output logic                         wlast,
-    output logic                         wvalid,
-    input  logic                         wready,
-    input  logic [  lfg_pkg::AxiIdW-1:0] bid,
-    input  logic [                   1:0] bresp,
-    input  logic                         bvalid,
-    output logic                         bready,
-    output logic                         irq_epoch,
-    output logic                         irq_snapshot,
-    output logic                         irq_acq,
-    output logic                         irq_channel,
-    output logic                         irq_time,
-    output logic                         irq_error
+    output logic                           wlast,
+    output logic                           wvalid,
+    input  logic                           wready,
+    input  logic [    lfg_pkg::AxiIdW-1:0] bid,
+    input  logic [                    1:0] bresp,
+    input  logic                           bvalid,
+    output logic                           bready,
+    output logic                           irq_epoch,
+    output logic                           irq_snapshot,
+    output logic                           irq_acq,
+    output logic                           irq_channel,
+    output logic                           irq_time,
+    output logic                           irq_error
 );
   import lfg_pkg::*;
 
@@ -62,54 +62,60 @@ module lfg_top #(
   );
 
   // Unit interfaces
-  lfg_ring_rd_if     ring_rd0 ();
-  lfg_ring_rd_if     ring_rd1 ();
+  lfg_ring_rd_if ring_rd0 ();
+  lfg_ring_rd_if ring_rd1 ();
   lfg_ring_status_if ring_status ();
-  lfg_chip_if        chip0 ();
-  lfg_chip_if        chip1 ();
-  lfg_burst_if       burst0 ();
-  lfg_burst_if       burst1 ();
-  lfg_evt_if         evt0 ();
-  lfg_evt_if         evt1 ();
-  lfg_loop_upd_if    loop_upd ();
-  lfg_latch_if       latch ();
-  lfg_epoch_if       epoch ();
-  lfg_ctx_if         ctx ();
-  lfg_seek_if        seek ();
-  lfg_loop_init_if   loop_init ();
-  lfg_bank_if        bank ();
-  lfg_rec_if         rec_obs ();
-  lfg_rec_if         rec_snap ();
-  lfg_rec_if         rec_acq ();
-  lfg_reg_if         sample_reg ();
-  lfg_reg_if         dma_reg ();
-  lfg_reg_if         meas_reg ();
-  lfg_reg_if         time_reg ();
-  lfg_reg_if         acq_reg ();
-  lfg_reg_if         sched_reg ();
-  lfg_reg_if         code_reg ();
-  lfg_reg_if         loop_reg ();
+  lfg_chip_if chip0 ();
+  lfg_chip_if chip1 ();
+  lfg_burst_if burst0 ();
+  lfg_burst_if burst1 ();
+  lfg_evt_if evt0 ();
+  lfg_evt_if evt1 ();
+  lfg_loop_upd_if loop_upd ();
+  lfg_latch_if latch ();
+  lfg_epoch_if epoch ();
+  lfg_ctx_if ctx ();
+  lfg_seek_if seek ();
+  lfg_fill_if fill ();
+  lfg_handover_if handover ();
+  lfg_loop_init_if loop_init ();
+  lfg_bank_if bank ();
+  lfg_rec_if rec_obs ();
+  lfg_rec_if rec_snap ();
+  lfg_rec_if rec_acq ();
+  lfg_reg_if sample_reg ();
+  lfg_reg_if dma_reg ();
+  lfg_reg_if meas_reg ();
+  lfg_reg_if time_reg ();
+  lfg_reg_if acq_reg ();
+  lfg_reg_if sched_reg ();
+  lfg_reg_if code_reg ();
+  lfg_reg_if loop_reg ();
 
-  logic [        2:0] sample_err_set;
-  logic [  TickW-1:0] smp_tick;
-  logic [NumChannels-1:0] chan_irq_set;
-  logic               lock_lost_valid;
-  logic [  ChanW-1:0] lock_lost_chan;
-  logic [       31:0] epoch_irq_set;
-  logic [       31:0] snap_irq_set;
-  logic [NumRings-1:0] ring_published;
-  logic [NumRings-1:0] ring_threshold;
-  logic [NumRings-1:0] ring_dropped;
-  logic [NumRings-1:0] ring_axi_err;
-  logic [       31:0] epoch_set;
-  logic [       31:0] snap_set;
-  logic [       31:0] acq_set;
-  logic [       31:0] time_set;
-  logic [       31:0] err_set;
-  logic               epoch_fix_valid;
-  logic [ EpochW-1:0] epoch_fix_index;
-  logic [  TickW-1:0] epoch_fix_tick;
-  logic [       31:0] time_irq_set;
+  logic [            2:0]            sample_err_set;
+  logic [      TickW-1:0]            smp_tick;
+  logic [NumChannels-1:0]            chan_irq_set;
+  logic                              lock_lost_valid;
+  logic [      ChanW-1:0]            lock_lost_chan;
+  logic [           31:0]            epoch_irq_set;
+  logic [           31:0]            snap_irq_set;
+  logic [   NumRings-1:0]            ring_published;
+  logic [   NumRings-1:0]            ring_threshold;
+  logic [   NumRings-1:0]            ring_dropped;
+  logic [   NumRings-1:0]            ring_axi_err;
+  logic [           31:0]            epoch_set;
+  logic [           31:0]            snap_set;
+  logic [           31:0]            acq_set;
+  logic [           31:0]            time_set;
+  logic [           31:0]            err_set;
+  logic                              epoch_fix_valid;
+  logic [     EpochW-1:0]            epoch_fix_index;
+  logic [      TickW-1:0]            epoch_fix_tick;
+  logic [           31:0]            time_irq_set;
+  logic                              tap_valid;
+  logic [   NumBands-1:0][WordW-1:0] tap_words;
+  logic [           31:0]            acq_irq_set;
+  logic                              handover_done_q;
 
   // Sample input and rings
   lfg_sample_in #(
@@ -128,7 +134,9 @@ module lfg_top #(
       .status   (ring_status),
       .reg_bus  (sample_reg),
       .err_set  (sample_err_set),
-      .smp_tick (smp_tick)
+      .smp_tick (smp_tick),
+      .tap_valid(tap_valid),
+      .tap_words(tap_words)
   );
 
   // Code generator
@@ -138,6 +146,7 @@ module lfg_top #(
       .chip0  (chip0),
       .chip1  (chip1),
       .seek   (seek),
+      .fill   (fill),
       .bank   (bank),
       .reg_bus(code_reg)
   );
@@ -235,12 +244,36 @@ module lfg_top #(
       .time_irq_set   (time_irq_set)
   );
 
-  // No acquisition records in this build
-  assign rec_acq.unit_valid = 1'b0;
-  assign rec_acq.unit_beats = '0;
-  assign rec_acq.beat_valid = 1'b0;
-  assign rec_acq.beat_data  = '0;
-  assign rec_acq.beat_last  = 1'b0;
+  // Acquisition
+  lfg_acq u_acq (
+      .clk      (clk),
+      .rst_n    (core_rst_n),
+      .tap_valid(tap_valid),
+      .tap_words(tap_words),
+      .status   (ring_status),
+      .fill     (fill),
+      .rec      (rec_acq),
+      .reg_bus  (acq_reg),
+      .handover (handover),
+      .irq_set  (acq_irq_set)
+  );
+
+  // The sequencer takes no handover in this build, so every request is
+  // acknowledged and then fails with the refusal cause.
+  localparam logic [2:0] HandoverRefused = 3'd1;
+
+  always_ff @(posedge clk) begin
+    if (!core_rst_n) begin
+      handover_done_q <= 1'b0;
+    end else begin
+      handover_done_q <= handover.req;
+    end
+  end
+
+  assign handover.ack   = handover.req;
+  assign handover.done  = handover_done_q;
+  assign handover.err   = handover_done_q;
+  assign handover.cause = handover_done_q ? HandoverRefused : '0;
 
   // DMA
   lfg_dma u_dma (
@@ -274,13 +307,6 @@ module lfg_top #(
       .ring_axi_err  (ring_axi_err)
   );
 
-  // Window of a unit not in this build
-  lfg_reg_unmapped u_acq_unmapped (
-      .clk    (clk),
-      .rst_n  (core_rst_n),
-      .reg_bus(acq_reg)
-  );
-
   // Interrupt sources
   always_comb begin
     epoch_set    = epoch_irq_set;
@@ -290,17 +316,17 @@ module lfg_top #(
     snap_set[0]  = snap_irq_set[0] | ring_published[RING_SNAP];
     snap_set[1]  = snap_irq_set[1] | ring_dropped[RING_SNAP];
     snap_set[2]  = snap_irq_set[2] | ring_threshold[RING_SNAP];
-    acq_set      = '0;
-    acq_set[1]   = ring_dropped[RING_ACQ];
-    acq_set[2]   = ring_threshold[RING_ACQ];
+    acq_set      = acq_irq_set;
+    acq_set[1]   = acq_irq_set[1] | ring_dropped[RING_ACQ];
+    acq_set[2]   = acq_irq_set[2] | ring_threshold[RING_ACQ];
     time_set     = time_irq_set;
     err_set      = '0;
     err_set[2:0] = sample_err_set;
     err_set[5:3] = ring_axi_err;
   end
 
-  // The observable ring's publish is reported by the measurement unit when the
-  // DMA accepts the epoch, and the acquisition ring has no producer yet
+  // The observable and acquisition rings report their records from the
+  // producers, so the DMA's publish pulses for them are not used
   logic unused_published;
   assign unused_published = ^{ring_published[RING_OBS], ring_published[RING_ACQ]};
 

@@ -46,12 +46,19 @@ module tb_code_gen;
   lfg_bank_if bank ();
   lfg_reg_if reg_bus ();
 
+  // No acquisition fill here
+  lfg_fill_if fill ();
+  assign fill.req_valid = 1'b0;
+  assign fill.chan = '0;
+  assign fill.active = 1'b0;
+
   lfg_code_gen dut (
       .clk    (clk),
       .rst_n  (rst_n),
       .chip0  (chip0.generator),
       .chip1  (chip1.generator),
       .seek   (seek.generator),
+      .fill   (fill.generator),
       .bank   (bank.unit),
       .reg_bus(reg_bus.unit)
   );

@@ -24,12 +24,19 @@ module lfg_tb_code_gen_regs;
   lfg_bank_if bank ();
   lfg_reg_if reg_bus ();
 
+  // No acquisition fill here
+  lfg_fill_if fill ();
+  assign fill.req_valid = 1'b0;
+  assign fill.chan = '0;
+  assign fill.active = 1'b0;
+
   lfg_code_gen dut (
       .clk    (clk),
       .rst_n  (rst_n),
       .chip0  (chip0),
       .chip1  (chip1),
       .seek   (seek),
+      .fill   (fill),
       .bank   (bank),
       .reg_bus(reg_bus)
   );

@@ -4,6 +4,7 @@ rtl/if/lfg_bank_if.sv
 rtl/if/lfg_chip_if.sv
 rtl/if/lfg_reg_if.sv
 rtl/if/lfg_seek_if.sv
+rtl/if/lfg_fill_if.sv
 -f rtl/code_gen/code_gen_sim.f
 -f rtl/macros/macros.f
 dv/tb/lfg_tb_code_ref_pkg.sv

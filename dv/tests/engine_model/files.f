@@ -6,6 +6,7 @@ rtl/if/lfg_burst_if.sv
 rtl/if/lfg_chip_if.sv
 rtl/if/lfg_evt_if.sv
 rtl/if/lfg_seek_if.sv
+rtl/if/lfg_fill_if.sv
 rtl/if/lfg_reg_if.sv
 -f rtl/code_gen/code_gen_sim.f
 -f rtl/corr_engine/corr_engine.f

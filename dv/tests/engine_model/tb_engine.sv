@@ -47,12 +47,19 @@ module tb_engine;
   lfg_burst_if burst ();
   lfg_evt_if evt ();
 
+  // No acquisition fill here
+  lfg_fill_if fill ();
+  assign fill.req_valid = 1'b0;
+  assign fill.chan = '0;
+  assign fill.active = 1'b0;
+
   lfg_code_gen u_code_gen (
       .clk    (clk),
       .rst_n  (rst_n),
       .chip0  (chip0.generator),
       .chip1  (chip1.generator),
       .seek   (seek.generator),
+      .fill   (fill.generator),
       .bank   (bank.unit),
       .reg_bus(reg_bus.unit)
   );

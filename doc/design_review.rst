@@ -24,13 +24,15 @@ the test or run that covers it. A row whose test does not exist yet says so.
      - High
      - Eight lanes per cycle through eight squarers into a store of eight
        entries per word, about 256 cycles per drain.
-     - Not built yet (acquisition).
+     - ``acq_search`` measures the full search at 449,122 cycles from
+       command to result (acquisition unit on its own).
    * - DR-02
      - 20-bit noncoherent entries wrap for a 50 dB-Hz satellite after four
        sums, so the wrong bin wins.
      - High
      - 32-bit noncoherent entries.
-     - Not built yet (acquisition).
+     - ``acq_strong`` (a 50 dB-Hz satellite beside a 38 dB-Hz one, peak phase
+       and bin checked against the reference).
    * - DR-03
      - A loop update written early in a block is overwritten by the burst
        write-back that carried the old words.
@@ -52,7 +54,8 @@ the test or run that covers it. A row whose test does not exist yet says so.
      - High
      - Epoch ticks are fixed one period ahead, negative offsets are limited to
        that lead, and a late target raises a status bit.
-     - Not built yet (time unit).
+     - ``time_pps_out`` (offsets 0, negative and positive, pulse tick checked
+       exactly), ``time_late``, ``time_grid_step``.
    * - DR-06
      - A dump and a latch on one tick: the latch reads status before or after
        the dump's update depending on the queue.
@@ -151,4 +154,4 @@ the test or run that covers it. A row whose test does not exist yet says so.
      - High
      - The next target waits in a second register until the armed pulse has
        fired or been cancelled.
-     - Not built yet (time unit).
+     - ``time_1hz`` (1 Hz epochs with a +10 ms offset).

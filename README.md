@@ -97,8 +97,10 @@ Features not built yet:
   guarded commit answer PSLVERR, and the isolation target is not measured.
 - Snapshots to the snapshot ring and restores of a tracking channel. A start
   works; the loop state is re-initialised rather than restored.
-- Acquisition at the top level: the unit and its tests exist, but HANDOVER
-  answers PSLVERR and the handover to the sequencer is not built.
+- Acquisition handover: HANDOVER answers PSLVERR and the path to the start
+  sequencer is not built. The acquisition unit is wired into the top level
+  with its code-buffer fill, but no top-level test runs a search yet; the
+  search figures come from the unit's own tests.
 - Layout: `make pnr` (router, equivalence check, gate-level run) is not set
   up and has not been run.
 - Line and branch coverage has not been measured over the suite, and the

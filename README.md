@@ -12,7 +12,9 @@ over APB4.
    L1 i/q, L5 i/q (smp_clk)                                   APB4
         |                                                       |
   lfg_sample_in: packers, async FIFOs, 2 ms rings, tick    lfg_regs, interrupts
-        |                                                       |
+        |                      |
+        |                 lfg_acq: snapshot, wipe, 1,024-lane array, peaks
+        |                                                 ^ code fill
   lfg_chan_sched: 96 contexts, lag counters, prefetch <--> lfg_code_gen: LFSR
         |            ^                                          and memory codes
   lfg_corr_engine x2 | loop words
@@ -23,6 +25,31 @@ over APB4.
         |  epochs
   lfg_dma: three rings --> AXI4 128-bit master
 ```
+
+## Features
+
+These work and are tested (see `doc/verification.rst`):
+
+- Two one-bit complex sample ports, asynchronous FIFOs into the core clock,
+  2 ms sample rings and a 48-bit receiver time that wraps without effect.
+- Two correlator engines at eight samples per cycle, five taps with spacing
+  from 0.05 to 0.5 chip, BPSK 1.023, BOC(1,1) and BPSK 10.23, dumps at each
+  channel's own code period, split exactly at the dump sample.
+- Codes from two programmable LFSRs (Fibonacci or Galois, degree up to 14,
+  with reset lengths) or from a 256 Kbit code RAM, secondary codes up to 100
+  bits.
+- A loop processor with a 16-iteration CORDIC (Costas or PLL), FLL assist,
+  PLL of order one to three, carrier-aided DLL, lock indicators, slip count,
+  moments C/N0 and bit sync.
+- Epochs at 1 Hz to 1 kHz with every channel latched on one tick, eight epoch
+  slots, whole epochs written to memory or dropped and counted.
+- Starting a channel from a state software writes, propagated to the block
+  where it takes effect.
+- A DMA with three rings, bursts of up to 16 beats and eight outstanding,
+  that publishes only whole units and stops cleanly on an error response.
+- PPS input stamping and a scheduled PPS output with a signed offset.
+- Acquisition of one band's snapshot in the unit's own tests: carrier wipe,
+  decimation, a 1,024-lane correlator array and the top three peaks.
 
 The design is explained in `doc/design.rst`. Everything seen at the ports
 and registers, with the arithmetic a bit-exact model needs, is in

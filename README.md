@@ -48,7 +48,7 @@ These work and are tested (see `doc/verification.rst`):
 - A DMA with three rings, bursts of up to 16 beats and eight outstanding,
   that publishes only whole units and stops cleanly on an error response.
 - PPS input stamping and a scheduled PPS output with a signed offset.
-- Acquisition of one band's snapshot in the unit's own tests: carrier wipe,
+- Acquisition, in the unit's own tests: a two-band snapshot, carrier wipe,
   decimation, a 1,024-lane correlator array and the top three peaks.
 
 The design is explained in `doc/design.rst`. Everything seen at the ports

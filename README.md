@@ -60,7 +60,7 @@ and registers, with the arithmetic a bit-exact model needs, is in
 The test command, which CI runs through `.ci/run`, is:
 
 ```
-make lint test elab mutants
+make lint test elab mutants formal
 ```
 
 | Target | What it does |

@@ -95,7 +95,8 @@ whose mask bit is set.
    * - 0x110 / 0x114
      - ACQ_STATUS / ACQ_ENABLE
      - 0 search done, 1 result dropped, 2 acquisition ring threshold,
-       3 handover done
+       3 handover done, 4 capture done, 5 capture aborted, 6 search or
+       handover failed
    * - 0x118 / 0x11c
      - CHAN_STATUS / CHAN_ENABLE
      - 0 any unmasked channel pending (RO) / 0 class enable

@@ -194,6 +194,8 @@ module lfg_tb_top;
 
   lfg_tb_ring_reader #(.Ring(RING_OBS)) obs_ring (.clk(clk));
 
+  lfg_tb_ring_reader #(.Ring(RING_ACQ)) acq_ring (.clk(clk));
+
   lfg_tb_rec_check obs_check ();
 
   lfg_tb_scoreboard board (.clk(clk));
@@ -547,6 +549,99 @@ module lfg_tb_top;
     end
   endtask
 
+  longint unsigned core_cycles = 0;
+  always @(posedge clk) core_cycles <= core_cycles + 1;
+
+  // Polls a register until the masked value matches, or fails after the limit
+  task automatic wait_register(input int unsigned address, input bit [RegW-1:0] mask,
+                               input bit [RegW-1:0] value, input longint unsigned limit_cycles);
+    bit [RegW-1:0] seen;
+    longint unsigned waited;
+    longint unsigned start;
+    start = core_cycles;
+    apb.read(address, seen);
+    waited = core_cycles - start;
+    while ((seen & mask) != value && waited < limit_cycles) begin
+      repeat (200) @(posedge clk);
+      apb.read(address, seen);
+      waited = core_cycles - start;
+    end
+    if ((seen & mask) != value) begin
+      board.fail($sformatf(
+                 "register 0x%05h reads 0x%08h after %0d cycles, wanted 0x%08h under 0x%08h",
+                 address,
+                 seen,
+                 waited,
+                 value,
+                 mask
+                 ));
+    end else begin
+      board.note($sformatf("register 0x%05h reads 0x%08h after %0d cycles", address, seen, waited));
+    end
+  endtask
+
+  function automatic string acq_fields(input logic [2*AxiDataW-1:0] value);
+    return $sformatf(
+        {
+          "type %0h band %0d peaks %0d tag %04h noise %0d powers %0d %0d %0d ",
+          "phases %0d %0d %0d bins %0d %0d %0d snapshot %0d"
+        },
+        value[3:0],
+        value[4],
+        value[6:5],
+        value[31:16],
+        value[63:32],
+        value[95:64],
+        value[127:96],
+        value[159:128],
+        value[175:160],
+        value[199:184],
+        value[223:208],
+        $signed(
+            value[183:176]
+        ),
+        $signed(
+            value[207:200]
+        ),
+        $signed(
+            value[231:224]
+        ),
+        value[239:232]
+    );
+  endfunction
+
+  // Waits for the next unit of the acquisition ring and compares it with a result record
+  task automatic check_acq_unit(input logic [AxiDataW-1:0] beat0, input logic [AxiDataW-1:0] beat1,
+                                input longint unsigned limit_cycles);
+    int unsigned new_units;
+    int unsigned failures_before;
+    longint unsigned waited = 0;
+    logic [AxiDataW-1:0] unit[$];
+    failures_before = acq_ring.failures;
+    acq_ring.poll(new_units);
+    while (acq_ring.units_pending() == 0 && waited < limit_cycles) begin
+      repeat (1000) @(posedge clk);
+      waited += 1000;
+      acq_ring.poll(new_units);
+    end
+    if (acq_ring.failures != failures_before) begin
+      board.fail($sformatf(
+                 "acquisition ring framing: %0d failures", acq_ring.failures - failures_before));
+    end
+    if (acq_ring.units_pending() == 0) begin
+      board.fail($sformatf("no acquisition result arrived within %0d cycles", limit_cycles));
+      return;
+    end
+    acq_ring.take(unit);
+    if (unit.size() != 2 || unit[0] !== beat0 || unit[1] !== beat1) begin
+      board.fail($sformatf("acquisition result of %0d beats differs", unit.size()));
+      if (unit.size() == 2) board.note({"seen     ", acq_fields({unit[1], unit[0]})});
+      board.note({"expected ", acq_fields({beat1, beat0})});
+    end else begin
+      board.note({"acquisition result ", acq_fields({beat1, beat0})});
+    end
+  endtask
+
   task automatic run_script(input string path);
     int file;
     string line;
@@ -616,6 +711,14 @@ module lfg_tb_top;
         "Y": engine_report(int'(a));
         "Z": throughput_report(int'(a), int'(b));
         "M": board.note(line.substr(2, line.len() - 2));
+        "D": acq_ring.setup(a, int'(b));
+        "J": wait_register(int'(a), 32'(b), 32'(c), d);
+        "F": begin
+          logic [AxiDataW-1:0] beat0;
+          logic [AxiDataW-1:0] beat1;
+          void'($sscanf(line, "%s %h %h %h", command, beat0, beat1, a));
+          check_acq_unit(beat0, beat1, a);
+        end
         default: board.fail($sformatf("script line %0d not understood: %s", line_number, line));
       endcase
     end

@@ -52,7 +52,7 @@ module lfg_regs_global
     32'h0000_003f,  // error
     32'h0000_0007,  // time
     32'h0000_0001,  // channel (enable only)
-    32'h0000_000f,  // acquisition
+    32'h0000_007f,  // acquisition
     32'h0000_001f,  // snapshot
     32'h0000_0007  // epoch
   };

@@ -48,8 +48,9 @@ These work and are tested (see `doc/verification.rst`):
 - A DMA with three rings, bursts of up to 16 beats and eight outstanding,
   that publishes only whole units and stops cleanly on an error response.
 - PPS input stamping and a scheduled PPS output with a signed offset.
-- Acquisition, in the unit's own tests: a two-band snapshot, carrier wipe,
-  decimation, a 1,024-lane correlator array and the top three peaks.
+- Acquisition: a two-band snapshot, carrier wipe, decimation, a 1,024-lane
+  correlator array with noncoherent accumulation and the top three peaks,
+  with the code buffer filled by the code generator.
 
 The design is explained in `doc/design.rst`. Everything seen at the ports
 and registers, with the arithmetic a bit-exact model needs, is in
@@ -125,9 +126,9 @@ Features not built yet:
 - Snapshots to the snapshot ring and restores of a tracking channel. A start
   works; the loop state is re-initialised rather than restored.
 - Acquisition handover: HANDOVER answers PSLVERR and the path to the start
-  sequencer is not built. The acquisition unit is wired into the top level
-  with its code-buffer fill, but no top-level test runs a search yet; the
-  search figures come from the unit's own tests.
+  sequencer is not built. At the top level one small search is tested
+  (`top_acq_smoke`: one satellite, 3 bins, 64 phases); the full-search time
+  comes from the unit's own test.
 - Layout: `make pnr` (router, equivalence check, gate-level run) is not set
   up and has not been run.
 - Line and branch coverage has not been measured over the suite, and the

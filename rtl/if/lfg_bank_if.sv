@@ -4,7 +4,7 @@ interface lfg_bank_if;
 
   logic [NumChannels-1:0] active;
   logic                   flip_valid;
-  logic [ChanW-1:0]       flip_chan;
+  logic [      ChanW-1:0] flip_chan;
 
   modport sched(output active, output flip_valid, output flip_chan);
   modport unit(input active, input flip_valid, input flip_chan);

@@ -8,7 +8,7 @@ interface lfg_rec_if;
   logic                  unit_accept;
   logic                  beat_valid;
   logic                  beat_ready;
-  logic [AxiDataW-1:0]   beat_data;
+  logic [  AxiDataW-1:0] beat_data;
   logic                  beat_last;
 
   modport producer(

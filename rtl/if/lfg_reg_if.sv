@@ -6,10 +6,10 @@ interface lfg_reg_if;
   logic                req;
   logic                write;
   logic [ApbAddrW-1:0] addr;
-  logic [RegW-1:0]     wdata;
-  logic [RegW/8-1:0]   wstrb;
+  logic [    RegW-1:0] wdata;
+  logic [  RegW/8-1:0] wstrb;
   logic                ack;
-  logic [RegW-1:0]     rdata;
+  logic [    RegW-1:0] rdata;
   logic                err;
 
   modport master(

@@ -7,7 +7,7 @@ interface lfg_ring_rd_if;
   logic [RingAddrW-1:0] addr;
   logic                 gnt;
   logic                 rvalid;
-  logic [WordW-1:0]     rdata;
+  logic [    WordW-1:0] rdata;
 
   modport requester(output req, output band, output addr, input gnt, input rvalid, input rdata);
   modport ring(input req, input band, input addr, output gnt, output rvalid, output rdata);

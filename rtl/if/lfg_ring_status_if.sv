@@ -2,14 +2,14 @@
 interface lfg_ring_status_if;
   import lfg_pkg::*;
 
-  logic                  time_valid;
-  logic                  word_done;
-  logic                  blk_done;
-  logic [BlockW-1:0]     blk_num;
-  logic [RingSlotW-1:0]  blk_slot;
-  logic [TickW-1:0]      wr_tick;
-  logic                  time_lost;
-  logic [NumBands-1:0]   band_lost;
+  logic                 time_valid;
+  logic                 word_done;
+  logic                 blk_done;
+  logic [   BlockW-1:0] blk_num;
+  logic [RingSlotW-1:0] blk_slot;
+  logic [    TickW-1:0] wr_tick;
+  logic                 time_lost;
+  logic [ NumBands-1:0] band_lost;
 
   modport src(
       output time_valid,

@@ -2,17 +2,17 @@
 interface lfg_seek_if;
   import lfg_pkg::*;
 
-  logic               req_valid;
-  logic               req_ready;
-  logic [ChanW-1:0]   chan;
-  logic               bank;
-  logic [ChipW-1:0]   chip;
-  logic [SecIdxW-1:0] sec;
-  logic [PeriodW-1:0] period;
-  logic [39:0]        advance;
-  logic               rsp_valid;
-  code_state_t        rsp_base;
-  logic               rsp_err;
+  logic                      req_valid;
+  logic                      req_ready;
+  logic        [  ChanW-1:0] chan;
+  logic                      bank;
+  logic        [  ChipW-1:0] chip;
+  logic        [SecIdxW-1:0] sec;
+  logic        [PeriodW-1:0] period;
+  logic        [       39:0] advance;
+  logic                      rsp_valid;
+  code_state_t               rsp_base;
+  logic                      rsp_err;
 
   modport seq(
       output req_valid,

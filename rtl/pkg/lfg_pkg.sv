@@ -164,13 +164,13 @@ package lfg_pkg;
 
   // Engine-owned part of the channel context
   typedef struct packed {
-    logic [CycleW-1:0]              car_cycles;
-    logic [PhaseW-1:0]              car_phase;
-    logic [CodeFracW-1:0]           code_frac;
-    code_state_t                    code;
-    logic [NumSums-1:0][AccW-1:0]   acc;
-    logic [EpochW-1:0]              next_epoch;
-    logic                           partial;
+    logic [CycleW-1:0]            car_cycles;
+    logic [PhaseW-1:0]            car_phase;
+    logic [CodeFracW-1:0]         code_frac;
+    code_state_t                  code;
+    logic [NumSums-1:0][AccW-1:0] acc;
+    logic [EpochW-1:0]            next_epoch;
+    logic                         partial;
   } eng_state_t;
 
   // Loop-owned part of the channel context
@@ -245,13 +245,13 @@ package lfg_pkg;
 
   // Latch record on its way to the measurement unit
   typedef struct packed {
-    logic [ChanW-1:0]        chan;
-    latch_core_t             core;
-    logic signed [AccW-1:0]  prompt_i;
-    logic signed [AccW-1:0]  prompt_q;
-    logic [Cn0W-1:0]         cn0;
-    logic [LockW-1:0]        lock;
-    logic [SlipW-1:0]        slips;
+    logic [ChanW-1:0]       chan;
+    latch_core_t            core;
+    logic signed [AccW-1:0] prompt_i;
+    logic signed [AccW-1:0] prompt_q;
+    logic [Cn0W-1:0]        cn0;
+    logic [LockW-1:0]       lock;
+    logic [SlipW-1:0]       slips;
   } obs_t;
 
   // Observable record as written to memory, two beats

@@ -4,8 +4,6 @@ module tb_code_gen;
 
   localparam int unsigned RspLimit = 32;
   localparam int unsigned SeekLimit = 4000;
-  localparam int unsigned AckLimit = 64;
-  localparam int unsigned CopyWait = 64;
 
   typedef struct {
     logic [ChanW-1:0]       chan;
@@ -46,118 +44,23 @@ module tb_code_gen;
   lfg_bank_if bank ();
   lfg_reg_if reg_bus ();
 
-  // No acquisition fill here
-  lfg_fill_if fill ();
-  assign fill.req_valid = 1'b0;
-  assign fill.chan = '0;
-  assign fill.active = 1'b0;
-
-  lfg_code_gen dut (
+  lfg_tb_code_gen_host dut (
       .clk    (clk),
       .rst_n  (rst_n),
-      .chip0  (chip0.generator),
-      .chip1  (chip1.generator),
-      .seek   (seek.generator),
-      .fill   (fill.generator),
-      .bank   (bank.unit),
-      .reg_bus(reg_bus.unit)
+      .chip0  (chip0),
+      .chip1  (chip1),
+      .seek   (seek),
+      .bank   (bank),
+      .reg_bus(reg_bus)
   );
 
   window_case_t port_cases[2] [$];
   seek_case_t   seek_cases[$];
 
-  // Register access
-  task automatic reg_access(input logic write, input logic [ApbAddrW-1:0] addr,
-                            input logic [31:0] wdata, input logic [3:0] strobe,
-                            output logic [31:0] rdata, output logic err);
-    int waited = 0;
-    reg_bus.req   <= 1'b1;
-    reg_bus.write <= write;
-    reg_bus.addr  <= addr;
-    reg_bus.wdata <= wdata;
-    reg_bus.wstrb <= write ? strobe : 4'h0;
-    do begin
-      @(posedge clk);
-      waited++;
-      if (waited > AckLimit) begin
-        $error("register access %05h: no ack within %0d cycles", addr, AckLimit);
-        errors++;
-        break;
-      end
-    end while (!reg_bus.ack);
-    rdata = reg_bus.rdata;
-    err   = reg_bus.err;
-    reg_bus.req <= 1'b0;
-    @(posedge clk);
-  endtask
-
-  task automatic run_setup(input string path);
-    int fd;
-    string kind;
-    logic [31:0] addr;
-    logic [31:0] data;
-    logic [3:0] strobe;
-    logic [31:0] rdata;
-    logic err;
-    fd = $fopen(path, "r");
-    if (fd == 0) $fatal(1, "cannot open %s", path);
-    while ($fscanf(
-        fd, "%s %h %h %h", kind, addr, data, strobe
-    ) == 4) begin
-      case (kind)
-        "W", "E": begin
-          reg_access(1'b1, addr[ApbAddrW-1:0], data, strobe, rdata, err);
-          checks++;
-          if (err != (kind == "E")) begin
-            $error("setup write %05h = %08h strobe %h: err %0b, expected %0b", addr, data, strobe,
-                   err, kind == "E");
-            errors++;
-          end
-        end
-        "R": begin
-          reg_access(1'b0, addr[ApbAddrW-1:0], 32'h0, 4'h0, rdata, err);
-          checks++;
-          if (err || rdata !== data) begin
-            $error("setup read %05h: expected %08h, seen %08h err %0b", addr, data, rdata, err);
-            errors++;
-          end
-        end
-        "F": begin
-          bank.active[addr[ChanIdxW-1:0]] <= ~bank.active[addr[ChanIdxW-1:0]];
-          bank.flip_valid <= 1'b1;
-          bank.flip_chan <= addr[ChanW-1:0];
-          @(posedge clk);
-          bank.flip_valid <= 1'b0;
-          repeat (CopyWait) @(posedge clk);
-        end
-        default: $fatal(1, "setup: unknown command %s", kind);
-      endcase
-    end
-    $fclose(fd);
-  endtask
-
-  // Model files, read one hex token at a time into plain variables
-  function automatic logic [255:0] next_hex(int fd, int line);
-    logic [255:0] value;
-    if ($fscanf(fd, "%h", value) != 1) $fatal(1, "requests.txt line %0d: short line", line);
-    return value;
-  endfunction
-
-  function automatic code_state_t next_code_state(int fd, int line);
-    code_state_t state;
-    state.period = next_hex(fd, line);
-    state.chip = next_hex(fd, line);
-    state.sec = next_hex(fd, line);
-    state.lfsr_a = next_hex(fd, line);
-    state.lfsr_b = next_hex(fd, line);
-    state.count_a = next_hex(fd, line);
-    state.count_b = next_hex(fd, line);
-    return state;
-  endfunction
-
   task automatic load_requests(input string path, input bit replace);
     int fd;
     int line = 0;
+    string where;
     string kind;
     int port;
     window_case_t wc;
@@ -173,26 +76,27 @@ module tb_code_gen;
         fd, "%s %d", kind, port
     ) == 2) begin
       line++;
+      where = $sformatf("requests.txt line %0d", line);
       if (kind == "C") begin
-        wc.chan = next_hex(fd, line);
-        wc.bank = next_hex(fd, line);
-        wc.base = next_code_state(fd, line);
-        wc.advance = next_hex(fd, line);
-        wc.chips = next_hex(fd, line);
-        wc.wrap = next_hex(fd, line);
-        wc.wrap_off = next_hex(fd, line);
-        wc.next = next_code_state(fd, line);
+        wc.chan = dut.next_hex(fd, where);
+        wc.bank = dut.next_hex(fd, where);
+        wc.base = dut.next_code_state(fd, where);
+        wc.advance = dut.next_hex(fd, where);
+        wc.chips = dut.next_hex(fd, where);
+        wc.wrap = dut.next_hex(fd, where);
+        wc.wrap_off = dut.next_hex(fd, where);
+        wc.next = dut.next_code_state(fd, where);
         wc.line = line;
         port_cases[port].push_back(wc);
       end else begin
-        sc.chan = next_hex(fd, line);
-        sc.bank = next_hex(fd, line);
-        sc.chip = next_hex(fd, line);
-        sc.sec = next_hex(fd, line);
-        sc.period = next_hex(fd, line);
-        sc.advance = next_hex(fd, line);
-        sc.err = next_hex(fd, line);
-        sc.base = next_code_state(fd, line);
+        sc.chan = dut.next_hex(fd, where);
+        sc.bank = dut.next_hex(fd, where);
+        sc.chip = dut.next_hex(fd, where);
+        sc.sec = dut.next_hex(fd, where);
+        sc.period = dut.next_hex(fd, where);
+        sc.advance = dut.next_hex(fd, where);
+        sc.err = dut.next_hex(fd, where);
+        sc.base = dut.next_code_state(fd, where);
         sc.line = line;
         seek_cases.push_back(sc);
       end
@@ -365,7 +269,7 @@ module tb_code_gen;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     quiet_after_reset = 1'b1;
-    run_setup("after_reset.txt");
+    dut.run_setup("after_reset.txt");
     load_requests("after_requests.txt", 1'b1);
     quiet_after_reset = 1'b0;
     drive_port(0);
@@ -383,30 +287,12 @@ module tb_code_gen;
   end
 
   initial begin
-    chip0.req_valid = 1'b0;
-    chip1.req_valid = 1'b0;
-    chip0.req = '0;
-    chip1.req = '0;
-    seek.req_valid = 1'b0;
-    seek.chan = '0;
-    seek.bank = 1'b0;
-    seek.chip = '0;
-    seek.sec = '0;
-    seek.period = '0;
-    seek.advance = '0;
-    bank.active = '0;
-    bank.flip_valid = 1'b0;
-    bank.flip_chan = '0;
-    reg_bus.req = 1'b0;
-    reg_bus.write = 1'b0;
-    reg_bus.addr = '0;
-    reg_bus.wdata = '0;
-    reg_bus.wstrb = '0;
+    dut.idle();
     load_requests("requests.txt", 1'b0);
     repeat (10) @(posedge clk);
     rst_n <= 1'b1;
     repeat (5) @(posedge clk);
-    run_setup("setup.txt");
+    dut.run_setup("setup.txt");
     fork
       drive_port(0);
       drive_port(1);
@@ -417,6 +303,8 @@ module tb_code_gen;
     resets_done = 1'b1;
     reset_under_traffic();
     repeat (10) @(posedge clk);
+    errors += dut.errors;
+    checks += dut.checks;
     $display("code_gen_model: %0d checks, %0d errors", checks, errors);
     if (errors == 0 && checks > 0) $display("TEST PASSED");
     else begin

@@ -7,30 +7,22 @@ module lfg_tb_code_gen_regs;
   localparam int unsigned CfgRegs = 16;
   localparam bit [ApbAddrW-1:0] ChanBase = 20'h10000;
   localparam bit [ApbAddrW-1:0] CodeBase = 20'h20000;
-  localparam int unsigned CodeOffset = 'h40;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   int unsigned cycle = 0;
-  int unsigned errors = 0;
   int unsigned checks = 0;
-
-  always #1 clk = ~clk;
-  always @(posedge clk) cycle <= cycle + 1;
 
   lfg_chip_if chip0 ();
   lfg_chip_if chip1 ();
   lfg_seek_if seek ();
+  lfg_fill_if fill ();
   lfg_bank_if bank ();
   lfg_reg_if reg_bus ();
 
-  // No acquisition fill here
-  lfg_fill_if fill ();
-  assign fill.req_valid = 1'b0;
-  assign fill.chan = '0;
-  assign fill.active = 1'b0;
-
-  lfg_code_gen dut (
+  lfg_tb_code_gen_bench #(
+      .Watchdog(Watchdog)
+  ) bench (
       .clk    (clk),
       .rst_n  (rst_n),
       .chip0  (chip0),
@@ -41,55 +33,26 @@ module lfg_tb_code_gen_regs;
       .reg_bus(reg_bus)
   );
 
-  lfg_tb_reg_master u_master (
-      .clk(clk),
-      .bus(reg_bus)
-  );
-
-  initial begin
-    chip0.req_valid = 1'b0;
-    chip1.req_valid = 1'b0;
-    chip0.req = '0;
-    chip1.req = '0;
-    seek.req_valid = 1'b0;
-    seek.chan = '0;
-    seek.bank = 1'b0;
-    seek.chip = '0;
-    seek.sec = '0;
-    seek.period = '0;
-    seek.advance = '0;
-    bank.active = '0;
-    bank.flip_valid = 1'b0;
-    bank.flip_chan = '0;
-  end
-
-  always @(posedge clk) begin
-    if (cycle > Watchdog) begin
-      $fatal(1, "TEST FAILED: watchdog at cycle %0d", cycle);
-    end
-  end
-
-  function automatic void fail(input string message);
-    $error("%s", message);
-    errors++;
-  endfunction
-
-  function automatic bit [ApbAddrW-1:0] chan_reg(input int unsigned chan, input int unsigned index);
-    return ChanBase + ApbAddrW'(chan * 'h100 + CodeOffset + 4 * index);
-  endfunction
+  // The simulator seeds every process from its place in this module, so these four stay ahead of
+  // the stimulus. Moving one changes the random draws of every seed.
+  always #1 clk = ~clk;
+  always @(posedge clk) cycle <= cycle + 1;
+  initial bench.idle();
+  always @(posedge clk) bench.watchdog(cycle);
 
   task automatic expect_access(input bit write, input bit [ApbAddrW-1:0] addr,
                                input bit [31:0] wdata, input bit [3:0] wstrb, input bit expect_err,
                                input bit [31:0] expect_rdata);
     bit [31:0] rdata;
     bit err;
-    u_master.access(write, addr, wdata, wstrb, rdata, err);
+    bench.u_master.access(write, addr, wdata, wstrb, rdata, err);
     checks++;
     if (err !== expect_err) begin
-      fail($sformatf(
-           "%s 0x%05h: err %0b, expected %0b", write ? "write" : "read", addr, err, expect_err));
+      bench.fail($sformatf(
+                 "%s 0x%05h: err %0b, expected %0b", write ? "write" : "read", addr, err, expect_err
+                 ));
     end else if (!write && !err && (rdata !== expect_rdata)) begin
-      fail($sformatf("read 0x%05h: 0x%08h, expected 0x%08h", addr, rdata, expect_rdata));
+      bench.fail($sformatf("read 0x%05h: 0x%08h, expected 0x%08h", addr, rdata, expect_rdata));
     end
   endtask
 
@@ -104,7 +67,7 @@ module lfg_tb_code_gen_regs;
 
   task automatic check_words(input int unsigned chan, input bit [31:0] words[16]);
     for (int index = 0; index < CfgRegs; index++) begin
-      check_reg(chan_reg(chan, index), words[index]);
+      check_reg(bench.chan_reg(chan, index), words[index]);
     end
   endtask
 
@@ -139,7 +102,7 @@ module lfg_tb_code_gen_regs;
     end while (!chip0.rsp_valid);
     checks++;
     if ((chip0.rsp.chips !== chips) || (chip0.rsp.next !== ref_pack(next))) begin
-      fail($sformatf("chan %0d window %h, expected %h", chan, chip0.rsp.chips, chips));
+      bench.fail($sformatf("chan %0d window %h, expected %h", chan, chip0.rsp.chips, chips));
     end
   endtask
 
@@ -155,7 +118,7 @@ module lfg_tb_code_gen_regs;
 
     // Access in the first cycle after reset, then reset values
     rst_n <= 1'b1;
-    check_reg(chan_reg(0, 0), 0);
+    check_reg(bench.chan_reg(0, 0), 0);
     check_words(0, defaults);
     check_words(last, defaults);
 
@@ -177,41 +140,41 @@ module lfg_tb_code_gen_regs;
     cfg.sec_code = {28'd0, 4'ha, 32'h1234_5678, 32'h9abc_def0, 32'h0f1e_2d3c};
     ref_cfg_words(cfg, words);
     for (int index = 0; index < CfgRegs; index++) begin
-      write_reg(chan_reg(last, index), words[index], 1'b0);
+      write_reg(bench.chan_reg(last, index), words[index], 1'b0);
     end
     check_words(last, words);
-    expect_access(1'b1, chan_reg(last, 12), 32'haa55_cc33, 4'b0101, 1'b0, '0);
+    expect_access(1'b1, bench.chan_reg(last, 12), 32'haa55_cc33, 4'b0101, 1'b0, '0);
     words[12] = {words[12][31:24], 8'h55, words[12][15:8], 8'h33};
-    check_reg(chan_reg(last, 12), words[12]);
+    check_reg(bench.chan_reg(last, 12), words[12]);
     cfg.sec_code[31:0] = words[12];
 
     // Illegal values answer PSLVERR and change nothing
-    write_reg(chan_reg(last, 1), 1022, 1'b1);
-    write_reg(chan_reg(last, 1), 10231, 1'b1);
-    write_reg(chan_reg(last, 1), 0, 1'b1);
-    write_reg(chan_reg(last, 6), 7, 1'b1);
-    write_reg(chan_reg(last, 10), 0, 1'b1);
-    write_reg(chan_reg(last, 11), 0, 1'b1);
-    write_reg(chan_reg(last, 11), 101, 1'b1);
-    write_reg(chan_reg(last, 0), 32'h10, 1'b1);
-    write_reg(chan_reg(last, 2), 32'h400, 1'b1);
-    write_reg(chan_reg(last, 3), 32'h4000, 1'b1);
-    write_reg(chan_reg(last, 15), 32'h10, 1'b1);
+    write_reg(bench.chan_reg(last, 1), 1022, 1'b1);
+    write_reg(bench.chan_reg(last, 1), 10231, 1'b1);
+    write_reg(bench.chan_reg(last, 1), 0, 1'b1);
+    write_reg(bench.chan_reg(last, 6), 7, 1'b1);
+    write_reg(bench.chan_reg(last, 10), 0, 1'b1);
+    write_reg(bench.chan_reg(last, 11), 0, 1'b1);
+    write_reg(bench.chan_reg(last, 11), 101, 1'b1);
+    write_reg(bench.chan_reg(last, 0), 32'h10, 1'b1);
+    write_reg(bench.chan_reg(last, 2), 32'h400, 1'b1);
+    write_reg(bench.chan_reg(last, 3), 32'h4000, 1'b1);
+    write_reg(bench.chan_reg(last, 15), 32'h10, 1'b1);
     // Memory source with the code running past the RAM end
-    write_reg(chan_reg(last, 0), 32'h1, 1'b1);
-    write_reg(chan_reg(last, 1), 1023, 1'b0);
-    write_reg(chan_reg(last, 2), 1020, 1'b0);
-    write_reg(chan_reg(last, 0), 32'h1, 1'b0);
-    write_reg(chan_reg(last, 1), 1025, 1'b1);
-    write_reg(chan_reg(last, 2), 1021, 1'b1);
+    write_reg(bench.chan_reg(last, 0), 32'h1, 1'b1);
+    write_reg(bench.chan_reg(last, 1), 1023, 1'b0);
+    write_reg(bench.chan_reg(last, 2), 1020, 1'b0);
+    write_reg(bench.chan_reg(last, 0), 32'h1, 1'b0);
+    write_reg(bench.chan_reg(last, 1), 1025, 1'b1);
+    write_reg(bench.chan_reg(last, 2), 1021, 1'b1);
     words[0] = 1;
     words[1] = 1023;
     words[2] = 1020;
     check_words(last, words);
 
     // Addresses outside the part
-    expect_access(1'b0, chan_reg(0, 0) + 1, '0, '0, 1'b1, '0);
-    expect_access(1'b1, chan_reg(0, 0) + 2, 0, '1, 1'b1, '0);
+    expect_access(1'b0, bench.chan_reg(0, 0) + 1, '0, '0, 1'b1, '0);
+    expect_access(1'b1, bench.chan_reg(0, 0) + 2, 0, '1, 1'b1, '0);
     expect_access(1'b0, ChanBase + 'h3c, '0, '0, 1'b1, '0);
     expect_access(1'b0, ChanBase + 'h80, '0, '0, 1'b1, '0);
     expect_access(1'b0, ChanBase + ApbAddrW'(NumChannels * 'h100 + 'h40), '0, '0, 1'b1, '0);
@@ -239,8 +202,8 @@ module lfg_tb_code_gen_regs;
     check_reg(CodeBase + 20'h7ffc, 32'h0bad_f00d);
 
     // Start-like flip: the written shadow becomes active and is copied forward
-    write_reg(chan_reg(last, 0), 32'h2, 1'b0);
-    write_reg(chan_reg(last, 2), 0, 1'b0);
+    write_reg(bench.chan_reg(last, 0), 32'h2, 1'b0);
+    write_reg(bench.chan_reg(last, 2), 0, 1'b0);
     cfg.memory   = 0;
     cfg.galois_b = 0;
     cfg.mem_base = 0;
@@ -250,12 +213,12 @@ module lfg_tb_code_gen_regs;
       flip(chan);
     end
     flip(last);
-    write_reg(chan_reg(last, 5), 'h1111, 1'b1);
+    write_reg(bench.chan_reg(last, 5), 'h1111, 1'b1);
     repeat (40) @(posedge clk);
     check_words(last, words);
     check_window(last, cfg);
-    write_reg(chan_reg(last, 5), 'h1111, 1'b0);
-    check_reg(chan_reg(last, 5), 'h1111);
+    write_reg(bench.chan_reg(last, 5), 'h1111, 1'b0);
+    check_reg(bench.chan_reg(last, 5), 'h1111);
     check_window(last, cfg);
     check_words(0, defaults);
 
@@ -266,7 +229,7 @@ module lfg_tb_code_gen_regs;
     cfg.sec_code = 128'b0101;
     ref_cfg_words(cfg, words);
     for (int index = 0; index < CfgRegs; index++) begin
-      write_reg(chan_reg(1, index), words[index], 1'b0);
+      write_reg(bench.chan_reg(1, index), words[index], 1'b0);
     end
     flip(1);
     repeat (10) @(posedge clk);
@@ -280,17 +243,17 @@ module lfg_tb_code_gen_regs;
     begin
       bit [31:0] rdata;
       bit err;
-      u_master.access(1'b0, chan_reg(last, 5), '0, '0, rdata, err);
+      bench.u_master.access(1'b0, bench.chan_reg(last, 5), '0, '0, rdata, err);
       checks++;
-      if (err !== 1'b0) fail("shadow read during the copy answered PSLVERR");
+      if (err !== 1'b0) bench.fail("shadow read during the copy answered PSLVERR");
     end
-    write_reg(chan_reg(last, 5), 'h2222, 1'b1);
+    write_reg(bench.chan_reg(last, 5), 'h2222, 1'b1);
     repeat (40) @(posedge clk);
-    check_reg(chan_reg(last, 5), 'h1111);
+    check_reg(bench.chan_reg(last, 5), 'h1111);
 
     // Reset with an access waiting, which completes after reset on reset values
     fork
-      check_reg(chan_reg(1, 0), 0);
+      check_reg(bench.chan_reg(1, 0), 0);
       begin
         rst_n <= 1'b0;
         bank.active <= '0;
@@ -301,13 +264,7 @@ module lfg_tb_code_gen_regs;
     check_words(1, defaults);
 
     $display("register checks %0d", checks);
-    if ((errors == 0) && (u_master.errors == 0)) begin
-      $display("TEST PASSED");
-    end else begin
-      $display("TEST FAILED: %0d errors", errors + u_master.errors);
-      $fatal(1, "TEST FAILED");
-    end
-    $finish;
+    bench.finish();
   end
 
 endmodule

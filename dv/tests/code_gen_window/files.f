@@ -9,4 +9,5 @@ rtl/if/lfg_fill_if.sv
 -f rtl/macros/macros.f
 dv/tb/lfg_tb_code_ref_pkg.sv
 dv/tb/lfg_tb_reg_master.sv
+dv/tb/lfg_tb_code_gen_bench.sv
 dv/tests/code_gen_window/lfg_tb_code_gen_window.sv

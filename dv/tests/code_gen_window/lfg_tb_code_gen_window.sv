@@ -11,9 +11,7 @@ module lfg_tb_code_gen_window;
   localparam int unsigned AdvanceMax = 136;
   localparam int unsigned ScratchFirst = 900;
   localparam int unsigned ScratchWords = 80;
-  localparam bit [ApbAddrW-1:0] ChanBase = 20'h10000;
   localparam bit [ApbAddrW-1:0] CodeBase = 20'h20000;
-  localparam int unsigned CodeOffset = 'h40;
 
   typedef struct {
     ref_state_t           base;
@@ -29,24 +27,17 @@ module lfg_tb_code_gen_window;
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   int unsigned cycle = 0;
-  int unsigned errors = 0;
-
-  always #1 clk = ~clk;
-  always @(posedge clk) cycle <= cycle + 1;
 
   lfg_chip_if chip0 ();
   lfg_chip_if chip1 ();
   lfg_seek_if seek ();
+  lfg_fill_if fill ();
   lfg_bank_if bank ();
   lfg_reg_if reg_bus ();
 
-  // No acquisition fill here
-  lfg_fill_if fill ();
-  assign fill.req_valid = 1'b0;
-  assign fill.chan = '0;
-  assign fill.active = 1'b0;
-
-  lfg_code_gen dut (
+  lfg_tb_code_gen_bench #(
+      .Watchdog(Watchdog)
+  ) bench (
       .clk    (clk),
       .rst_n  (rst_n),
       .chip0  (chip0),
@@ -55,11 +46,6 @@ module lfg_tb_code_gen_window;
       .fill   (fill),
       .bank   (bank),
       .reg_bus(reg_bus)
-  );
-
-  lfg_tb_reg_master u_master (
-      .clk(clk),
-      .bus(reg_bus)
   );
 
   virtual lfg_chip_if ports[Ports];
@@ -73,75 +59,32 @@ module lfg_tb_code_gen_window;
   bit stop_traffic = 1'b0;
   bit defaults_only = 1'b0;
 
+  // The simulator seeds every process from its place in this module, so these four stay ahead of
+  // the stimulus. Moving one changes the random draws of every seed.
+  always #1 clk = ~clk;
+  always @(posedge clk) cycle <= cycle + 1;
   initial begin
     ports[0] = chip0;
     ports[1] = chip1;
-    chip0.req_valid = 1'b0;
-    chip1.req_valid = 1'b0;
-    chip0.req = '0;
-    chip1.req = '0;
-    seek.req_valid = 1'b0;
-    seek.chan = '0;
-    seek.bank = 1'b0;
-    seek.chip = '0;
-    seek.sec = '0;
-    seek.period = '0;
-    seek.advance = '0;
-    bank.active = '0;
-    bank.flip_valid = 1'b0;
-    bank.flip_chan = '0;
+    bench.idle();
   end
+  always @(posedge clk) bench.watchdog(cycle);
 
-  // Watchdog
-  always @(posedge clk) begin
-    if (cycle > Watchdog) begin
-      $fatal(1, "TEST FAILED: watchdog at cycle %0d", cycle);
-    end
-  end
-
-  function automatic void fail(input string message);
-    $error("%s", message);
-    errors++;
-  endfunction
 
   // Register helpers
-  task automatic reg_write(input bit [ApbAddrW-1:0] addr, input bit [31:0] value,
-                           input bit expect_err);
-    bit err;
-    u_master.write(addr, value, err);
-    if (err != expect_err) begin
-      fail($sformatf("write 0x%05h = 0x%08h: err %0b, expected %0b", addr, value, err, expect_err));
-    end
-  endtask
-
   task automatic reg_check(input bit [ApbAddrW-1:0] addr, input bit [31:0] expected);
     bit err;
     bit [31:0] value;
-    u_master.read(addr, value, err);
+    bench.u_master.read(addr, value, err);
     if (err || (value !== expected)) begin
-      fail($sformatf("read 0x%05h: 0x%08h err %0b, expected 0x%08h", addr, value, err, expected));
-    end
-  endtask
-
-  function automatic bit [ApbAddrW-1:0] chan_reg(input int unsigned chan, input int unsigned index);
-    return ChanBase + ApbAddrW'(chan * 'h100 + CodeOffset + 4 * index);
-  endfunction
-
-  task automatic program_cfg(input int unsigned chan, input ref_cfg_t cfg);
-    bit [31:0] words[16];
-    ref_cfg_words(cfg, words);
-    // Lengths before the base so the memory fit check sees the final pair
-    reg_write(chan_reg(chan, 1), words[1], 1'b0);
-    for (int index = 0; index < 16; index++) begin
-      if (index != 1) begin
-        reg_write(chan_reg(chan, index), words[index], 1'b0);
-      end
+      bench.fail($sformatf(
+                 "read 0x%05h: 0x%08h err %0b, expected 0x%08h", addr, value, err, expected));
     end
   endtask
 
   task automatic load_code_word(input int unsigned word, input bit [255:0] bits);
     for (int lane = 0; lane < 8; lane++) begin
-      reg_write(CodeBase + ApbAddrW'((word * 8 + lane) * 4), bits[lane*32+:32], 1'b0);
+      bench.reg_write(CodeBase + ApbAddrW'((word * 8 + lane) * 4), bits[lane*32+:32], 1'b0);
     end
     ref_ram[word] = bits;
   endtask
@@ -285,7 +228,7 @@ module lfg_tb_code_gen_window;
           word, {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom});
     end
     for (int chan = 0; chan < TestChannels; chan++) begin
-      program_cfg(chan, active_cfg[chan]);
+      bench.program_cfg(chan, active_cfg[chan]);
       flip(chan);
       shadow_cfg[chan] = active_cfg[chan];
     end
@@ -386,7 +329,7 @@ module lfg_tb_code_gen_window;
       if (rst_n && ports[port].rsp_valid) begin
         rsp = ports[port].rsp;
         if (pending[port].size() == 0) begin
-          fail($sformatf("port %0d: response with no request outstanding", port));
+          bench.fail($sformatf("port %0d: response with no request outstanding", port));
         end else begin
           item = pending[port].pop_front();
           next = ref_pack(item.next);
@@ -395,35 +338,38 @@ module lfg_tb_code_gen_window;
             max_latency = latency;
           end
           if (latency > ResponseLimit) begin
-            fail($sformatf("port %0d: response %0d cycles after acceptance", port, latency));
+            bench.fail($sformatf("port %0d: response %0d cycles after acceptance", port, latency));
           end
           if (rsp.chips !== item.chips) begin
-            fail($sformatf(
-                 "port %0d chan %0d base chip %0d of period %0d advance %0d: chips %h, expected %h",
-                 port,
-                 item.chan,
-                 item.base.chip,
-                 item.base.period,
-                 item.advance,
-                 rsp.chips,
-                 item.chips
-                 ));
+            bench.fail($sformatf(
+                       {
+                         "port %0d chan %0d base chip %0d of period %0d advance %0d: ",
+                         "chips %h, expected %h"
+                       },
+                       port,
+                       item.chan,
+                       item.base.chip,
+                       item.base.period,
+                       item.advance,
+                       rsp.chips,
+                       item.chips
+                       ));
           end
           if ((rsp.wrap !== item.wrap) ||
               (item.wrap && (rsp.wrap_off !== WinOffW'(item.wrap_off)))) begin
-            fail($sformatf(
-                 "port %0d chan %0d: wrap %0b at %0d, expected %0b at %0d",
-                 port,
-                 item.chan,
-                 rsp.wrap,
-                 rsp.wrap_off,
-                 item.wrap,
-                 item.wrap_off
-                 ));
+            bench.fail($sformatf(
+                       "port %0d chan %0d: wrap %0b at %0d, expected %0b at %0d",
+                       port,
+                       item.chan,
+                       rsp.wrap,
+                       rsp.wrap_off,
+                       item.wrap,
+                       item.wrap_off
+                       ));
           end
           if (rsp.next !== next) begin
-            fail($sformatf(
-                 "port %0d chan %0d: next %p, expected %p", port, item.chan, rsp.next, next));
+            bench.fail($sformatf(
+                       "port %0d chan %0d: next %p, expected %p", port, item.chan, rsp.next, next));
           end
           checked[port]++;
         end
@@ -456,15 +402,15 @@ module lfg_tb_code_gen_window;
           chan  = $urandom_range(TestChannels - 1, ShadowWriteFirst);
           value = $urandom;
           lane  = $urandom_range(2);
-          reg_write(chan_reg(chan, 12 + lane), value, 1'b0);
+          bench.reg_write(bench.chan_reg(chan, 12 + lane), value, 1'b0);
           shadow_cfg[chan].sec_code[lane*32+:32] = value;
         end
         default: begin
           chan  = $urandom_range(TestChannels - 1, ShadowWriteFirst);
           value = $urandom_range('h3fff);
-          reg_write(chan_reg(chan, 5), value, 1'b0);
+          bench.reg_write(bench.chan_reg(chan, 5), value, 1'b0);
           shadow_cfg[chan].seed_a = value;
-          reg_check(chan_reg(chan, 5), value);
+          reg_check(bench.chan_reg(chan, 5), value);
         end
       endcase
     end
@@ -479,14 +425,14 @@ module lfg_tb_code_gen_window;
     ref_state_t next;
     ref_window(cfg, base, 0, chips, ref_wrap, ref_off, next);
     if ((ref_wrap != wrap) || (wrap && (ref_off != wrap_off))) begin
-      fail($sformatf(
-           "base chip %0d: reference flag %0b at %0d, expected %0b at %0d",
-           base.chip,
-           ref_wrap,
-           ref_off,
-           wrap,
-           wrap_off
-           ));
+      bench.fail($sformatf(
+                 "base chip %0d: reference flag %0b at %0d, expected %0b at %0d",
+                 base.chip,
+                 ref_wrap,
+                 ref_off,
+                 wrap,
+                 wrap_off
+                 ));
     end
   endfunction
 
@@ -498,7 +444,7 @@ module lfg_tb_code_gen_window;
       waited++;
     end
     if (waited >= 100) begin
-      fail("responses still outstanding 100 cycles after the last request");
+      bench.fail("responses still outstanding 100 cycles after the last request");
     end
   endtask
 
@@ -514,7 +460,7 @@ module lfg_tb_code_gen_window;
     // Register access and window request in the first cycle after reset
     rst_n <= 1'b1;
     fork
-      reg_check(chan_reg(0, 1), 1023);
+      reg_check(bench.chan_reg(0, 1), 1023);
       send(0, 0, 1'b0, ref_state_at(ref_default_cfg(), 0, 5, 0), 40);
     join
     drain();
@@ -528,8 +474,9 @@ module lfg_tb_code_gen_window;
     wait (chip0.rsp_valid);
     @(posedge clk);
     if (chip0.rsp.chips[9:0] !== 10'b0000010011) begin
-      fail($sformatf(
-           "C/A PRN 1 first chips %b, expected 1100100000 in chip order", chip0.rsp.chips[9:0]));
+      bench.fail($sformatf(
+                 "C/A PRN 1 first chips %b, expected 1100100000 in chip order", chip0.rsp.chips[9:0]
+                 ));
     end
     drain();
 
@@ -590,7 +537,7 @@ module lfg_tb_code_gen_window;
     defaults_only = 1'b1;
     rst_n <= 1'b1;
     fork
-      reg_check(chan_reg(2, 6), 1023);
+      reg_check(bench.chan_reg(2, 6), 1023);
       send(1, 2, 1'b0, ref_state_at(ref_default_cfg(), 3, 1020, 0), 100);
     join
     drain();
@@ -605,15 +552,9 @@ module lfg_tb_code_gen_window;
 
     $display("windows checked: port 0 %0d, port 1 %0d, longest response %0d cycles", checked[0],
              checked[1], max_latency);
-    $display("register accesses %0d, longest wait %0d cycles", u_master.accesses,
-             u_master.max_wait);
-    if ((errors == 0) && (u_master.errors == 0) && (checked[0] > 500) && (checked[1] > 500)) begin
-      $display("TEST PASSED");
-    end else begin
-      $display("TEST FAILED: %0d errors", errors + u_master.errors);
-      $fatal(1, "TEST FAILED");
-    end
-    $finish;
+    $display("register accesses %0d, longest wait %0d cycles", bench.u_master.accesses,
+             bench.u_master.max_wait);
+    bench.finish((checked[0] > 500) && (checked[1] > 500));
   end
 
 endmodule

@@ -11,4 +11,5 @@ rtl/if/lfg_reg_if.sv
 -f rtl/code_gen/code_gen_sim.f
 -f rtl/corr_engine/corr_engine.f
 -f rtl/corr_engine/corr_engine_sim.f
+dv/tb/lfg_tb_code_gen_host.sv
 dv/tests/engine_model/tb_engine.sv

@@ -4,8 +4,6 @@ module tb_engine;
 
   localparam int unsigned MaxBursts = 1024;
   localparam int unsigned RspLimit = 32;
-  localparam int unsigned AckLimit = 64;
-  localparam int unsigned CopyWait = 64;
   localparam int unsigned IdleLimit = 4;
   localparam int unsigned StallLimit = 5000;
   localparam int unsigned ResetDelay = 20;
@@ -47,21 +45,14 @@ module tb_engine;
   lfg_burst_if burst ();
   lfg_evt_if evt ();
 
-  // No acquisition fill here
-  lfg_fill_if fill ();
-  assign fill.req_valid = 1'b0;
-  assign fill.chan = '0;
-  assign fill.active = 1'b0;
-
-  lfg_code_gen u_code_gen (
+  lfg_tb_code_gen_host u_code_gen (
       .clk    (clk),
       .rst_n  (rst_n),
-      .chip0  (chip0.generator),
-      .chip1  (chip1.generator),
-      .seek   (seek.generator),
-      .fill   (fill.generator),
-      .bank   (bank.unit),
-      .reg_bus(reg_bus.unit)
+      .chip0  (chip0),
+      .chip1  (chip1),
+      .seek   (seek),
+      .bank   (bank),
+      .reg_bus(reg_bus)
   );
 
   lfg_corr_engine #(
@@ -96,96 +87,10 @@ module tb_engine;
   int longest_gap = 0;
   int stall = 0;
 
-  // Register access
-  task automatic reg_access(input logic write, input logic [ApbAddrW-1:0] addr,
-                            input logic [31:0] wdata, input logic [3:0] strobe,
-                            output logic [31:0] rdata, output logic err);
-    int waited = 0;
-    reg_bus.req   <= 1'b1;
-    reg_bus.write <= write;
-    reg_bus.addr  <= addr;
-    reg_bus.wdata <= wdata;
-    reg_bus.wstrb <= write ? strobe : 4'h0;
-    do begin
-      @(posedge clk);
-      waited++;
-      if (waited > AckLimit) begin
-        $error("register access %05h: no ack within %0d cycles", addr, AckLimit);
-        errors++;
-        break;
-      end
-    end while (!reg_bus.ack);
-    rdata = reg_bus.rdata;
-    err   = reg_bus.err;
-    reg_bus.req <= 1'b0;
-    @(posedge clk);
-  endtask
-
-  task automatic run_setup(input string path);
-    int fd;
-    string kind;
-    logic [31:0] addr;
-    logic [31:0] data;
-    logic [3:0] strobe;
-    logic [31:0] rdata;
-    logic err;
-    fd = $fopen(path, "r");
-    if (fd == 0) $fatal(1, "cannot open %s", path);
-    while ($fscanf(
-        fd, "%s %h %h %h", kind, addr, data, strobe
-    ) == 4) begin
-      case (kind)
-        "W", "E": begin
-          reg_access(1'b1, addr[ApbAddrW-1:0], data, strobe, rdata, err);
-          if (err != (kind == "E")) begin
-            $error("setup write %05h = %08h strobe %h: err %0b, expected %0b", addr, data, strobe,
-                   err, kind == "E");
-            errors++;
-          end
-        end
-        "R": begin
-          reg_access(1'b0, addr[ApbAddrW-1:0], 32'h0, 4'h0, rdata, err);
-          if (err || rdata !== data) begin
-            $error("setup read %05h: expected %08h, seen %08h err %0b", addr, data, rdata, err);
-            errors++;
-          end
-        end
-        "F": begin
-          bank.active[addr[ChanIdxW-1:0]] <= ~bank.active[addr[ChanIdxW-1:0]];
-          bank.flip_valid <= 1'b1;
-          bank.flip_chan <= addr[ChanW-1:0];
-          @(posedge clk);
-          bank.flip_valid <= 1'b0;
-          repeat (CopyWait) @(posedge clk);
-        end
-        default: $fatal(1, "setup: unknown command %s", kind);
-      endcase
-    end
-    $fclose(fd);
-  endtask
-
-  // Model files, read one hex token at a time into plain variables
-  function automatic logic [255:0] next_hex(int fd, string what);
-    logic [255:0] value;
-    if ($fscanf(fd, "%h", value) != 1) $fatal(1, "short line in %s", what);
-    return value;
-  endfunction
-
-  function automatic code_state_t next_code_state(int fd, string what);
-    code_state_t state;
-    state.period = next_hex(fd, what);
-    state.chip = next_hex(fd, what);
-    state.sec = next_hex(fd, what);
-    state.lfsr_a = next_hex(fd, what);
-    state.lfsr_b = next_hex(fd, what);
-    state.count_a = next_hex(fd, what);
-    state.count_b = next_hex(fd, what);
-    return state;
-  endfunction
-
+  // Model files
   function automatic logic [NumSums-1:0][AccW-1:0] next_acc(int fd, string what);
     logic [NumSums-1:0][AccW-1:0] acc;
-    for (int k = 0; k < NumSums; k++) acc[k] = next_hex(fd, what);
+    for (int k = 0; k < NumSums; k++) acc[k] = u_code_gen.next_hex(fd, what);
     return acc;
   endfunction
 
@@ -204,24 +109,25 @@ module tb_engine;
         fd, "%h", index
     ) == 1) begin
       item = '{default: '0};
-      item.desc.chan = next_hex(fd, "bursts.txt");
-      item.desc.bank = next_hex(fd, "bursts.txt");
-      item.desc.block = next_hex(fd, "bursts.txt");
-      item.desc.st.car_cycles = next_hex(fd, "bursts.txt");
-      item.desc.st.car_phase = next_hex(fd, "bursts.txt");
-      item.desc.st.code_frac = next_hex(fd, "bursts.txt");
-      item.desc.st.code = next_code_state(fd, "bursts.txt");
+      item.desc.chan = u_code_gen.next_hex(fd, "bursts.txt");
+      item.desc.bank = u_code_gen.next_hex(fd, "bursts.txt");
+      item.desc.block = u_code_gen.next_hex(fd, "bursts.txt");
+      item.desc.st.car_cycles = u_code_gen.next_hex(fd, "bursts.txt");
+      item.desc.st.car_phase = u_code_gen.next_hex(fd, "bursts.txt");
+      item.desc.st.code_frac = u_code_gen.next_hex(fd, "bursts.txt");
+      item.desc.st.code = u_code_gen.next_code_state(fd, "bursts.txt");
       item.desc.st.acc = next_acc(fd, "bursts.txt");
-      item.desc.st.next_epoch = next_hex(fd, "bursts.txt");
-      item.desc.st.partial = next_hex(fd, "bursts.txt");
-      item.desc.words.car_fw = next_hex(fd, "bursts.txt");
-      item.desc.words.code_fw = next_hex(fd, "bursts.txt");
-      item.desc.spacing = next_hex(fd, "bursts.txt");
-      item.desc.boc = next_hex(fd, "bursts.txt");
-      item.desc.latch = next_hex(fd, "bursts.txt");
-      item.desc.latch_off = next_hex(fd, "bursts.txt");
-      item.advance = next_hex(fd, "bursts.txt");
-      for (int k = 0; k < WordsPerBlock; k++) item.samples[k] = next_hex(fd, "bursts.txt");
+      item.desc.st.next_epoch = u_code_gen.next_hex(fd, "bursts.txt");
+      item.desc.st.partial = u_code_gen.next_hex(fd, "bursts.txt");
+      item.desc.words.car_fw = u_code_gen.next_hex(fd, "bursts.txt");
+      item.desc.words.code_fw = u_code_gen.next_hex(fd, "bursts.txt");
+      item.desc.spacing = u_code_gen.next_hex(fd, "bursts.txt");
+      item.desc.boc = u_code_gen.next_hex(fd, "bursts.txt");
+      item.desc.latch = u_code_gen.next_hex(fd, "bursts.txt");
+      item.desc.latch_off = u_code_gen.next_hex(fd, "bursts.txt");
+      item.advance = u_code_gen.next_hex(fd, "bursts.txt");
+      for (int k = 0; k < WordsPerBlock; k++)
+      item.samples[k] = u_code_gen.next_hex(fd, "bursts.txt");
       if (index != bursts.size()) $fatal(1, "bursts.txt: burst %0d out of order", index);
       bursts.push_back(item);
     end
@@ -232,10 +138,10 @@ module tb_engine;
     while ($fscanf(
         fd, "%h", index
     ) == 1) begin
-      window.window.chips = next_hex(fd, "windows.txt");
-      window.window.wrap = next_hex(fd, "windows.txt");
-      window.window.wrap_off = next_hex(fd, "windows.txt");
-      window.window.next = next_code_state(fd, "windows.txt");
+      window.window.chips = u_code_gen.next_hex(fd, "windows.txt");
+      window.window.wrap = u_code_gen.next_hex(fd, "windows.txt");
+      window.window.wrap_off = u_code_gen.next_hex(fd, "windows.txt");
+      window.window.next = u_code_gen.next_code_state(fd, "windows.txt");
       windows.push_back(window);
     end
     $fclose(fd);
@@ -245,30 +151,30 @@ module tb_engine;
     while ($fscanf(
         fd, "%s", kind
     ) == 1) begin
-      expected.index = next_hex(fd, "events.txt");
-      expected.sample = next_hex(fd, "events.txt");
+      expected.index = u_code_gen.next_hex(fd, "events.txt");
+      expected.sample = u_code_gen.next_hex(fd, "events.txt");
       expected.evt = '0;
-      expected.evt.chan = next_hex(fd, "events.txt");
-      expected.evt.bank = next_hex(fd, "events.txt");
+      expected.evt.chan = u_code_gen.next_hex(fd, "events.txt");
+      expected.evt.bank = u_code_gen.next_hex(fd, "events.txt");
       if (kind == "D") begin
         dump_evt_t dump;
         expected.evt.kind = EVT_DUMP;
-        dump.period = next_hex(fd, "events.txt");
-        dump.partial = next_hex(fd, "events.txt");
+        dump.period = u_code_gen.next_hex(fd, "events.txt");
+        dump.partial = u_code_gen.next_hex(fd, "events.txt");
         dump.sums = next_acc(fd, "events.txt");
         expected.evt.p.dump = dump;
       end else begin
         latch_evt_t latch;
         expected.evt.kind = EVT_LATCH;
         latch = '0;
-        latch.core.epoch = next_hex(fd, "events.txt");
-        latch.core.car_cycles = next_hex(fd, "events.txt");
-        latch.core.car_phase = next_hex(fd, "events.txt");
-        latch.core.code_period = next_hex(fd, "events.txt");
-        latch.core.chip = next_hex(fd, "events.txt");
-        latch.core.code_frac = next_hex(fd, "events.txt");
-        latch.core.car_fw = next_hex(fd, "events.txt");
-        latch.core.code_fw = next_hex(fd, "events.txt");
+        latch.core.epoch = u_code_gen.next_hex(fd, "events.txt");
+        latch.core.car_cycles = u_code_gen.next_hex(fd, "events.txt");
+        latch.core.car_phase = u_code_gen.next_hex(fd, "events.txt");
+        latch.core.code_period = u_code_gen.next_hex(fd, "events.txt");
+        latch.core.chip = u_code_gen.next_hex(fd, "events.txt");
+        latch.core.code_frac = u_code_gen.next_hex(fd, "events.txt");
+        latch.core.car_fw = u_code_gen.next_hex(fd, "events.txt");
+        latch.core.code_fw = u_code_gen.next_hex(fd, "events.txt");
         expected.evt.p.latch = latch;
       end
       events.push_back(expected);
@@ -281,15 +187,15 @@ module tb_engine;
         fd, "%h", index
     ) == 1) begin
       wb = '{default: '0};
-      wb.wb.chan = next_hex(fd, "writebacks.txt");
-      wb.wb.events = next_hex(fd, "writebacks.txt");
-      wb.wb.st.car_cycles = next_hex(fd, "writebacks.txt");
-      wb.wb.st.car_phase = next_hex(fd, "writebacks.txt");
-      wb.wb.st.code_frac = next_hex(fd, "writebacks.txt");
-      wb.wb.st.code = next_code_state(fd, "writebacks.txt");
+      wb.wb.chan = u_code_gen.next_hex(fd, "writebacks.txt");
+      wb.wb.events = u_code_gen.next_hex(fd, "writebacks.txt");
+      wb.wb.st.car_cycles = u_code_gen.next_hex(fd, "writebacks.txt");
+      wb.wb.st.car_phase = u_code_gen.next_hex(fd, "writebacks.txt");
+      wb.wb.st.code_frac = u_code_gen.next_hex(fd, "writebacks.txt");
+      wb.wb.st.code = u_code_gen.next_code_state(fd, "writebacks.txt");
       wb.wb.st.acc = next_acc(fd, "writebacks.txt");
-      wb.wb.st.next_epoch = next_hex(fd, "writebacks.txt");
-      wb.wb.st.partial = next_hex(fd, "writebacks.txt");
+      wb.wb.st.next_epoch = u_code_gen.next_hex(fd, "writebacks.txt");
+      wb.wb.st.partial = u_code_gen.next_hex(fd, "writebacks.txt");
       writebacks.push_back(wb);
     end
     $fclose(fd);
@@ -587,25 +493,7 @@ module tb_engine;
   endtask
 
   initial begin
-    chip0.req_valid = 1'b0;
-    chip0.req = '0;
-    chip1.req_valid = 1'b0;
-    chip1.req = '0;
-    seek.req_valid = 1'b0;
-    seek.chan = '0;
-    seek.bank = 1'b0;
-    seek.chip = '0;
-    seek.sec = '0;
-    seek.period = '0;
-    seek.advance = '0;
-    bank.active = '0;
-    bank.flip_valid = 1'b0;
-    bank.flip_chan = '0;
-    reg_bus.req = 1'b0;
-    reg_bus.write = 1'b0;
-    reg_bus.addr = '0;
-    reg_bus.wdata = '0;
-    reg_bus.wstrb = '0;
+    u_code_gen.idle();
     burst.desc_valid = 1'b0;
     burst.desc = '0;
     burst.samples = '0;
@@ -613,7 +501,7 @@ module tb_engine;
     repeat (10) @(posedge clk);
     rst_n <= 1'b1;
     repeat (5) @(posedge clk);
-    run_setup("setup.txt");
+    u_code_gen.run_setup("setup.txt");
     reset_requested = $value$plusargs("reset_burst=%d", reset_burst);
     if (!reset_requested) reset_burst = -1;
     forever begin
@@ -644,7 +532,7 @@ module tb_engine;
       join
       if (!reset_now) break;
       core_reset();
-      run_setup("setup.txt");
+      u_code_gen.run_setup("setup.txt");
     end
     repeat (20) @(posedge clk);
     if (stall >= StallLimit) begin
@@ -669,6 +557,7 @@ module tb_engine;
       $error("the requested reset never happened");
       errors++;
     end
+    errors += u_code_gen.errors;
     $display("engine_model: %0d bursts, %0d events, %0d write-backs, %0d checks, %0d errors",
              bursts.size(), events_seen, wb_seen, checks, errors);
     if (errors == 0 && checks > 0) $display("TEST PASSED");

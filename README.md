@@ -103,7 +103,7 @@ build unless the row says otherwise.
 |---|---|---|---|
 | Engine busy, 96 channels (48 per engine, bands mixed, 1 ms, 1 kHz epochs) | 70% or less, no overrun over 20 ms | 55% on each engine, maximum lag 1 block, no overrun, over 20.7 ms of signal | `make throughput` |
 | Full search of a 1,023-chip code, 2,046 half-chip phases by 21 bins, 1 ms x 4 | 520,000 cycles or fewer | 449,122 cycles, acquisition unit on its own (test `acq_search`) | `make test` |
-| Carrier-phase RMS error, 45 dB-Hz, 10 Hz PLL, 1 ms, 2,000 epochs | 1.3 times the thermal jitter with one-bit loss (0.00467 cycles) | 0.00328 and 0.00354 cycles (0.91 and 0.99 times the jitter), seeds 1 and 2 | `make accuracy` |
+| Carrier-phase RMS error, 45 dB-Hz, 10 Hz PLL, 1 ms, 2,000 epochs | 1.3 times the thermal jitter with one-bit loss (0.00467 cycles) | 0.00328 and 0.00354 cycles (0.91 and 0.99 times the jitter), seeds 1 and 2, measured after 3,000 epochs of pull-in with the specification's third-order coefficients | `make accuracy` |
 | Isolation under change | Other channels bit-identical, no slip | Not measured: reconfiguration is not built | |
 | Core clock 450 MHz, full size, slow corner | Timing met | Met by the synthesis layout estimate with 26 ps to spare after a 111 ps margin; the ideal-clock report before repair still shows -447 ps, mostly in the loop processor | `make synth` |
 | Same, reduced build | Timing met | Met by the estimate with 13 ps to spare; ideal-clock report -260 ps | `make synth-reduced` |
@@ -165,4 +165,10 @@ Weaknesses found by review or by running the model:
   test (`top_ordering_full`) runs outside CI.
 - No throughput run has every channel at 10.23 Mchip/s.
 - The first draw of the planted-fault table was run before it was first
-  committed.
+  committed. Rows are anchored by line number, so after an RTL edit
+  `python3 dv/mutants/draw.py --reanchor` must run before `make mutants`.
+- Synthesis elaboration warns that a bit-sync histogram read in the loop
+  processor can pass the end of its 20-entry array; the logic bounds the
+  index, its width does not.
+- The code generator's fill path has no checker assertions and no planted
+  faults yet.

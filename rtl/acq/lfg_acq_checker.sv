@@ -49,7 +49,7 @@ module lfg_acq_checker
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1) unit_valid |-> unit_beats == UnitBeatsW'(2));
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (rst_n !== 1'b1) begin
       beats_left_q <= '0;
     end else if (unit_valid && unit_ready && unit_accept) begin
       beats_left_q <= 2'd2;

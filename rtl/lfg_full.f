@@ -3,14 +3,19 @@ rtl/pkg/lfg_pkg.sv
 rtl/if/lfg_bank_if.sv
 rtl/if/lfg_burst_if.sv
 rtl/if/lfg_chip_if.sv
+rtl/if/lfg_code_query_if.sv
 rtl/if/lfg_ctx_if.sv
 rtl/if/lfg_epoch_if.sv
 rtl/if/lfg_evt_if.sv
 rtl/if/lfg_fill_if.sv
+rtl/if/lfg_guard_if.sv
 rtl/if/lfg_handover_if.sv
+rtl/if/lfg_integ_if.sv
 rtl/if/lfg_latch_if.sv
+rtl/if/lfg_loop_image_if.sv
 rtl/if/lfg_loop_init_if.sv
 rtl/if/lfg_loop_upd_if.sv
+rtl/if/lfg_rcfg_seq_if.sv
 rtl/if/lfg_rec_if.sv
 rtl/if/lfg_reg_if.sv
 rtl/if/lfg_ring_rd_if.sv

@@ -265,6 +265,9 @@ module lfg_code_gen_window
   assign chip.rsp_valid = rsp_valid_q;
   assign chip.rsp       = rsp_q;
 
+  logic unused_switch;
+  assign unused_switch = ^req_q.sw;
+
   // Request and configuration
   always_ff @(posedge clk) begin
     if (chip.req_valid && chip.req_ready) begin
@@ -507,6 +510,9 @@ module lfg_code_gen_window
       rsp_q.next.lfsr_b <= next_lfsr_b_q;
       rsp_q.next.count_a <= next_count_a_q;
       rsp_q.next.count_b <= next_count_b_q;
+      rsp_q.switched <= 1'b0;
+      rsp_q.old_next <= 1'b0;
+      rsp_q.new_prev <= 1'b0;
     end
   end
 

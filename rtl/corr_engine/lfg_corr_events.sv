@@ -142,6 +142,7 @@ module lfg_corr_events
       wb_q.st.next_epoch <= consts[s7_tag].epoch_next;
       wb_q.st.partial <= slots[s7_tag].partial && !dumped;
       wb_q.events <= {1'b0, dumped} + {1'b0, latched};
+      wb_q.sw_dump <= 1'b0;
     end
   end
 

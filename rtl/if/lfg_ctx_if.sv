@@ -2,28 +2,29 @@
 interface lfg_ctx_if;
   import lfg_pkg::*;
 
-  logic                     stamp_req;
-  stamp_kind_e              stamp_kind;
-  logic        [ ChanW-1:0] stamp_chan;
-  logic                     stamp_ack;
-  logic                     stamp_err;
-  logic        [BlockW-1:0] stamp_block;
+  logic                      stamp_req;
+  stamp_kind_e               stamp_kind;
+  logic         [ ChanW-1:0] stamp_chan;
+  logic                      stamp_ack;
+  logic                      stamp_err;
+  logic         [BlockW-1:0] stamp_block;
 
-  logic                     rd_req;
-  logic        [ ChanW-1:0] rd_chan;
-  logic                     rd_valid;
-  eng_state_t               rd_state;
-  loop_words_t              rd_words;
+  logic                      rd_req;
+  logic         [ ChanW-1:0] rd_chan;
+  logic                      rd_valid;
+  eng_state_t                rd_state;
+  loop_words_t               rd_words;
+  chan_status_t              rd_status;
 
-  logic                     wr_req;
-  logic        [ ChanW-1:0] wr_chan;
-  logic                     wr_start;
-  eng_state_t               wr_state;
-  loop_words_t              wr_words;
-  logic                     wr_ack;
+  logic                      wr_req;
+  logic         [ ChanW-1:0] wr_chan;
+  logic                      wr_start;
+  eng_state_t                wr_state;
+  loop_words_t               wr_words;
+  logic                      wr_ack;
 
-  logic                     release_req;
-  logic        [ ChanW-1:0] release_chan;
+  logic                      release_req;
+  logic         [ ChanW-1:0] release_chan;
 
   modport seq(
       output stamp_req,
@@ -37,6 +38,7 @@ interface lfg_ctx_if;
       input rd_valid,
       input rd_state,
       input rd_words,
+      input rd_status,
       output wr_req,
       output wr_chan,
       output wr_start,
@@ -58,6 +60,7 @@ interface lfg_ctx_if;
       output rd_valid,
       output rd_state,
       output rd_words,
+      output rd_status,
       input wr_req,
       input wr_chan,
       input wr_start,

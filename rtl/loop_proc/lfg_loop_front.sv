@@ -346,4 +346,7 @@ module lfg_loop_front
     prompt_q <= s5_q.prompt_q;
   end
 
+  logic unused_switch;
+  assign unused_switch = ^{dump.sw, dump.rate};
+
 endmodule

@@ -72,6 +72,13 @@ package lfg_pkg;
   localparam int unsigned LockW = 4;
   localparam int unsigned SlipW = 16;
 
+  // Snapshots, restores and guarded commits
+  localparam int unsigned GuardSlots = 8;
+  localparam int unsigned GuardSlotW = 3;
+  localparam int unsigned LoopImageWords = 20;
+  localparam int unsigned LoopImageW = LoopImageWords * 32;
+  localparam int unsigned IntegLenW = 5;
+
   // Buses
   localparam int unsigned ApbAddrW = 20;
   localparam int unsigned RegW = 32;
@@ -148,18 +155,39 @@ package lfg_pkg;
     logic [ChipW-1:0]   count_b;
   } code_state_t;
 
+  // Bank switch of an armed commit. It applies to a window whose base lies in
+  // the period before the target period.
+  typedef struct packed {
+    logic               valid;
+    logic               bank;
+    logic [PeriodW-1:0] period;
+    logic [SecIdxW-1:0] sec;
+  } bank_switch_t;
+
+  typedef enum logic [1:0] {
+    RATE_SAME = 2'd0,
+    RATE_UP   = 2'd1,
+    RATE_DOWN = 2'd2
+  } rate_change_e;
+
   typedef struct packed {
     logic [ChanW-1:0]   chan;
     logic               bank;
     code_state_t        base;
     logic [WinOffW-1:0] advance;
+    bank_switch_t       sw;
   } chip_req_t;
 
+  // With switched set, chips from wrap_off on come from the new bank, and the
+  // two boundary chips serve taps that reach across the switch
   typedef struct packed {
     logic [WindowChips-1:0] chips;
     logic                   wrap;
     logic [WinOffW-1:0]     wrap_off;
     code_state_t            next;
+    logic                   switched;
+    logic                   old_next;
+    logic                   new_prev;
   } chip_window_t;
 
   // Engine-owned part of the channel context
@@ -190,6 +218,11 @@ package lfg_pkg;
     logic                      latch;
     logic [SampleInBlockW-1:0] latch_off;
     chip_window_t              window;
+    bank_switch_t              sw;
+    logic [SpacingW-1:0]       sw_spacing;
+    logic                      sw_boc;
+    logic [FreqW-1:0]          sw_code_fw;
+    rate_change_e              sw_rate;
   } burst_desc_t;
 
   typedef logic [WordsPerBlock-1:0][WordW-1:0] burst_samples_t;
@@ -198,9 +231,12 @@ package lfg_pkg;
     logic [ChanW-1:0] chan;
     eng_state_t       st;
     logic [1:0]       events;
+    logic             sw_dump;
   } burst_wb_t;
 
   typedef struct packed {
+    logic                         sw;
+    rate_change_e                 rate;
     logic [PeriodW-1:0]           period;
     logic                         partial;
     logic [NumSums-1:0][AccW-1:0] sums;
@@ -242,6 +278,24 @@ package lfg_pkg;
     logic [ChanW-1:0] chan;
     loop_words_t      words;
   } loop_upd_t;
+
+  // Channel control fields as a context read sees them
+  typedef struct packed {
+    logic [1:0] state;
+    logic       bank;
+    logic       pending;
+    logic       guard_open;
+  } chan_status_t;
+
+  typedef enum logic [1:0] {
+    RSEQ_GUARD_SNAP = 2'd0,
+    RSEQ_SOFT_SNAP  = 2'd1,
+    RSEQ_ROLLBACK   = 2'd2
+  } rseq_kind_e;
+
+  // Loop processor state of one channel without its coherent sums, as
+  // snapshots carry it
+  typedef logic [LoopImageW-1:0] loop_image_t;
 
   // Latch record on its way to the measurement unit
   typedef struct packed {

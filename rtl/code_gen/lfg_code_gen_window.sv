@@ -266,7 +266,7 @@ module lfg_code_gen_window
   assign chip.rsp       = rsp_q;
 
   logic unused_switch;
-  assign unused_switch = ^req_q.sw;
+  assign unused_switch = ^{req_q.sw, req_q.sw_rate, req_q.code_frac, req_q.code_fw, req_q.sw_code_fw};
 
   // Request and configuration
   always_ff @(posedge clk) begin
@@ -513,6 +513,7 @@ module lfg_code_gen_window
       rsp_q.switched <= 1'b0;
       rsp_q.old_next <= 1'b0;
       rsp_q.new_prev <= 1'b0;
+      rsp_q.advance <= req_q.advance;
     end
   end
 

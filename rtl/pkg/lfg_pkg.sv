@@ -171,15 +171,21 @@ package lfg_pkg;
   } rate_change_e;
 
   typedef struct packed {
-    logic [ChanW-1:0]   chan;
-    logic               bank;
-    code_state_t        base;
-    logic [WinOffW-1:0] advance;
-    bank_switch_t       sw;
+    logic [ChanW-1:0]     chan;
+    logic                 bank;
+    code_state_t          base;
+    logic [WinOffW-1:0]   advance;
+    bank_switch_t         sw;
+    rate_change_e         sw_rate;
+    logic [CodeFracW-1:0] code_frac;
+    logic [FreqW-1:0]     code_fw;
+    logic [FreqW-1:0]     sw_code_fw;
   } chip_req_t;
 
   // With switched set, chips from wrap_off on come from the new bank, and the
-  // two boundary chips serve taps that reach across the switch
+  // two boundary chips serve taps that reach across the switch. A chip-rate
+  // change moves the base by an advance that the generator works out from
+  // the two code words, and the response gives the advance it used.
   typedef struct packed {
     logic [WindowChips-1:0] chips;
     logic                   wrap;
@@ -188,6 +194,7 @@ package lfg_pkg;
     logic                   switched;
     logic                   old_next;
     logic                   new_prev;
+    logic [WinOffW-1:0]     advance;
   } chip_window_t;
 
   // Engine-owned part of the channel context

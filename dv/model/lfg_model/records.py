@@ -115,21 +115,30 @@ SNAP_GUARD = 1
 SNAP_HANDOVER = 2
 
 
-def encode_snapshot(chan, source, block, image_words, **flags):
-    """Header beat and the state image, four 32-bit words to a beat, word 0 in bits 31:0.
+SNAPSHOT_WORDS = 32
+SNAPSHOT_BEATS = 1 + SNAPSHOT_WORDS // 4
 
-    flags are the other header fields (state, bank, pending, guard_open, guard_slot), zero when left out.
-    """
+
+def encode_snapshot(chan, source, block, image_words, **flags):
+    """Header beat and the 32-word state image, four words to a beat, word 4k + j in bits 32j + 31:32j of beat k + 1.
+
+    A shorter image is padded with zero words. flags are the other header fields (state, bank, pending,
+    guard_open, guard_slot), zero when left out."""
+    if len(image_words) > SNAPSHOT_WORDS:
+        raise ValueError(f"state image of {len(image_words)} words")
+    words = list(image_words) + [0] * (SNAPSHOT_WORDS - len(image_words))
     beats = SNAPSHOT_HEADER.encode(chan=chan, source=source, block=block, **flags)
-    for start in range(0, len(image_words), 4):
+    for start in range(0, SNAPSHOT_WORDS, 4):
         beat = 0
-        for index, word in enumerate(image_words[start:start + 4]):
+        for index, word in enumerate(words[start:start + 4]):
             beat |= (word & 0xFFFFFFFF) << (32 * index)
         beats.append(beat)
     return beats
 
 
 def decode_snapshot(beats):
+    if len(beats) != SNAPSHOT_BEATS:
+        raise ValueError(f"snapshot record of {len(beats)} beats")
     header = SNAPSHOT_HEADER.decode(beats[:1])
     words = []
     for beat in beats[1:]:

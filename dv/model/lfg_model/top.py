@@ -83,6 +83,7 @@ class Chain:
         result = ChannelRun(plan, next_epoch)
         final = last_block if plan.stop_block is None else min(last_block, plan.stop_block - 1)
         for block in range(plan.block, final + 1):
+            state, car_fw, code_fw = self.at_block(plan, block, state, car_fw, code_fw)
             tick = self.grid.tick(state.next_epoch)
             latch = (tick >> 9) == (block & BLOCK_MASK)
             if block_before(tick >> 9, block & BLOCK_MASK):
@@ -109,6 +110,10 @@ class Chain:
                                       f"{event.code_period} {event.chip} {event.code_frac:x}")
             result.last_block = block
         return result
+
+    def at_block(self, plan, block, state, car_fw, code_fw):
+        """Context and loop words at the start of a block, where a subclass places its requests."""
+        return state, car_fw, code_fw
 
     def epoch_units(self, last_index, drops=0, first_index=None):
         """Expected epoch units up to last_index, in order; stops at the first one that is not complete."""

@@ -53,7 +53,8 @@ def test_acquisition_and_snapshot():
     snap = encode_snapshot(5, 1, (1 << 39) - 1, list(range(8)))
     assert snap[0] == 0x2 | (5 << 8) | (1 << 16) | (((1 << 39) - 1) << 24)
     assert snap[1] == (3 << 96) | (2 << 64) | (1 << 32)
-    assert decode_snapshot(snap)["image"] == list(range(8))
+    assert len(snap) == 9 and snap[3:] == [0] * 6
+    assert decode_snapshot(snap)["image"] == list(range(8)) + [0] * 24
 
 
 def test_register_addresses():
@@ -78,14 +79,18 @@ def test_acquisition_peak_count_and_snapshot_number():
 
 
 def test_snapshot_header_fields():
-    beats = encode_snapshot(95, 2, (1 << 39) - 1, [0] * 12, state=2, bank=1, pending=1, guard_open=1,
+    beats = encode_snapshot(95, 2, (1 << 39) - 1, [0] * 32, state=2, bank=1, pending=1, guard_open=1,
                             guard_slot=7)
     assert beats[0] == (0x2 | (2 << 4) | (1 << 7) | (95 << 8) | (1 << 15) | (2 << 16) | (1 << 18) | (7 << 20)
                         | (((1 << 39) - 1) << 24))
-    assert len(beats) == 4
+    assert len(beats) == 9
     header = decode_snapshot(beats)
     assert (header["state"], header["bank"], header["guard_slot"], header["block"]) == (2, 1, 7, (1 << 39) - 1)
     with pytest.raises(ValueError):
         decode_snapshot([beats[0] | (1 << 63)] + beats[1:])
     with pytest.raises(ValueError):
         encode_snapshot(0, 0, 1 << 39, [])
+    with pytest.raises(ValueError):
+        encode_snapshot(0, 0, 0, [0] * 33)
+    with pytest.raises(ValueError):
+        decode_snapshot(beats[:4])

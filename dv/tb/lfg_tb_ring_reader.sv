@@ -16,7 +16,7 @@ module lfg_tb_ring_reader #(
   localparam int unsigned RegWrPtr = RingRegBase + 'h0c;
   localparam int unsigned RegRdPtr = RingRegBase + 'h10;
   localparam int unsigned RegCtrl = RingRegBase + 'h14;
-  localparam int unsigned SnapImageBeats = 3;
+  localparam int unsigned SnapImageBeats = 8;
 
   longint unsigned base = 0;
   int unsigned size = 0;

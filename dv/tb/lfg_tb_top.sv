@@ -198,6 +198,10 @@ module lfg_tb_top;
 
   lfg_tb_rec_check obs_check ();
 
+  lfg_tb_ring_reader #(.Ring(RING_SNAP)) snap_ring (.clk(clk));
+
+  lfg_tb_snap_check snap_check ();
+
   lfg_tb_scoreboard board (.clk(clk));
 
   lfg_tb_trace trace (.clk(clk));
@@ -642,6 +646,130 @@ module lfg_tb_top;
     end
   endtask
 
+  // Snapshot ring polling, records against the model's candidates
+  bit snap_polling = 1'b0;
+  semaphore snap_lock = new(1);
+
+  // The background poll and the script's waits share one reader, so they take turns
+  task automatic poll_snapshots();
+    int unsigned new_units;
+    int unsigned failures_before;
+    logic [AxiDataW-1:0] unit[$];
+    snap_lock.get();
+    failures_before = snap_ring.failures;
+    snap_ring.poll(new_units);
+    if (snap_ring.failures != failures_before) begin
+      board.fail($sformatf("snapshot ring framing: %0d failures", snap_ring.failures - failures_before));
+    end
+    while (snap_ring.units_pending() != 0) begin
+      snap_ring.take(unit);
+      if (unit[0][3:0] != REC_SNAP) begin
+        board.fail($sformatf("unit of type %0h in the snapshot ring", unit[0][3:0]));
+        continue;
+      end
+      snap_check.check_record(unit);
+    end
+    snap_lock.put();
+  endtask
+
+  initial begin
+    forever begin
+      repeat (poll_interval) @(posedge clk);
+      if (snap_polling && rst_n) poll_snapshots();
+    end
+  end
+
+  task automatic wait_snapshots(input int unsigned count, input longint unsigned limit_cycles);
+    longint unsigned waited = 0;
+    poll_snapshots();
+    while (snap_check.arrived() < count && waited < limit_cycles) begin
+      repeat (1000) @(posedge clk);
+      waited += 1000;
+      poll_snapshots();
+    end
+    if (snap_check.arrived() < count) begin
+      board.fail($sformatf(
+                 "%0d of %0d snapshot records arrived in %0d cycles",
+                 snap_check.arrived(),
+                 count,
+                 limit_cycles
+                 ));
+    end else begin
+      board.note($sformatf("%0d snapshot records match the model", snap_check.arrived()));
+    end
+  endtask
+
+  // Every request the model has arriving arrived, and the rest are the ring's drops
+  task automatic end_snapshots(input int unsigned drops);
+    bit [RegW-1:0] counted;
+    poll_snapshots();
+    apb.read('h300 + 'h40 * RING_SNAP + 'h20, counted);
+    if (snap_check.missing() != 0) begin
+      board.fail($sformatf("%0d snapshot records never arrived", snap_check.missing()));
+    end
+    if (snap_check.expected_drops() != drops || counted != drops) begin
+      board.fail($sformatf(
+                 "snapshot ring DROPS %0d, the model drops %0d of %0d requests",
+                 counted,
+                 snap_check.expected_drops(),
+                 drops
+                 ));
+    end
+    board.note($sformatf(
+               "snapshot records: %0d arrived, %0d dropped and counted, %0d checked",
+               snap_check.arrived(),
+               counted,
+               snap_check.checked
+               ));
+  endtask
+
+  // The channel's stamp equals the block of the record of a request
+  task automatic check_stamp(input int unsigned request, input int unsigned chan);
+    bit [RegW-1:0] low;
+    bit [RegW-1:0] high;
+    longint unsigned stamp;
+    apb.read('h10000 + 'h100 * chan + 'h08, low);
+    apb.read('h10000 + 'h100 * chan + 'h0c, high);
+    stamp = {high[6:0], low};
+    if (snap_check.block_of(request) < 0 || stamp != longint'(snap_check.block_of(request))) begin
+      board.fail($sformatf(
+                 "channel %0d stamp %0d, record of request %0d has B_eff %0d",
+                 chan,
+                 stamp,
+                 request,
+                 snap_check.block_of(request)
+                 ));
+    end
+  endtask
+
+  // Cycles from the acceptance of the search command to the acquisition
+  // interrupt, which ACQ_ENABLE bit 0 must route from the done bit
+  task automatic acq_speed(input longint unsigned target, input longint unsigned limit_cycles);
+    localparam int unsigned RegAcqCmd = 'h600;
+    localparam int unsigned RegAcqCycles = 'h658;
+    longint unsigned start = 0;
+    longint unsigned stop;
+    bit [RegW-1:0] counted;
+    if (irq_acq !== 1'b0) board.fail("acquisition interrupt high before the search");
+    fork
+      apb.write(RegAcqCmd, 32'h2);
+      begin
+        do @(posedge clk); while (!(psel && penable && pready && pwrite && paddr == RegAcqCmd));
+        start = core_cycles;
+      end
+    join
+    while (irq_acq !== 1'b1 && core_cycles - start < limit_cycles) @(posedge clk);
+    stop = core_cycles;
+    apb.read(RegAcqCycles, counted);
+    $display("acquisition speed: %0d core cycles from the search command to the interrupt, CYCLES %0d, target %0d",
+             stop - start, counted, target);
+    if (irq_acq !== 1'b1) begin
+      board.fail($sformatf("no acquisition interrupt within %0d cycles", limit_cycles));
+    end else if (stop - start > target || counted > target) begin
+      board.fail($sformatf("search took %0d cycles (CYCLES %0d), above %0d", stop - start, counted, target));
+    end
+  endtask
+
   task automatic run_script(input string path);
     int file;
     string line;
@@ -651,6 +779,7 @@ module lfg_tb_top;
     void'($value$plusargs("CASE_DIR=%s", dir));
     front_end.load(dir);
     obs_check.load({dir, "/expect.txt"});
+    snap_check.load({dir, "/snap_expect.txt"});
     file = $fopen({dir, "/", path}, "r");
     if (file == 0) $fatal(1, "cannot open script %s/%s", dir, path);
     while ($fgets(
@@ -719,6 +848,16 @@ module lfg_tb_top;
           void'($sscanf(line, "%s %h %h %h", command, beat0, beat1, a));
           check_acq_unit(beat0, beat1, a);
         end
+
+        // Snapshot ring, snapshot records and acquisition timing
+        "SO": begin
+          snap_ring.setup(a, int'(b));
+          snap_polling = 1'b1;
+        end
+        "SW": wait_snapshots(int'(a), b);
+        "SE": end_snapshots(int'(a));
+        "SK": check_stamp(int'(a), int'(b));
+        "AS": acq_speed(a, b);
         default: board.fail($sformatf("script line %0d not understood: %s", line_number, line));
       endcase
     end

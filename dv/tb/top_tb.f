@@ -29,6 +29,7 @@ dv/tb/lfg_tb_resets.sv
 dv/tb/lfg_tb_watchdog.sv
 dv/tb/lfg_tb_ring_reader.sv
 dv/tb/lfg_tb_rec_check.sv
+dv/tb/lfg_tb_snap_check.sv
 dv/tb/lfg_tb_scoreboard.sv
 dv/tb/lfg_tb_trace.sv
 dv/tb/lfg_tb_top.sv

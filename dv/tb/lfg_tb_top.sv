@@ -742,6 +742,29 @@ module lfg_tb_top;
     end
   endtask
 
+  // A sequencer request that must fail with the given SEQ_STATUS cause
+  task automatic sequencer_refused(input int unsigned chan, input int unsigned kind,
+                                   input int unsigned cause);
+    bit [RegW-1:0] status;
+    apb.write(RegSnapStatus, (1 << SnapDone) | (1 << SnapFailed));
+    apb.write(RegSeqCmd, chan | (kind << 8));
+    do begin
+      repeat (16) @(posedge clk);
+      apb.read(RegSnapStatus, status);
+    end while (!status[SnapDone] && !status[SnapFailed]);
+    apb.read(RegSeqStatus, status);
+    board.note($sformatf("sequencer: channel %0d kind %0d status 0x%08h", chan, kind, status));
+    if (!status[1] || status[4:2] != cause || status[22:16] != chan) begin
+      board.fail($sformatf(
+                 "request of kind %0d for channel %0d ended with SEQ_STATUS 0x%08h, expected cause %0d",
+                 kind,
+                 chan,
+                 status,
+                 cause
+                 ));
+    end
+  endtask
+
   // Cycles from the acceptance of the search command to the acquisition
   // interrupt, which ACQ_ENABLE bit 0 must route from the done bit
   task automatic acq_speed(input longint unsigned target, input longint unsigned limit_cycles);
@@ -858,6 +881,7 @@ module lfg_tb_top;
         "SE": end_snapshots(int'(a));
         "SK": check_stamp(int'(a), int'(b));
         "AS": acq_speed(a, b);
+        "SR": sequencer_refused(int'(a), int'(b), int'(c));
         default: board.fail($sformatf("script line %0d not understood: %s", line_number, line));
       endcase
     end

@@ -1,0 +1,86 @@
+#!/usr/bin/env python3
+"""A restore while the other engine migrates the channel. Software commits an engine change, a restore asked
+while the commit is pending is refused (cause 1), and once the commit has completed the restore acts at its
+own B_eff on the new engine. Records of the migrated channel and a bystander against the model."""
+
+import sys
+from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).resolve().parent.parent))
+
+from top_scenario import EpochGrid, Script, arguments, make_samples, milliseconds_for, plan_channel, regs  # noqa: E402
+from snap_scenario import (OBS_RING_BASE, SNAP_RING_BASE, SNAP_RING_SIZE, Requests, Restore,  # noqa: E402
+                           restore_at, run_model, save_expected, snapshot_now, wait_all, write_image)
+
+from lfg_model.snapshot import Migrate  # noqa: E402
+
+CHANNEL = 21
+BYSTANDER = 22
+SNAP_BLOCK = 600
+COMMIT_BLOCK = 900
+RESTORE_BLOCK = 1200
+CMD_COMMIT = 1 << 1
+COMMIT_DONE = 1 << 11
+CAUSE_REFUSED = 1
+NEW_ENGINE = 1
+COMMITTED_BANK = 0
+
+
+def main():
+    args = arguments()
+    grid = EpochGrid(first=45000, period=40920)
+    words, truth = make_samples(args.out, args.seed, milliseconds_for(grid, args.epochs))
+    plans = [
+        plan_channel(truth, "L1CA-A", chan=CHANNEL, engine=0, block=8),
+        plan_channel(truth, "L1CA-B", chan=BYSTANDER, engine=1, block=10),
+    ]
+    if grid.tick(grid.first_index + args.epochs - 1) < 512 * (RESTORE_BLOCK + 400):
+        sys.exit("scenario error: too few epochs after the restore")
+
+    requests = Requests()
+    requests.add(CHANNEL, (SNAP_BLOCK, SNAP_BLOCK + 1))
+    requests.add(CHANNEL, (RESTORE_BLOCK + 2, RESTORE_BLOCK + 3), bank=COMMITTED_BANK)
+    changes = [Migrate(CHANNEL, COMMIT_BLOCK), Restore(CHANNEL, RESTORE_BLOCK, snapshot=(CHANNEL, SNAP_BLOCK))]
+    last_index = grid.first_index + args.epochs - 1
+    chain, units, span = run_model(words, truth, grid, plans, requests, changes, last_index)
+    save_expected(args.out, chain, units, requests)
+    switch = chain.switch_period[CHANNEL]
+
+    script = Script()
+    script.add("I")
+    script.add("O", OBS_RING_BASE, 0x1_0000)
+    script.add("SO", SNAP_RING_BASE, SNAP_RING_SIZE)
+    script.grid(grid)
+    for plan in plans:
+        script.program_channel(plan)
+    for plan in sorted(plans, key=lambda item: item.block):
+        script.restore_slot(plan.image)
+        script.start(plan, chain.runs[plan.chan].next_epoch)
+    snapshot_now(script, CHANNEL, SNAP_BLOCK)
+    script.add("SW", 1, 20000)
+
+    script.note(f"engine change of channel {CHANNEL} stamped for block {COMMIT_BLOCK}, target period {switch}")
+    plan = plans[0]
+    script.write(regs.channel(CHANNEL, regs.CFG), regs.sched_cfg(plan.band, NEW_ENGINE, plan.mode))
+    script.add("B", COMMIT_BLOCK - 1, 1, 5)
+    script.write(regs.channel(CHANNEL, regs.CMD), CMD_COMMIT)
+    script.read(regs.channel(CHANNEL, regs.STAMP_LO), COMMIT_BLOCK)
+    write_image(script, chain.images[(CHANNEL, SNAP_BLOCK)])
+    script.note("restore while the commit is pending")
+    script.add("SR", CHANNEL, 1, CAUSE_REFUSED)
+    script.add("J", regs.channel(CHANNEL, regs.STATUS), COMMIT_DONE, COMMIT_DONE, 1_500_000)
+    script.read(regs.channel(CHANNEL, regs.STATUS), 2 | (NEW_ENGINE << 4), 0x3F)
+
+    script.note(f"restore on the new engine at block {RESTORE_BLOCK}")
+    restore_at(script, chain, CHANNEL, RESTORE_BLOCK, chain.images[(CHANNEL, SNAP_BLOCK)])
+    snapshot_now(script, CHANNEL, RESTORE_BLOCK + 2)
+    script.add("SW", 2, 40000)
+    wait_all(script, span)
+    script.add("SE", 0)
+    script.read(regs.channel(CHANNEL, regs.STATUS), 2 | (NEW_ENGINE << 4), 0x073F)
+    script.save(args.out / "script.txt")
+    print(f"scenario: commit at block {COMMIT_BLOCK}, switch at period {switch}, restore at block {RESTORE_BLOCK}")
+
+
+if __name__ == "__main__":
+    main()

@@ -103,6 +103,9 @@ State per channel
    * - ``cn0``
      - 16
      - Last C/N0 estimate, dB-Hz times 256
+   * - ``last_car``, ``last_code``
+     - 32, 32
+     - Carrier and code words of the channel's last loop update or loop init
 
 A channel that was never initialized since reset reads as all zeros.
 
@@ -475,17 +478,102 @@ integration, ``cn0``, the four lock flags and ``slips``, all as left by the
 channel's earlier events. A dump and a latch on the same sample are seen in
 that order, so the latch includes that dump.
 
-Loop init and snapshots
-~~~~~~~~~~~~~~~~~~~~~~~
+Loop init
+~~~~~~~~~
 
-A loop init for channel c with words (car_fw, code_fw) sets
-``F = car_fw * 2^8``, ``C = code_fw * 2^8``, ``base = car_fw``, ``pli = 16384``
-and clears every other field. The first dump after a start or restore is
-partial, so the loops restart on the first whole integration.
+A loop init for channel c with words (car_fw, code_fw) and ``full`` clear
+sets ``F = car_fw * 2^8``, ``C = code_fw * 2^8``, ``base = car_fw``,
+``pli = 16384``, ``last_car = car_fw`` and ``last_code = code_fw``, and
+clears every other field. With ``full`` set the loop state comes from the
+image instead, as the next subsection states. The first dump after a start
+or restore is partial, so the loops restart on the first whole integration.
 
-The loop state image carried in the restore slot and in snapshot records is
-the pair of words alone, which the channel state image already holds. A
-restore or rollback rebuilds the integrators from them through the loop
-init. The rate integrator, the sums, lock state, bit sync and C/N0 start from
-zero again, so a restored channel reports no phase lock until its indicator
-settles.
+Loop state image
+~~~~~~~~~~~~~~~~
+
+The loop state image carries a channel's loop state through a snapshot and
+back in through a restore or rollback. It holds every field of the state
+table except the coherent sums (``acc``, ``cnt``, ``acc_ok``) and the last
+words, which the carrier and code words of the state image already hold. In
+the restore slot and in snapshot records the image takes words 12 to 31 of
+the state image, and in ``loop_image_t`` word 12 + i occupies bits
+32 i + 31 to 32 i. Signed fields keep their two's complement bits, and the
+lock flags sit as in latch records. Bits not listed read as zero and are
+ignored by a load.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+   * - 12
+     - 31:0
+     - ``F`` bits 31:0
+   * - 13
+     - 31:0
+     - ``R`` bits 31:0
+   * - 14
+     - 31:0
+     - ``C`` bits 31:0
+   * - 15
+     - 7:0, 15:8, 23:16, 31:24
+     - ``F``, ``R`` and ``C`` bits 39:32, and ``n``
+   * - 16
+     - 31:0
+     - ``base``
+   * - 17
+     - 15:0, 31:16
+     - ``pli`` and ``cn0``
+   * - 18
+     - 15:0, 19:16, 24:20, 25
+     - ``slips``, ``sp_cnt``, ``bs_phase`` and ``bs_found``
+   * - 18
+     - 26, 27, 28
+     - Phase lock, signal present and side peak (``lock``)
+   * - 18
+     - 29, 30, 31
+     - ``last_bank``, ``sign`` and ``sign_ok``
+   * - 19
+     - 15:0, 31:16
+     - ``prev_i`` and ``prev_q``
+   * - 20
+     - 23:0, 24
+     - ``prompt_i`` and ``prev_ok``
+   * - 21
+     - 23:0
+     - ``prompt_q``
+   * - 22
+     - 23:0, 31:24
+     - ``s2`` and ``s4`` bits 39:32
+   * - 23
+     - 31:0
+     - ``s4`` bits 31:0
+   * - 24 to 28
+     - 8 i + 7 to 8 i
+     - ``hist[4 j + i]`` in word 24 + j, for i = 0 to 3
+   * - 29 to 31
+     -
+     - Zero
+
+An image read (``lfg_loop_image_if``) returns the fields as they stand after
+the channel's last retired event. The sequencer asks only for a channel
+with no event queued or in the pipeline, so the image is that of the start
+of the snapshot's block. The read takes the init's path through the
+pipeline and ``valid`` pulses in its retire cycle. A channel never
+initialized since reset reads as all zeros.
+
+A loop init with ``full`` set loads every image field except ``prev_ok`` and
+``sign_ok``, which it clears together with ``acc``, ``cnt`` and ``acc_ok``.
+``last_car`` and ``last_code`` come from the init words, as without
+``full``. The history flags are cleared because the restored channel
+resumes at another sample than the one the image was taken at, and the
+first dump after it is partial: the first whole integration then runs with
+``e_f = 0``, and bit sync compares no sign across the gap. The integrators,
+the phase-lock indicator and lock flags, the side-peak counter, the slip
+count, bit sync, the open C/N0 window and the last prompt carry on from the
+image, so a restored channel reports phase lock at once and its slip count
+continues. For example, a rollback loads the guard image, and its first
+complete integration runs the old bank's loops from the integrators that
+the snapshot held, with no FLL term.
+

@@ -25,3 +25,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/if/*.sv"
 // from earlier ones; Verilator cannot order the fields separately, but there
 // is no combinational loop (the synthesis elaboration finds none)
 lint_off -rule UNOPTFLAT -file "*rtl/corr_engine/lfg_corr_engine.sv" -match "*setup_const*"
+
+// The loop image functions take only their own fields from the image and the
+// state records
+lint_off -rule UNUSEDSIGNAL -file "*rtl/loop_proc/lfg_loop_pkg.sv" -match "*function variable*"

@@ -1,28 +1,31 @@
 // Loop configuration banks: APB access to the shadow bank and copy-forward
 //
 // Each bank entry is split over two RAMs, one read when an event issues and
-// one read just before the filters. A small sequencer serves the register bus
-// and the copy-forward that follows a bank flip, borrowing a read port only
-// in a cycle the pipeline leaves free. Entries never written since reset read
-// as the reset values, so the RAMs need no clearing.
+// one read just before the filters. A small sequencer serves the register bus,
+// the copy-forward and the integration query of a commit, borrowing a read
+// port only in a cycle the pipeline leaves free. Entries never written since
+// reset read as the reset values, so the RAMs need no clearing.
 module lfg_loop_cfg
   import lfg_pkg::*;
   import lfg_loop_pkg::*;
 (
-    input  logic                              clk,
-    input  logic                              rst_n,
-           lfg_reg_if.unit                    reg_bus,
-           lfg_bank_if.unit                   bank,
-    input  logic            [NumChannels-1:0] chan_active,
-    input  logic                              pipe_a_req,
-    input  logic                              pipe_a_bank,
-    input  logic            [   ChanIdxW-1:0] pipe_a_chan,
-    output cfg_a_t                            cfg_a,
-    output logic                              a_port_busy,
-    input  logic                              pipe_b_req,
-    input  logic                              pipe_b_bank,
-    input  logic            [   ChanIdxW-1:0] pipe_b_chan,
-    output cfg_b_t                            cfg_b
+    input  logic                               clk,
+    input  logic                               rst_n,
+           lfg_reg_if.unit                     reg_bus,
+           lfg_bank_if.unit                    bank,
+    input  logic             [NumChannels-1:0] chan_active,
+    input  logic                               pipe_a_req,
+    input  logic                               pipe_a_bank,
+    input  logic             [   ChanIdxW-1:0] pipe_a_chan,
+    output cfg_a_t                             cfg_a,
+    output logic                               a_port_busy,
+    input  logic                               pipe_b_req,
+    input  logic                               pipe_b_bank,
+    input  logic             [   ChanIdxW-1:0] pipe_b_chan,
+    output cfg_b_t                             cfg_b,
+           lfg_integ_if.loop                   integ,
+    input  logic                               integ_bs_found,
+    input  logic             [            4:0] integ_bs_phase
 );
 
   localparam int unsigned Entries = 2 * NumChannels;
@@ -48,15 +51,28 @@ module lfg_loop_cfg
     REG_BS_THR     = 5'd15
   } reg_idx_e;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     CFG_IDLE,
     CFG_COPY_READ,
     CFG_COPY_WRITE,
     CFG_ACCESS_READ,
     CFG_ACCESS_DONE,
     CFG_ACK_ERROR,
-    CFG_GAP
+    CFG_GAP,
+    CFG_INTEG_ACTIVE,
+    CFG_INTEG_SHADOW,
+    CFG_INTEG_DONE
   } cfg_state_e;
+
+  function automatic logic chan_bit(input logic [NumChannels-1:0] flags,
+                                    input logic [ChanW-1:0] chan);
+    logic result;
+    result = 1'b0;
+    for (int c = 0; c < NumChannels; c++) begin
+      if (chan == ChanW'(c)) result = flags[c];
+    end
+    return result;
+  endfunction
 
   function automatic logic [EntryW-1:0] entry(input logic which, input logic [ChanIdxW-1:0] chan);
     return which ? EntryW'(chan) + EntryW'(NumChannels) : EntryW'(chan);
@@ -123,6 +139,16 @@ module lfg_loop_cfg
       REG_BS_THR: return word[7:0] != 8'd0;
       default: return 1'b1;
     endcase
+  endfunction
+
+  function automatic logic entry_bit(input logic [2*NumChannels-1:0] flags,
+                                     input logic [$clog2(2*NumChannels)-1:0] index);
+    logic result;
+    result = 1'b0;
+    for (int e = 0; e < 2 * NumChannels; e++) begin
+      if (index == ($clog2(2 * NumChannels))'(e)) result = flags[e];
+    end
+    return result;
   endfunction
 
   // Register fields
@@ -198,7 +224,15 @@ module lfg_loop_cfg
       CFG_COPY_READ: begin
         seq_a_read = !pipe_b_req;
         seq_b_read = !pipe_b_req;
-        seq_addr   = entry(bank.active[ChanIdxW'(chan_q)], ChanIdxW'(chan_q));
+        seq_addr   = entry(chan_bit(bank.active, chan_q), ChanIdxW'(chan_q));
+      end
+      CFG_INTEG_ACTIVE: begin
+        seq_a_read = 1'b1;
+        seq_addr   = entry(chan_bit(bank.active, chan_q), ChanIdxW'(chan_q));
+      end
+      CFG_INTEG_SHADOW: begin
+        seq_a_read = 1'b1;
+        seq_addr   = entry(!chan_bit(bank.active, chan_q), ChanIdxW'(chan_q));
       end
       CFG_ACCESS_READ: begin
         seq_a_read = in_a(idx_q);
@@ -206,6 +240,9 @@ module lfg_loop_cfg
       end
       default: ;
     endcase
+  end
+
+  always_comb begin
     a_port_busy = seq_a_read;
     a_rd_en = seq_a_read || pipe_a_req;
     a_rd_addr = seq_a_read ? seq_addr : entry(pipe_a_bank, pipe_a_chan);
@@ -217,8 +254,8 @@ module lfg_loop_cfg
   assign cfg_b = read_valid_b_q ? b_rd_data : CfgBReset;
 
   always_ff @(posedge clk) begin
-    if (a_rd_en) read_valid_a_q <= valid_a_q[a_rd_addr];
-    if (b_rd_en) read_valid_b_q <= valid_b_q[b_rd_addr];
+    if (a_rd_en) read_valid_a_q <= entry_bit(valid_a_q, a_rd_addr);
+    if (b_rd_en) read_valid_b_q <= entry_bit(valid_b_q, b_rd_addr);
   end
 
   // Access result
@@ -236,8 +273,10 @@ module lfg_loop_cfg
     end
     current_word = read_reg(idx_q, cfg_a, cfg_b);
     merged_word = (current_word & ~strobe_mask) | (reg_bus.wdata & strobe_mask);
-    write_blocked = pending_q[ChanIdxW'(chan_q)] || (bank.flip_valid && (bank.flip_chan == chan_q))
-        || (bank.active[ChanIdxW'(chan_q)] == shadow_q);
+    write_blocked = chan_bit(pending_q, chan_q) || chan_bit(bank.lock, chan_q) ||
+        (bank.copy_valid && (bank.copy_chan == chan_q)) ||
+        (bank.flip_valid && (bank.flip_chan == chan_q)) ||
+        (chan_bit(bank.active, chan_q) == shadow_q);
     write_ok = reg_bus.write && !write_blocked && legal(idx_q, merged_word);
 
     new_a = cfg_a;
@@ -289,7 +328,7 @@ module lfg_loop_cfg
     if (state_q == CFG_COPY_WRITE) begin
       a_wr_en   = 1'b1;
       b_wr_en   = 1'b1;
-      a_wr_addr = entry(!bank.active[ChanIdxW'(chan_q)], ChanIdxW'(chan_q));
+      a_wr_addr = entry(!chan_bit(bank.active, chan_q), ChanIdxW'(chan_q));
       b_wr_addr = a_wr_addr;
       a_wr_data = a_rd_data;
       b_wr_data = b_rd_data;
@@ -320,10 +359,13 @@ module lfg_loop_cfg
           if (copy_found) begin
             chan_q  <= copy_chan;
             state_q <= CFG_COPY_READ;
+          end else if (integ.req) begin
+            chan_q  <= integ.chan;
+            state_q <= (32'(integ.chan) < NumChannels) ? CFG_INTEG_ACTIVE : CFG_INTEG_DONE;
           end else if (reg_bus.req) begin
             chan_q <= req_chan;
             idx_q <= req_idx;
-            shadow_q <= !bank.active[ChanIdxW'(req_chan)];
+            shadow_q <= !chan_bit(bank.active, req_chan);
             state_q <= req_bad ? CFG_ACK_ERROR : CFG_ACCESS_READ;
           end
         end
@@ -346,6 +388,9 @@ module lfg_loop_cfg
           if (b_wr_en) valid_b_q[b_wr_addr] <= 1'b1;
           state_q <= CFG_GAP;
         end
+        CFG_INTEG_ACTIVE: state_q <= CFG_INTEG_SHADOW;
+        CFG_INTEG_SHADOW: state_q <= CFG_INTEG_DONE;
+        CFG_INTEG_DONE: state_q <= CFG_GAP;
         CFG_ACK_ERROR: begin
           ack_q   <= 1'b1;
           err_q   <= 1'b1;
@@ -354,13 +399,50 @@ module lfg_loop_cfg
         default: state_q <= CFG_IDLE;
       endcase
 
-      // Flips set a copy; the copy write clears it
+      // A copy request sets a copy; the copy write clears it
       if (state_q == CFG_COPY_WRITE) begin
         pending_q[ChanIdxW'(chan_q)] <= 1'b0;
       end
-      if (bank.flip_valid && (32'(bank.flip_chan) < NumChannels)) begin
-        pending_q[ChanIdxW'(bank.flip_chan)] <= 1'b1;
+      if (bank.copy_valid && (32'(bank.copy_chan) < NumChannels)) begin
+        pending_q[ChanIdxW'(bank.copy_chan)] <= 1'b1;
       end
+    end
+  end
+
+  // Integration query: the active entry is read first and held
+  bit_src_e                integ_src_q;
+  logic     [LenCodeW-1:0] integ_len_q;
+  logic     [        31:0] integ_start_q;
+  logic                    integ_found;
+  logic                    active_sync;
+  logic                    shadow_sync;
+
+  always_ff @(posedge clk) begin
+    if (state_q == CFG_INTEG_SHADOW) begin
+      integ_src_q   <= cfg_a.loop.bit_src;
+      integ_len_q   <= cfg_a.loop.int_len;
+      integ_start_q <= cfg_a.bit_start;
+    end
+  end
+
+  assign integ_found = integ_bs_found && (32'(chan_q) < NumChannels);
+  assign active_sync = (integ_src_q == BIT_SYNC) && !integ_found;
+  assign shadow_sync = (cfg_a.loop.bit_src == BIT_SYNC) && !integ_found;
+
+  always_comb begin
+    integ.ack = (state_q == CFG_INTEG_DONE);
+    integ.bit_start = '0;
+    integ.len_old = active_sync ? IntegLenW'(1) : IntegLenW'(len_periods(integ_len_q));
+    integ.len_new = shadow_sync ? IntegLenW'(1) : IntegLenW'(len_periods(cfg_a.loop.int_len));
+    case (integ_src_q)
+      BIT_SOFTWARE: integ.bit_start = integ_start_q;
+      BIT_SYNC: integ.bit_start = integ_found ? PeriodW'(integ_bs_phase) : '0;
+      default: ;
+    endcase
+    if (32'(chan_q) >= NumChannels) begin
+      integ.bit_start = '0;
+      integ.len_old   = IntegLenW'(1);
+      integ.len_new   = IntegLenW'(1);
     end
   end
 

@@ -4,28 +4,34 @@
 // integrators are updated with their 40-bit adds split over two stages each.
 // The carrier word comes from the frequency integrator plus the proportional
 // term, and the code word from the code integrator plus the carrier aiding and
-// the DLL proportional term. Nineteen stages, state passes unchanged for an
-// event that did not complete an integration.
+// the DLL proportional term. A switch dump that changes the chip rate also
+// scales the code integrator and the code word by ten or a tenth, and the last
+// four stages convert the word. State passes unchanged for an event that did
+// not complete an integration.
 module lfg_loop_filter
   import lfg_pkg::*;
   import lfg_loop_pkg::*;
 (
-    input  logic                   clk,
-    input  logic                   complete,
-    input  logic      [       1:0] order,
-    input  logic      [  ErrW-1:0] err_phase,
-    input  logic      [  ErrW-1:0] err_freq,
-    input  logic      [  ErrW-1:0] err_code,
-    input  gain_cfg_t              cfg,
-    input  logic      [IntegW-1:0] freq,
-    input  logic      [IntegW-1:0] rate,
-    input  logic      [IntegW-1:0] code,
-    input  logic      [ FreqW-1:0] base,
-    output logic      [IntegW-1:0] freq_next,
-    output logic      [IntegW-1:0] rate_next,
-    output logic      [IntegW-1:0] code_next,
-    output logic      [ FreqW-1:0] car_fw,
-    output logic      [ FreqW-1:0] code_fw
+    input  logic                      clk,
+    input  logic                      complete,
+    input  logic         [       1:0] order,
+    input  logic         [  ErrW-1:0] err_phase,
+    input  logic         [  ErrW-1:0] err_freq,
+    input  logic         [  ErrW-1:0] err_code,
+    input  gain_cfg_t                 cfg,
+    input  logic         [IntegW-1:0] freq,
+    input  logic         [IntegW-1:0] rate,
+    input  logic         [IntegW-1:0] code,
+    input  logic         [ FreqW-1:0] base,
+    input  rate_change_e              rate_change,
+    input  logic         [ FreqW-1:0] last_car,
+    input  logic         [ FreqW-1:0] last_code,
+    output logic         [IntegW-1:0] freq_next,
+    output logic         [IntegW-1:0] rate_next,
+    output logic         [IntegW-1:0] code_next,
+    output logic         [ FreqW-1:0] car_fw,
+    output logic         [ FreqW-1:0] code_fw,
+    output logic                      forced
 );
 
   localparam int unsigned Stages = BackLatency;
@@ -34,6 +40,10 @@ module lfg_loop_filter
   localparam int unsigned UpperW = IntegW - LowW + 1;
   localparam int unsigned NumTerms = 7;
   localparam logic signed [33:0] CodeWordLimit = 34'($unsigned(CodeWordMax));
+  localparam int unsigned ConvW = IntegW + 4;
+  localparam int unsigned ConvSplit = 22;
+  localparam logic [15:0] TenthLow = 16'h999a;
+  localparam logic [15:0] TenthHigh = 16'h1999;
 
   typedef enum int unsigned {
     TERM_PLL1 = 0,
@@ -72,6 +82,25 @@ module lfg_loop_filter
     logic [IntegW:0]                 aid_sum;
     logic [IntegW+1:0]               code_sum;
     logic [FreqW-1:0]                code_word;
+    rate_change_e                    rate_change;
+    logic [FreqW-1:0]                last_car;
+    logic [FreqW-1:0]                last_code;
+    logic [IntegW-1:0]               code_pre;
+    logic [ConvSplit:0]              up_low;
+    logic [ConvW-1:0]                up_sum;
+    logic [IntegW-1:0]               up_code;
+    logic [5:0][31:0]                tenth_part;
+    logic [33:0]                     tenth_mid;
+    logic signed [34:0]              tenth_high;
+    logic [IntegW-1:0]               down_code;
+    logic [IntegW-1:0]               code_conv;
+    logic [FreqW-1:0]                car_out;
+    logic [FreqW-1:0]                word_in;
+    logic [35:0]                     word_up;
+    logic [FreqW-1:0]                word_up_sat;
+    logic [3:0][31:0]                word_part;
+    logic [33:0]                     word_mid;
+    logic [FreqW-1:0]                word_out;
   } stage_t;
 
   stage_t stage_q[Stages];
@@ -132,8 +161,11 @@ module lfg_loop_filter
     next[0].aid_ratio = cfg.aid_ratio;
     next[0].freq = freq;
     next[0].rate = rate;
+    next[0].rate_change = rate_change;
     next[0].code = code;
     next[0].base = base;
+    next[0].last_car = last_car;
+    next[0].last_code = last_code;
 
     // Terms
     next[1] = stage_q[0];
@@ -281,6 +313,86 @@ module lfg_loop_filter
         next[18].code_word = scaled[FreqW-1:0];
       end
     end
+
+    // Code integrator after the dump, for a chip-rate change
+    next[4].code_pre = stage_q[3].complete ? stage_q[3].code_new : stage_q[3].code;
+
+    // Up: 8 C + 2 C in two halves, then sat40
+    next[5].up_low = (ConvSplit + 1)'({stage_q[4].code_pre[ConvSplit-4:0], 3'b0}) +
+        (ConvSplit + 1)'({stage_q[4].code_pre[ConvSplit-2:0], 1'b0});
+    next[6].up_sum = {
+      (ConvW - ConvSplit)'({stage_q[5].code_pre[IntegW-1], stage_q[5].code_pre[IntegW-1:ConvSplit-3]}
+          + {{3{stage_q[5].code_pre[IntegW-1]}}, stage_q[5].code_pre[IntegW-1:ConvSplit-1]}
+          + (ConvW - ConvSplit)'(stage_q[5].up_low[ConvSplit])),
+      stage_q[5].up_low[ConvSplit-1:0]
+    };
+    if ($signed(stage_q[6].up_sum) > $signed(ConvW'({1'b0, {(IntegW - 1) {1'b1}}}))) begin
+      next[7].up_code = {1'b0, {(IntegW - 1) {1'b1}}};
+    end else if ($signed(
+            stage_q[6].up_sum
+        ) < $signed(
+            ConvW'({{5{1'b1}}, {(IntegW - 1) {1'b0}}})
+        )) begin
+      next[7].up_code = {1'b1, {(IntegW - 1) {1'b0}}};
+    end else begin
+      next[7].up_code = stage_q[6].up_sum[IntegW-1:0];
+    end
+
+    // Down: C times 0x1999_999a from six partial products, top 40 bits kept
+    begin
+      logic        [15:0] low;
+      logic        [15:0] middle;
+      logic signed [31:0] high;
+      low = stage_q[4].code_pre[15:0];
+      middle = stage_q[4].code_pre[31:16];
+      high = 32'($signed(stage_q[4].code_pre[IntegW-1:32]));
+      next[5].tenth_part[0] = low * TenthLow;
+      next[5].tenth_part[1] = low * TenthHigh;
+      next[5].tenth_part[2] = middle * TenthLow;
+      next[5].tenth_part[3] = middle * TenthHigh;
+      next[5].tenth_part[4] = high * $signed({16'd0, TenthLow});
+      next[5].tenth_part[5] = high * $signed({16'd0, TenthHigh});
+    end
+    next[6].tenth_mid = 34'(stage_q[5].tenth_part[1]) + 34'(stage_q[5].tenth_part[2]) +
+        34'(stage_q[5].tenth_part[0][31:16]);
+    next[6].tenth_high = 35'(stage_q[5].tenth_part[3]) + 35'($signed(stage_q[5].tenth_part[4]));
+    next[7].tenth_high = stage_q[6].tenth_high + 35'(stage_q[6].tenth_mid[33:16]);
+    next[8].down_code = {
+      (IntegW - 16)'((IntegW - 16)'($signed(
+          stage_q[7].tenth_high[34:16]
+      )) + (IntegW - 16)'($signed(
+          stage_q[7].tenth_part[5]
+      ))),
+      stage_q[7].tenth_high[15:0]
+    };
+    case (stage_q[8].rate_change)
+      RATE_UP:   next[9].code_conv = stage_q[8].up_code;
+      RATE_DOWN: next[9].code_conv = stage_q[8].down_code;
+      default:   next[9].code_conv = stage_q[8].code_pre;
+    endcase
+
+    for (int k = 19; k < Stages; k++) begin
+      next[k] = stage_q[k-1];
+    end
+
+    // Words of the update: the new words, or the last ones when the dump
+    // completed nothing, and the code word converted on a rate change
+    next[19].car_out = stage_q[18].complete ? stage_q[18].car : stage_q[18].last_car;
+    next[19].word_in = stage_q[18].complete ? stage_q[18].code_word : stage_q[18].last_code;
+    next[20].word_up = 36'({stage_q[19].word_in, 3'b0}) + 36'({stage_q[19].word_in, 1'b0});
+    next[20].word_part[0] = stage_q[19].word_in[15:0] * TenthLow;
+    next[20].word_part[1] = stage_q[19].word_in[15:0] * TenthHigh;
+    next[20].word_part[2] = stage_q[19].word_in[31:16] * TenthLow;
+    next[20].word_part[3] = stage_q[19].word_in[31:16] * TenthHigh;
+    next[21].word_up_sat = (stage_q[20].word_up > 36'(CodeWordMax)) ? CodeWordMax :
+        stage_q[20].word_up[FreqW-1:0];
+    next[21].word_mid = 34'(stage_q[20].word_part[1]) + 34'(stage_q[20].word_part[2]) +
+        34'(stage_q[20].word_part[0][31:16]);
+    case (stage_q[21].rate_change)
+      RATE_UP: next[22].word_out = stage_q[21].word_up_sat;
+      RATE_DOWN: next[22].word_out = stage_q[21].word_part[3] + FreqW'(stage_q[21].word_mid[33:16]);
+      default: next[22].word_out = stage_q[21].word_in;
+    endcase
   end
 
   always_ff @(posedge clk) begin
@@ -292,8 +404,9 @@ module lfg_loop_filter
   // Outputs
   assign freq_next = stage_q[Last].complete ? stage_q[Last].freq_new : stage_q[Last].freq;
   assign rate_next = stage_q[Last].complete ? stage_q[Last].rate_new : stage_q[Last].rate;
-  assign code_next = stage_q[Last].complete ? stage_q[Last].code_new : stage_q[Last].code;
-  assign car_fw = stage_q[Last].car;
-  assign code_fw = stage_q[Last].code_word;
+  assign code_next = stage_q[Last].code_conv;
+  assign car_fw = stage_q[Last].car_out;
+  assign code_fw = stage_q[Last].word_out;
+  assign forced = (stage_q[Last].rate_change == RATE_UP) || (stage_q[Last].rate_change == RATE_DOWN);
 
 endmodule

@@ -9,28 +9,30 @@ module lfg_loop_front
   import lfg_pkg::*;
   import lfg_loop_pkg::*;
 (
-    input  logic                  clk,
-    input  loop_kind_e            kind,
-    input  logic                  bank,
-    input  dump_evt_t             dump,
-    input  state_a_t              state_raw,
-    input  logic                  state_valid,
-    input  cfg_a_t                cfg,
-    input  logic                  plock,
+    input  logic                   clk,
+    input  loop_kind_e             kind,
+    input  logic                   bank,
+    input  dump_evt_t              dump,
+    input  state_a_t               state_raw,
+    input  logic                   state_valid,
+    input  cfg_a_t                 cfg,
+    input  logic                   plock,
+    input  logic                   load_full,
+    input  loop_image_t            load_image,
     // Front state after the event, three cycles later
-    output state_a_t              state_next,
+    output state_a_t               state_next,
     // Discriminator inputs, six cycles later
-    output logic                  complete,
-    output logic                  fll_ok,
-    output logic                  four_quadrant,
-    output logic       [SumW-1:0] prompt_i,
-    output logic       [SumW-1:0] prompt_q,
-    output logic       [    31:0] cross_prod,
-    output logic       [    31:0] dot_prod,
-    output logic       [    30:0] num,
-    output logic       [    29:0] den,
-    output logic       [    15:0] power,
-    output logic                  side_hit
+    output logic                   complete,
+    output logic                   fll_ok,
+    output logic                   four_quadrant,
+    output logic        [SumW-1:0] prompt_i,
+    output logic        [SumW-1:0] prompt_q,
+    output logic        [    31:0] cross_prod,
+    output logic        [    31:0] dot_prod,
+    output logic        [    30:0] num,
+    output logic        [    29:0] den,
+    output logic        [    15:0] power,
+    output logic                   side_hit
 );
 
   localparam int unsigned PromptQIdx = PromptIdx + 1;
@@ -167,10 +169,18 @@ module lfg_loop_front
     s2_d.hist = s1_q.old.hist;
     s2_d.bs_found = s1_q.old.bs_found;
     s2_d.bs_phase = s1_q.old.bs_phase;
-    bin = s1_q.old.hist[s1_q.bit_pos];
+    // Bins past the bit length are never counted, and positions past the
+    // last bin select none
+    bin = '0;
+    for (int b = 0; b < HistBins; b++) begin
+      if (s1_q.bit_pos == 5'(b)) bin = s1_q.old.hist[b];
+    end
+    count = count && (s1_q.bit_pos < 5'(HistBins));
     if (count) begin
       bin = (bin == HistMax) ? bin : bin + 1'b1;
-      s2_d.hist[s1_q.bit_pos] = bin;
+      for (int b = 0; b < HistBins; b++) begin
+        if (s1_q.bit_pos == 5'(b)) s2_d.hist[b] = bin;
+      end
       if (bin >= s1_q.cfg.bs_thr) begin
         s2_d.bs_found = 1'b1;
         s2_d.bs_phase = s1_q.bit_pos;
@@ -254,7 +264,7 @@ module lfg_loop_front
     next_d.bs_found = s2_q.bs_found;
     next_d.bs_phase = s2_q.bs_phase;
     if (s2_q.kind == LOOP_INIT) begin
-      next_d = '0;
+      next_d = load_full ? image_front(load_image) : '0;
     end
   end
 

@@ -5,7 +5,8 @@ package lfg_loop_pkg;
   typedef enum logic [1:0] {
     LOOP_DUMP  = 2'd0,
     LOOP_LATCH = 2'd1,
-    LOOP_INIT  = 2'd2
+    LOOP_INIT  = 2'd2,
+    LOOP_IMAGE = 2'd3
   } loop_kind_e;
 
   typedef enum logic [1:0] {
@@ -41,7 +42,8 @@ package lfg_loop_pkg;
   localparam int unsigned CordicLatency = 18;
   localparam int unsigned RecipLatency = 7;
   localparam int unsigned StageBack = StageFrontOut + CordicLatency;
-  localparam int unsigned BackLatency = 19;
+  localparam int unsigned BackLatency = 23;
+  localparam int unsigned GuardLead = 2;
   localparam int unsigned StageRetire = StageBack + BackLatency;
   localparam int unsigned StageStateAWrite = 4;
 
@@ -130,6 +132,8 @@ package lfg_loop_pkg;
     logic [S4W-1:0]       s4;
     logic [WinCountW-1:0] n;
     logic [Cn0W-1:0]      cn0;
+    logic [FreqW-1:0]     last_car;
+    logic [FreqW-1:0]     last_code;
   } state_b_t;
 
   // Latch event parked while it passes the pipeline
@@ -176,6 +180,117 @@ package lfg_loop_pkg;
           cn0_off: 16'h2000
       }
   };
+
+  // Loop state image words, in the order of the state image
+  typedef struct packed {
+    logic [2:0][31:0]               zero;
+    logic [HistBins-1:0][HistW-1:0] hist;
+    logic [31:0]                    s4_low;
+    logic [7:0]                     s4_high;
+    logic [S2W-1:0]                 s2;
+    logic [7:0]                     zero_prompt_q;
+    logic [AccW-1:0]                prompt_q;
+    logic [6:0]                     zero_prompt_i;
+    logic                           prev_ok;
+    logic [AccW-1:0]                prompt_i;
+    logic [NormW-1:0]               prev_q;
+    logic [NormW-1:0]               prev_i;
+    logic                           sign_ok;
+    logic                           sign;
+    logic                           last_bank;
+    logic                           side;
+    logic                           present;
+    logic                           plock;
+    logic                           bs_found;
+    logic [4:0]                     bs_phase;
+    logic [SpCountW-1:0]            sp_cnt;
+    logic [SlipW-1:0]               slips;
+    logic [Cn0W-1:0]                cn0;
+    logic [PliW-1:0]                pli;
+    logic [FreqW-1:0]               base;
+    logic [WinCountW-1:0]           n;
+    logic [7:0]                     code_high;
+    logic [7:0]                     rate_high;
+    logic [7:0]                     freq_high;
+    logic [31:0]                    code_low;
+    logic [31:0]                    rate_low;
+    logic [31:0]                    freq_low;
+  } image_fields_t;
+
+  function automatic loop_image_t image_pack(input state_a_t a, input state_b_t b);
+    image_fields_t f;
+    f = '0;
+    f.freq_low = b.freq[31:0];
+    f.rate_low = b.rate[31:0];
+    f.code_low = b.code[31:0];
+    f.freq_high = b.freq[IntegW-1:32];
+    f.rate_high = b.rate[IntegW-1:32];
+    f.code_high = b.code[IntegW-1:32];
+    f.n = b.n;
+    f.base = b.base;
+    f.pli = b.pli;
+    f.cn0 = b.cn0;
+    f.slips = b.slips;
+    f.sp_cnt = b.sp_cnt;
+    f.bs_phase = a.bs_phase;
+    f.bs_found = a.bs_found;
+    f.plock = b.plock;
+    f.present = b.present;
+    f.side = b.side;
+    f.last_bank = a.last_bank;
+    f.sign = a.sign;
+    f.sign_ok = a.sign_ok;
+    f.prev_i = a.prev_i;
+    f.prev_q = a.prev_q;
+    f.prompt_i = a.prompt_i;
+    f.prev_ok = a.prev_ok;
+    f.prompt_q = a.prompt_q;
+    f.s2 = b.s2;
+    f.s4_high = b.s4[S4W-1:32];
+    f.s4_low = b.s4[31:0];
+    f.hist = a.hist;
+    return loop_image_t'(f);
+  endfunction
+
+  // A load clears the sums and the history flags
+  function automatic state_a_t image_front(input loop_image_t image);
+    image_fields_t f;
+    state_a_t a;
+    f = image_fields_t'(image);
+    a = '0;
+    a.last_bank = f.last_bank;
+    a.prev_i = f.prev_i;
+    a.prev_q = f.prev_q;
+    a.prompt_i = f.prompt_i;
+    a.prompt_q = f.prompt_q;
+    a.sign = f.sign;
+    a.hist = f.hist;
+    a.bs_found = f.bs_found;
+    a.bs_phase = f.bs_phase;
+    return a;
+  endfunction
+
+  function automatic state_b_t image_back(input loop_image_t image);
+    image_fields_t f;
+    state_b_t b;
+    f = image_fields_t'(image);
+    b = '0;
+    b.freq = {f.freq_high, f.freq_low};
+    b.rate = {f.rate_high, f.rate_low};
+    b.code = {f.code_high, f.code_low};
+    b.base = f.base;
+    b.pli = f.pli;
+    b.plock = f.plock;
+    b.present = f.present;
+    b.side = f.side;
+    b.sp_cnt = f.sp_cnt;
+    b.slips = f.slips;
+    b.s2 = f.s2;
+    b.s4 = {f.s4_high, f.s4_low};
+    b.n = f.n;
+    b.cn0 = f.cn0;
+    return b;
+  endfunction
 
   // Code periods per length code
   function automatic logic [4:0] len_periods(input logic [LenCodeW-1:0] code);

@@ -5,22 +5,26 @@
 // until its channel's previous event has retired. The front stages sum dumps
 // into integrations, two CORDICs and a reciprocal form the discriminators,
 // and the back stages run the filters, lock and C/N0 before the loop state is
-// written and the event retires 44 cycles after it issued.
+// written and the event retires 48 cycles after it issued. Loop inits and
+// image reads take the same path as events.
 module lfg_loop_proc
   import lfg_pkg::*;
   import lfg_loop_pkg::*;
 (
-    input  logic                             clk,
-    input  logic                             rst_n,
-           lfg_evt_if.loop                   evt0,
-           lfg_evt_if.loop                   evt1,
-           lfg_loop_upd_if.loop              upd,
-           lfg_latch_if.loop                 latch,
-           lfg_loop_init_if.loop             init,
-           lfg_bank_if.unit                  bank,
-           lfg_reg_if.unit                   reg_bus,
-    output logic                             lock_lost_valid,
-    output logic                 [ChanW-1:0] lock_lost_chan
+    input  logic                              clk,
+    input  logic                              rst_n,
+           lfg_evt_if.loop                    evt0,
+           lfg_evt_if.loop                    evt1,
+           lfg_loop_upd_if.loop               upd,
+           lfg_latch_if.loop                  latch,
+           lfg_loop_init_if.loop              init,
+           lfg_loop_image_if.loop             image,
+           lfg_guard_if.loop                  guard,
+           lfg_integ_if.loop                  integ,
+           lfg_bank_if.unit                   bank,
+           lfg_reg_if.unit                    reg_bus,
+    output logic                              lock_lost_valid,
+    output logic                  [ChanW-1:0] lock_lost_chan
 );
 
   localparam int unsigned ParkPtrW = $clog2(LatchBufDepth);
@@ -81,17 +85,23 @@ module lfg_loop_proc
 
   // Scoreboard and issue
   state_b_t                     state_b_next;
+  state_b_t                     state_b_write;
+  logic                         state_b_write_en;
+  state_a_t                     state_a_next;
+  logic                         state_a_write_en;
   logic       [NumChannels-1:0] busy_q;
   logic       [NumChannels-1:0] chan_valid_q;
   logic       [NumChannels-1:0] plock_q;
   logic       [NumChannels-1:0] queued_any;
   logic                         init_busy_q;
+  logic                         image_busy_q;
+  logic                         image_ok;
   logic                         rr_q;
   logic                         a_port_busy;
-  logic                         head_ok      [   NumEngines];
+  logic                         head_ok          [   NumEngines];
   logic                         init_ok;
   ctl_t                         issue;
-  ctl_t                         ctl_q        [1:StageRetire];
+  ctl_t                         ctl_q            [1:StageRetire];
   logic                         retire_valid;
   loop_kind_e                   retire_kind;
   logic       [      ChanW-1:0] retire_chan;
@@ -116,6 +126,8 @@ module lfg_loop_proc
     end
     init_ok = init.req && !init_busy_q && (32'(init.chan) < NumChannels) &&
         !chan_flag(busy_q, init.chan) && !chan_flag(queued_any, init.chan);
+    image_ok = image.req && !image_busy_q && (32'(image.chan) < NumChannels) &&
+        !chan_flag(busy_q, image.chan) && !chan_flag(queued_any, image.chan);
 
     issue = '0;
     pop[0] = 1'b0;
@@ -123,6 +135,8 @@ module lfg_loop_proc
     if (!a_port_busy) begin
       if (init_ok) begin
         issue = '{valid: 1'b1, kind: LOOP_INIT, src: 1'b0, chan: init.chan, bank: 1'b0};
+      end else if (image_ok) begin
+        issue = '{valid: 1'b1, kind: LOOP_IMAGE, src: 1'b0, chan: image.chan, bank: 1'b0};
       end else if (head_ok[rr_q] || head_ok[!rr_q]) begin
         issue.valid = 1'b1;
         issue.src = head_ok[rr_q] ? rr_q : !rr_q;
@@ -140,6 +154,7 @@ module lfg_loop_proc
       chan_valid_q <= '0;
       plock_q <= '0;
       init_busy_q <= 1'b0;
+      image_busy_q <= 1'b0;
       rr_q <= 1'b0;
       for (int s = 1; s <= StageRetire; s++) begin
         ctl_q[s] <= '0;
@@ -149,8 +164,14 @@ module lfg_loop_proc
       for (int s = 2; s <= StageRetire; s++) begin
         ctl_q[s] <= ctl_q[s-1];
       end
-      if (issue.valid && issue.kind != LOOP_INIT) begin
+      if (issue.valid && (issue.kind == LOOP_DUMP || issue.kind == LOOP_LATCH)) begin
         rr_q <= !issue.src;
+      end
+      if (issue.valid && issue.kind == LOOP_IMAGE) begin
+        image_busy_q <= 1'b1;
+      end
+      if (retire_valid && retire_kind == LOOP_IMAGE) begin
+        image_busy_q <= 1'b0;
       end
       if (issue.valid && issue.kind == LOOP_INIT) begin
         init_busy_q <= 1'b1;
@@ -165,9 +186,31 @@ module lfg_loop_proc
       if (issue.valid) begin
         busy_q[ChanIdxW'(issue.chan)] <= 1'b1;
       end
-      if (retire_valid && retire_kind != LOOP_LATCH) begin
-        plock_q[ChanIdxW'(retire_chan)] <= state_b_next.plock;
+      if (state_b_write_en) begin
+        plock_q[ChanIdxW'(retire_chan)] <= state_b_write.plock;
       end
+    end
+  end
+
+  // Bit sync per channel for the integration query, as the front state holds it
+  logic [NumChannels-1:0]      bs_found_q;
+  logic [NumChannels-1:0][4:0] bs_phase_q;
+  logic [            4:0]      integ_bs_phase;
+
+  always_comb begin
+    integ_bs_phase = '0;
+    for (int c = 0; c < NumChannels; c++) begin
+      if (integ.chan == ChanW'(c)) integ_bs_phase = bs_phase_q[c];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      bs_found_q <= '0;
+      bs_phase_q <= '0;
+    end else if (state_a_write_en) begin
+      bs_found_q[ChanIdxW'(ctl_q[StageStateAWrite].chan)] <= state_a_next.bs_found;
+      bs_phase_q[ChanIdxW'(ctl_q[StageStateAWrite].chan)] <= state_a_next.bs_phase;
     end
   end
 
@@ -177,20 +220,23 @@ module lfg_loop_proc
   cfg_b_t cfg_b;
 
   lfg_loop_cfg u_cfg (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .reg_bus    (reg_bus),
-      .bank       (bank),
-      .chan_active(busy_q | queued_any),
-      .pipe_a_req (issue.valid),
-      .pipe_a_bank(issue.bank),
-      .pipe_a_chan(ChanIdxW'(issue.chan)),
-      .cfg_a      (cfg_a),
-      .a_port_busy(a_port_busy),
-      .pipe_b_req (ctl_q[StageBack-2].valid),
-      .pipe_b_bank(ctl_q[StageBack-2].bank),
-      .pipe_b_chan(ChanIdxW'(ctl_q[StageBack-2].chan)),
-      .cfg_b      (cfg_b_read)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .reg_bus       (reg_bus),
+      .bank          (bank),
+      .chan_active   (busy_q | queued_any),
+      .pipe_a_req    (issue.valid),
+      .pipe_a_bank   (issue.bank),
+      .pipe_a_chan   (ChanIdxW'(issue.chan)),
+      .cfg_a         (cfg_a),
+      .a_port_busy   (a_port_busy),
+      .pipe_b_req    (ctl_q[StageBack-2].valid),
+      .pipe_b_bank   (ctl_q[StageBack-2].bank),
+      .pipe_b_chan   (ChanIdxW'(ctl_q[StageBack-2].chan)),
+      .cfg_b         (cfg_b_read),
+      .integ         (integ),
+      .integ_bs_found(chan_flag(bs_found_q, integ.chan)),
+      .integ_bs_phase(integ_bs_phase)
   );
 
   // The bank RAM answers late in the cycle and the filters begin with a
@@ -202,13 +248,14 @@ module lfg_loop_proc
   // Front state RAM
   state_a_t     state_a_raw;
   logic         state_a_valid;
-  state_a_t     state_a_next;
   ctl_t         front_ctl;
   evt_payload_u front_payload;
 
   assign front_ctl = ctl_q[1];
   assign front_payload = front_ctl.src ? pop_payload[1] : pop_payload[0];
   assign state_a_valid = chan_flag(chan_valid_q, front_ctl.chan);
+  assign state_a_write_en = ctl_q[StageStateAWrite].valid &&
+      (ctl_q[StageStateAWrite].kind inside {LOOP_DUMP, LOOP_INIT});
 
   lfg_ram_2p #(
       .DEPTH(NumChannels),
@@ -218,7 +265,7 @@ module lfg_loop_proc
       .rd_en  (issue.valid),
       .rd_addr(ChanIdxW'(issue.chan)),
       .rd_data(state_a_raw),
-      .wr_en  (ctl_q[StageStateAWrite].valid && (ctl_q[StageStateAWrite].kind != LOOP_LATCH)),
+      .wr_en  (state_a_write_en),
       .wr_addr(ChanIdxW'(ctl_q[StageStateAWrite].chan)),
       .wr_data(state_a_next)
   );
@@ -245,6 +292,8 @@ module lfg_loop_proc
       .state_valid  (state_a_valid),
       .cfg          (cfg_a),
       .plock        (chan_flag(plock_q, front_ctl.chan)),
+      .load_full    (init.full),
+      .load_image   (init.image),
       .state_next   (state_a_next),
       .complete     (complete),
       .fll_ok       (fll_ok),
@@ -335,10 +384,33 @@ module lfg_loop_proc
       .q  (back_cfg)
   );
 
+  // Rate change of a switch dump, carried to the filters
+  rate_change_e       rate_front;
+  rate_change_e       rate_back;
+  logic         [1:0] rate_back_bits;
+
+  always_comb begin
+    rate_front = RATE_SAME;
+    if (front_ctl.kind == LOOP_DUMP && front_payload.dump.sw &&
+        (front_payload.dump.rate inside {RATE_UP, RATE_DOWN})) begin
+      rate_front = front_payload.dump.rate;
+    end
+  end
+
+  lfg_loop_delay #(
+      .WIDTH($bits(rate_change_e)),
+      .DEPTH(StageBack - 1)
+  ) u_rate_delay (
+      .clk(clk),
+      .d  (rate_front),
+      .q  (rate_back_bits)
+  );
+
+  assign rate_back = rate_change_e'(rate_back_bits);
+
   // Loop state RAM
   state_b_t            state_b_raw;
   state_b_t            state_b;
-  state_b_t            state_b_write;
   logic     [ErrW-1:0] err_phase;
   logic     [ErrW-1:0] err_freq;
 
@@ -354,7 +426,7 @@ module lfg_loop_proc
       .rd_en  (ctl_q[StageBack-1].valid),
       .rd_addr(ChanIdxW'(ctl_q[StageBack-1].chan)),
       .rd_data(state_b_raw),
-      .wr_en  (retire_valid && (retire_kind != LOOP_LATCH)),
+      .wr_en  (state_b_write_en),
       .wr_addr(ChanIdxW'(retire_chan)),
       .wr_data(state_b_write)
   );
@@ -368,38 +440,47 @@ module lfg_loop_proc
   state_b_t              status_next;
   logic                  status_lock_lost;
   logic                  retire_complete;
+  logic                  retire_forced;
+  logic                  guard_complete;
+  logic                  guard_locked;
 
   lfg_loop_filter u_filter (
-      .clk      (clk),
-      .complete (back_flags.complete),
-      .order    (back_cfg.order),
-      .err_phase(err_phase),
-      .err_freq (err_freq),
-      .err_code (code_disc_back),
-      .cfg      (cfg_b.gain),
-      .freq     (state_b.freq),
-      .rate     (state_b.rate),
-      .code     (state_b.code),
-      .base     (state_b.base),
-      .freq_next(freq_next),
-      .rate_next(rate_next),
-      .code_next(code_next),
-      .car_fw   (car_fw),
-      .code_fw  (code_fw)
+      .clk        (clk),
+      .complete   (back_flags.complete),
+      .order      (back_cfg.order),
+      .err_phase  (err_phase),
+      .err_freq   (err_freq),
+      .err_code   (code_disc_back),
+      .cfg        (cfg_b.gain),
+      .freq       (state_b.freq),
+      .rate       (state_b.rate),
+      .code       (state_b.code),
+      .base       (state_b.base),
+      .rate_change(rate_back),
+      .last_car   (state_b.last_car),
+      .last_code  (state_b.last_code),
+      .freq_next  (freq_next),
+      .rate_next  (rate_next),
+      .code_next  (code_next),
+      .car_fw     (car_fw),
+      .code_fw    (code_fw),
+      .forced     (retire_forced)
   );
 
   lfg_loop_status u_status (
-      .clk        (clk),
-      .complete   (back_flags.complete),
-      .err_phase  (err_phase),
-      .power      (back_flags.power),
-      .side_hit   (back_flags.side_hit),
-      .side_enable(back_cfg.side_enable),
-      .window     (back_cfg.window),
-      .cfg        (cfg_b.status),
-      .state      (state_b),
-      .state_next (status_next),
-      .lock_lost  (status_lock_lost)
+      .clk           (clk),
+      .complete      (back_flags.complete),
+      .err_phase     (err_phase),
+      .power         (back_flags.power),
+      .side_hit      (back_flags.side_hit),
+      .side_enable   (back_cfg.side_enable),
+      .window        (back_cfg.window),
+      .cfg           (cfg_b.status),
+      .state         (state_b),
+      .state_next    (status_next),
+      .lock_lost     (status_lock_lost),
+      .guard_complete(guard_complete),
+      .guard_locked  (guard_locked)
   );
 
   lfg_loop_delay #(
@@ -416,14 +497,70 @@ module lfg_loop_proc
     state_b_next.freq = freq_next;
     state_b_next.rate = rate_next;
     state_b_next.code = code_next;
+    if (retire_complete || retire_forced) begin
+      state_b_next.last_car  = car_fw;
+      state_b_next.last_code = code_fw;
+    end
     state_b_write = state_b_next;
     if (retire_kind == LOOP_INIT) begin
-      state_b_write = '0;
-      state_b_write.freq = {init.words.car_fw, 8'd0};
-      state_b_write.code = {init.words.code_fw, 8'd0};
-      state_b_write.base = init.words.car_fw;
-      state_b_write.pli = PliInit;
+      if (init.full) begin
+        state_b_write = image_back(init.image);
+      end else begin
+        state_b_write = '0;
+        state_b_write.freq = {init.words.car_fw, 8'd0};
+        state_b_write.code = {init.words.code_fw, 8'd0};
+        state_b_write.base = init.words.car_fw;
+        state_b_write.pli = PliInit;
+      end
+      state_b_write.last_car  = init.words.car_fw;
+      state_b_write.last_code = init.words.code_fw;
     end
+  end
+
+  assign state_b_write_en = retire_valid && (retire_kind inside {LOOP_DUMP, LOOP_INIT});
+
+  // Image read: the front state is taken as the read passes the front and
+  // the loop state as it passes the filters
+  state_a_t image_front_q;
+  state_b_t image_back_q;
+
+  always_ff @(posedge clk) begin
+    if (front_ctl.valid && front_ctl.kind == LOOP_IMAGE) begin
+      image_front_q <= state_a_valid ? state_a_raw : '0;
+    end
+    if (ctl_q[StageBack].valid && ctl_q[StageBack].kind == LOOP_IMAGE) begin
+      image_back_q <= state_b;
+    end
+  end
+
+  assign image.valid = retire_valid && (retire_kind == LOOP_IMAGE);
+  assign image.image = image_pack(image_front_q, image_back_q);
+
+  // Period of each dump in flight, one entry per channel since the
+  // scoreboard keeps one event of a channel in the pipeline
+  localparam int unsigned StageGuard = StageRetire - GuardLead;
+
+  logic [PeriodW-1:0] guard_period;
+
+  lfg_ram_2p #(
+      .DEPTH(NumChannels),
+      .WIDTH(PeriodW)
+  ) u_period (
+      .clk    (clk),
+      .rd_en  (ctl_q[StageGuard-1].valid),
+      .rd_addr(ChanIdxW'(ctl_q[StageGuard-1].chan)),
+      .rd_data(guard_period),
+      .wr_en  (front_ctl.valid && (front_ctl.kind == LOOP_DUMP)),
+      .wr_addr(ChanIdxW'(front_ctl.chan)),
+      .wr_data(front_payload.dump.period)
+  );
+
+  always_comb begin
+    guard.valid  = ctl_q[StageGuard].valid && (ctl_q[StageGuard].kind == LOOP_DUMP) && guard_complete;
+    guard.chan = ctl_q[StageGuard].chan;
+    guard.bank = ctl_q[StageGuard].bank;
+    guard.period = guard_period;
+    guard.locked = guard_locked;
   end
 
   // Parked latch events
@@ -468,11 +605,11 @@ module lfg_loop_proc
 
   // Retire
   always_comb begin
-    upd.upd_valid = retire_valid && (retire_kind == LOOP_DUMP) && retire_complete;
+    upd.upd_valid = retire_valid && (retire_kind == LOOP_DUMP) && (retire_complete || retire_forced);
     upd.upd.chan = retire_chan;
     upd.upd.words.car_fw = car_fw;
     upd.upd.words.code_fw = code_fw;
-    upd.retire_valid = retire_valid && (retire_kind != LOOP_INIT);
+    upd.retire_valid = retire_valid && (retire_kind inside {LOOP_DUMP, LOOP_LATCH});
     upd.retire_chan = retire_chan;
 
     latch.valid = retire_valid && (retire_kind == LOOP_LATCH);

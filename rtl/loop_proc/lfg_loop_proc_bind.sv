@@ -22,5 +22,22 @@ bind lfg_loop_proc lfg_loop_proc_checker u_checker (
     .cordic_phase_x(prompt_i),
     .cordic_phase_y(prompt_q),
     .cordic_freq_x (dot_prod),
-    .cordic_freq_y (cross_prod)
+    .cordic_freq_y (cross_prod),
+    .queued        (queued_any),
+    .guard_valid   (guard.valid),
+    .guard_chan    (guard.chan),
+    .image_req     (image.req),
+    .image_chan    (image.chan),
+    .image_valid   (image.valid),
+    .init_req      (init.req),
+    .init_chan     (init.chan),
+    .init_full     (init.full),
+    .init_ack      (init.ack),
+    .init_image    (init.image),
+    .init_words    (init.words),
+    .forced        (retire_forced),
+    .dump_retire   (retire_valid && retire_kind == LOOP_DUMP),
+    .integ_req     (integ.req),
+    .integ_chan    (integ.chan),
+    .integ_ack     (integ.ack)
 );

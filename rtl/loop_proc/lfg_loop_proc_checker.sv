@@ -3,32 +3,50 @@ module lfg_loop_proc_checker
   import lfg_pkg::*;
   import lfg_loop_pkg::*;
 (
-    input logic                         clk,
-    input logic                         rst_n,
-    input logic                         push0,
-    input logic                         push1,
-    input logic       [            3:0] count0,
-    input logic       [            3:0] count1,
-    input logic                         issue_valid,
-    input loop_kind_e                   issue_kind,
-    input logic       [      ChanW-1:0] issue_chan,
-    input logic       [NumChannels-1:0] busy,
-    input logic                         retire_valid,
-    input logic       [      ChanW-1:0] retire_chan,
-    input logic                         upd_valid,
-    input logic       [      ChanW-1:0] upd_chan,
-    input logic       [      FreqW-1:0] upd_code_fw,
-    input logic                         park_push,
-    input logic                         park_pop,
-    input logic                         latch_valid,
-    input logic                         complete,
-    input logic       [     AngleW-1:0] cordic_phase_x,
-    input logic       [     AngleW-1:0] cordic_phase_y,
-    input logic       [     AngleW-1:0] cordic_freq_x,
-    input logic       [     AngleW-1:0] cordic_freq_y
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic                          push0,
+    input logic                          push1,
+    input logic        [            3:0] count0,
+    input logic        [            3:0] count1,
+    input logic                          issue_valid,
+    input loop_kind_e                    issue_kind,
+    input logic        [      ChanW-1:0] issue_chan,
+    input logic        [NumChannels-1:0] busy,
+    input logic                          retire_valid,
+    input logic        [      ChanW-1:0] retire_chan,
+    input logic                          upd_valid,
+    input logic        [      ChanW-1:0] upd_chan,
+    input logic        [      FreqW-1:0] upd_code_fw,
+    input logic                          park_push,
+    input logic                          park_pop,
+    input logic                          latch_valid,
+    input logic                          complete,
+    input logic        [     AngleW-1:0] cordic_phase_x,
+    input logic        [     AngleW-1:0] cordic_phase_y,
+    input logic        [     AngleW-1:0] cordic_freq_x,
+    input logic        [     AngleW-1:0] cordic_freq_y,
+    input logic        [NumChannels-1:0] queued,
+    input logic                          guard_valid,
+    input logic        [      ChanW-1:0] guard_chan,
+    input logic                          image_req,
+    input logic        [      ChanW-1:0] image_chan,
+    input logic                          image_valid,
+    input logic                          init_req,
+    input logic        [      ChanW-1:0] init_chan,
+    input logic                          init_full,
+    input logic                          init_ack,
+    input loop_image_t                   init_image,
+    input loop_words_t                   init_words,
+    input logic                          forced,
+    input logic                          dump_retire,
+    input logic                          integ_req,
+    input logic        [      ChanW-1:0] integ_chan,
+    input logic                          integ_ack
 );
 
   localparam int CordicLimit = 2 ** 29;
+  localparam int unsigned IntegAckLimit = 1024;
 
   function automatic logic in_cordic_range(input logic [AngleW-1:0] value);
     return ($signed(value) <= CordicLimit) && ($signed(value) >= -CordicLimit);
@@ -55,7 +73,7 @@ module lfg_loop_proc_checker
   // Every dump and latch retires exactly once, a fixed time after it issued
   a_retire_once :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-      issue_valid && (issue_kind != LOOP_INIT) |-> ##StageRetire retire_valid
+      issue_valid && (issue_kind inside {LOOP_DUMP, LOOP_LATCH}) |-> ##StageRetire retire_valid
       && (retire_chan == $past(
       issue_chan, StageRetire
   )));
@@ -65,7 +83,7 @@ module lfg_loop_proc_checker
       issue_valid, StageRetire
   ) && ($past(
       issue_kind, StageRetire
-  ) != LOOP_INIT));
+  ) inside {LOOP_DUMP, LOOP_LATCH}));
 
   // A loop update belongs to the event retiring with it
   a_upd_with_retire :
@@ -87,6 +105,64 @@ module lfg_loop_proc_checker
   ) && in_cordic_range(
       cordic_freq_y
   ));
+
+  // A guard pulse comes exactly GuardLead cycles before its dump retires
+  a_guard_lead :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      guard_valid |-> ##GuardLead (retire_valid && retire_chan == $past(
+      guard_chan, GuardLead
+  ) && upd_valid));
+
+  a_guard_lead_min :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) GuardLead >= 2);
+
+  // The image of a channel is read only while it is parked, and once per request
+  a_image_parked :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      image_req |-> !queued[ChanIdxW'(image_chan)]);
+
+  a_image_held :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      image_req && !image_valid |=> image_req && $stable(
+      image_chan
+  ));
+
+  a_image_once :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) image_valid |=> !image_valid);
+
+  a_image_answers :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) image_valid |-> image_req && $past(
+      issue_valid && issue_kind == LOOP_IMAGE && issue_chan == image_chan, StageRetire
+  ));
+
+  // A full init issues only for a parked channel, and its inputs hold until the ack
+  a_init_parked :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      init_req && init_full |-> !queued[ChanIdxW'(init_chan)]);
+
+  a_init_held :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      init_req && !init_ack |=> init_req && $stable(
+      init_chan
+  ) && $stable(
+      init_full
+  ) && $stable(
+      init_words
+  ) && (!init_full || $stable(
+      init_image
+  )));
+
+  // A switch dump that changes the chip rate always issues an update
+  a_rate_update :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) dump_retire && forced |-> upd_valid);
+
+  // The integration query answers within a few cycles
+  a_integ_ack :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      integ_req |-> ##[0:IntegAckLimit] integ_ack);
+
+  a_integ_held :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) integ_ack |-> integ_req);
 
   // Parked latches never overrun their buffer
   int unsigned parked;

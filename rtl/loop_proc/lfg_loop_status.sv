@@ -4,7 +4,8 @@
 // compared with two levels for hysteresis. The C/N0 estimator sums the prompt
 // power and its square over a window and, when the window closes, takes a
 // table square root and two table logarithms; every table step is followed
-// by its own interpolation multiply. Nineteen stages, matching the filters.
+// by its own interpolation multiply. The estimate is ready after nineteen
+// stages and then waits for the filters.
 // A bank flip that shrinks the window can close it with up to 128 powers
 // summed, so the moments are kept at full width from the window shift on.
 module lfg_loop_status
@@ -22,10 +23,14 @@ module lfg_loop_status
     input  status_cfg_t            cfg,
     input  state_b_t               state,
     output state_b_t               state_next,
-    output logic                   lock_lost
+    output logic                   lock_lost,
+    output logic                   guard_complete,
+    output logic                   guard_locked
 );
 
   localparam int unsigned Stages = BackLatency;
+  localparam int unsigned Estimate = 18;
+  localparam int unsigned GuardStage = Stages - 1 - GuardLead;
   localparam int unsigned LowW = 20;
   localparam int unsigned LogW = 22;
   localparam int unsigned M2W = S2W - 1;
@@ -324,6 +329,11 @@ module lfg_loop_status
         next[18].upd.n  = '0;
       end
     end
+
+    // The code word conversion of the filters takes longer
+    for (int k = Estimate + 1; k < Stages; k++) begin
+      next[k] = stage_q[k-1];
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -333,6 +343,10 @@ module lfg_loop_status
   end
 
   assign state_next = stage_q[Stages-1].complete ? stage_q[Stages-1].upd : stage_q[Stages-1].old;
-  assign lock_lost  = stage_q[Stages-1].complete && stage_q[Stages-1].lost;
+  assign lock_lost = stage_q[Stages-1].complete && stage_q[Stages-1].lost;
+
+  // Phase lock for the guard watch, settled since the lock flags stage
+  assign guard_complete = stage_q[GuardStage].complete;
+  assign guard_locked = stage_q[GuardStage].upd.plock;
 
 endmodule

@@ -79,6 +79,9 @@ module lfg_top #(
   lfg_fill_if fill ();
   lfg_handover_if handover ();
   lfg_loop_init_if loop_init ();
+  lfg_loop_image_if loop_image ();
+  lfg_guard_if guard ();
+  lfg_integ_if integ ();
   lfg_bank_if bank ();
   lfg_rec_if rec_obs ();
   lfg_rec_if rec_snap ();
@@ -191,6 +194,23 @@ module lfg_top #(
       .lock_lost_chan (lock_lost_chan)
   );
 
+  // Until the reconfiguration unit is in, a flip copies at once, nothing
+  // locks the banks, and no image, guard or integration query is used
+  assign bank.copy_valid = bank.flip_valid;
+  assign bank.copy_chan = bank.flip_chan;
+  assign bank.lock = '0;
+  assign loop_init.full = 1'b0;
+  assign loop_init.image = '0;
+  assign loop_image.req = 1'b0;
+  assign loop_image.chan = '0;
+  assign integ.req = 1'b0;
+  assign integ.chan = '0;
+
+  logic unused_loop_ports;
+  assign unused_loop_ports = ^{loop_image.valid, loop_image.image, guard.valid, guard.chan,
+                               guard.bank, guard.period, guard.locked, integ.ack, integ.bit_start,
+                               integ.len_old, integ.len_new};
+
   // Loop processor
   lfg_loop_proc u_loop_proc (
       .clk            (clk),
@@ -200,6 +220,9 @@ module lfg_top #(
       .upd            (loop_upd),
       .latch          (latch),
       .init           (loop_init),
+      .image          (loop_image),
+      .guard          (guard),
+      .integ          (integ),
       .bank           (bank),
       .reg_bus        (loop_reg),
       .lock_lost_valid(lock_lost_valid),

@@ -9,7 +9,7 @@ module lfg_tb_loop_replay;
   import lfg_pkg::*;
 
   localparam int unsigned AckLimit = 64;
-  localparam int unsigned RetireLatency = 44;
+  localparam int unsigned RetireLatency = 48;
   localparam int unsigned LatencyLimit = 200;
   localparam int unsigned FlipSettle = 64;
   localparam int unsigned StallLimit = 100000;
@@ -69,6 +69,9 @@ module lfg_tb_loop_replay;
   lfg_loop_upd_if upd ();
   lfg_latch_if latch ();
   lfg_loop_init_if init ();
+  lfg_loop_image_if image ();
+  lfg_guard_if guard ();
+  lfg_integ_if integ ();
   lfg_bank_if bank ();
   lfg_reg_if regs ();
   logic lock_lost_valid;
@@ -82,6 +85,9 @@ module lfg_tb_loop_replay;
       .upd            (upd.loop),
       .latch          (latch.loop),
       .init           (init.loop),
+      .image          (image.loop),
+      .guard          (guard.loop),
+      .integ          (integ.loop),
       .bank           (bank.unit),
       .reg_bus        (regs.unit),
       .lock_lost_valid(lock_lost_valid),
@@ -471,8 +477,11 @@ module lfg_tb_loop_replay;
     bank.active[chan] <= ~bank.active[chan];
     bank.flip_valid   <= 1'b1;
     bank.flip_chan    <= ChanW'(chan);
+    bank.copy_valid   <= 1'b1;
+    bank.copy_chan    <= ChanW'(chan);
     @(posedge clk);
     bank.flip_valid <= 1'b0;
+    bank.copy_valid <= 1'b0;
   endtask
 
   task automatic run_control();
@@ -696,9 +705,18 @@ module lfg_tb_loop_replay;
     init.req = 1'b0;
     init.chan = '0;
     init.words = '0;
+    init.full = 1'b0;
+    init.image = '0;
+    image.req = 1'b0;
+    image.chan = '0;
+    integ.req = 1'b0;
+    integ.chan = '0;
     bank.active = '0;
     bank.flip_valid = 1'b0;
     bank.flip_chan = '0;
+    bank.copy_valid = 1'b0;
+    bank.copy_chan = '0;
+    bank.lock = '0;
     regs.req = 1'b0;
     regs.write = 1'b0;
     regs.addr = '0;

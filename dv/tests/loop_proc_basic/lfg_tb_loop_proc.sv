@@ -17,6 +17,9 @@ module lfg_tb_loop_proc;
   lfg_loop_upd_if upd ();
   lfg_latch_if latch ();
   lfg_loop_init_if init ();
+  lfg_loop_image_if image ();
+  lfg_guard_if guard ();
+  lfg_integ_if integ ();
   lfg_bank_if bank ();
   lfg_reg_if regs ();
   logic             lock_lost_valid;
@@ -30,6 +33,9 @@ module lfg_tb_loop_proc;
       .upd            (upd),
       .latch          (latch),
       .init           (init),
+      .image          (image),
+      .guard          (guard),
+      .integ          (integ),
       .bank           (bank),
       .reg_bus        (regs),
       .lock_lost_valid(lock_lost_valid),
@@ -83,9 +89,18 @@ module lfg_tb_loop_proc;
     init.req = 1'b0;
     init.chan = '0;
     init.words = '0;
+    init.full = 1'b0;
+    init.image = '0;
+    image.req = 1'b0;
+    image.chan = '0;
+    integ.req = 1'b0;
+    integ.chan = '0;
     bank.active = '0;
     bank.flip_valid = 1'b0;
     bank.flip_chan = '0;
+    bank.copy_valid = 1'b0;
+    bank.copy_chan = '0;
+    bank.lock = '0;
     regs.req = 1'b0;
     regs.write = 1'b0;
     regs.addr = '0;

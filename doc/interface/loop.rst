@@ -20,22 +20,25 @@ cycle at most, taken from the two FIFO heads in round-robin order. An event
 issues only when no earlier event of its channel is still in the pipeline, so
 the events of one channel are handled strictly in the order the engines
 emitted them, and a latch always sees the state written by the dump before
-it. Every event retires exactly 44 cycles after the cycle in which it
+it. Every event retires exactly 48 cycles after the cycle in which it
 issues. In its retire cycle a dump pulses ``retire_valid`` and, if it
-completed an integration, also ``upd_valid`` with the new words; a latch pulses ``retire_valid`` and the
-latch record on ``lfg_latch_if``. A channel's next event can issue in the
+completed an integration or changed the chip rate, also ``upd_valid`` with
+the new words. A latch pulses ``retire_valid`` and the latch record on
+``lfg_latch_if``. A channel's next event can issue in the
 cycle after the retire.
 
 The FIFOs cannot fill. An engine emits at most one dump and one latch per
 burst, a burst takes at least 64 cycles, and a channel's first event of a
 burst never waits for the scoreboard (the scheduler issues the burst only
 after the previous one retired). The second event of a burst waits at most
-44 cycles plus a few cycles of arbitration, so a FIFO holds at most four
+48 cycles plus a few cycles of arbitration, so a FIFO holds at most four
 events. A checker assertion holds this in simulation.
 
-A loop init (``lfg_loop_init_if``) takes the same path. It issues when the
-channel has no event queued or in the pipeline, and ``ack`` pulses in its
-retire cycle. Inits issue ahead of waiting events.
+A loop init (``lfg_loop_init_if``) and an image read
+(``lfg_loop_image_if``) take the same path. Each issues when the channel has
+no event queued or in the pipeline, and ``ack`` or ``valid`` pulses in its
+retire cycle. Inits issue ahead of image reads, and both ahead of waiting
+events.
 
 State per channel
 ~~~~~~~~~~~~~~~~~
@@ -114,10 +117,12 @@ Configuration registers
 
 Each channel has two banks of these registers. APB reads and writes reach
 the shadow bank (the one not active in ``lfg_bank_if``). Every event uses the
-bank it carries. When ``flip_valid`` names a channel, the new active bank is
+bank it carries. When ``copy_valid`` names a channel, the active bank is
 copied into the shadow once none of that channel's events is queued or in the
-pipeline; until the copy is written, writes to that channel's loop registers
-answer PSLVERR. Unlisted bits read as zero and ignore writes. A write whose
+pipeline. Until the copy is written, and while ``lock`` is set for the
+channel, writes to its loop registers answer PSLVERR. A flip alone copies
+nothing, so after a guarded commit the shadow keeps the old configuration
+for a rollback. Unlisted bits read as zero and ignore writes. A write whose
 merged value breaks a rule in the table answers PSLVERR and changes nothing.
 Offsets 0xc0-0xdf answer PSLVERR.
 
@@ -477,6 +482,51 @@ fields unchanged, ``prompt_i`` and ``prompt_q`` of the last complete
 integration, ``cn0``, the four lock flags and ``slips``, all as left by the
 channel's earlier events. A dump and a latch on the same sample are seen in
 that order, so the latch includes that dump.
+
+Commits
+~~~~~~~
+
+Three ports serve the reconfiguration unit. Their timing is part of the
+contract, and the Reconfiguration section states how they are used.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Behaviour
+   * - ``lfg_guard_if``
+     - For every dump that completes an integration, ``valid`` pulses exactly
+       two cycles before that dump's retire cycle, with the channel, the
+       dump's bank and period, and ``locked``, the phase-lock flag (lock bit
+       0) as that integration left it
+   * - ``lfg_integ_if``
+     - ``req`` is held until ``ack``, which pulses once, at most a few
+       cycles later unless copy-forwards are waiting. ``bit_start`` and
+       ``len_old`` are S and N that the next dump of the channel would use in
+       the active bank (S = 0 and N = 1 before bit sync is found under the
+       bit sync source). ``len_new`` is the shadow bank's length, and 1 when
+       the shadow bank uses the bit sync source and bit sync is not found
+   * - ``lfg_loop_image_if``
+     - ``req`` is held until ``valid``, which pulses once, in the retire
+       cycle of the read, with the image of the channel
+
+A switch dump whose event carries ``sw`` and a rate of up or down is first
+processed as any dump with the bank it carries. Then the code integrator is
+converted and a loop update is issued whether or not the dump completed an
+integration:
+
+.. code-block:: text
+
+   up:       C = sat40(10 * C)
+   down:     C = (C * 0x1999_999A) >>> 32
+   car_fw  = complete ? the new carrier word : last_car
+   code_fw = conv(complete ? the new code word : last_code)
+   conv(w) = min(10 * w, 0x4400_0000) going up, (w * 0x1999_999A) >> 32 going down
+
+Every update sets ``last_car`` and ``last_code`` to the words it issued.
+For example, a switch dump up on a channel whose last update gave a code
+word of 0x0010_0000, and that completes no integration, issues its last
+carrier word with code word 0x00A0_0000 and multiplies C by ten.
 
 Loop init
 ~~~~~~~~~

@@ -27,7 +27,10 @@ module lfg_tb_loop_replay;
     ITEM_FLIP_NOWAIT,
     ITEM_WRITE_PENDING,
     ITEM_IDLE,
-    ITEM_RESET
+    ITEM_RESET,
+    ITEM_IMAGE,
+    ITEM_INTEG,
+    ITEM_LOCK
   } item_kind_e;
 
   typedef struct {
@@ -42,6 +45,9 @@ module lfg_tb_loop_replay;
     logic [31:0] data;
     logic [3:0]  strobe;
     loop_words_t words;
+    logic        full;
+    loop_image_t image;
+    logic [31:0] integ[3];
     int          cycles;
     int          prev_control;
     int          prev_chan;
@@ -55,6 +61,9 @@ module lfg_tb_loop_replay;
     loop_words_t words;
     obs_t        obs;
     longint      sent;
+    logic        locked;
+    logic        bank;
+    logic [31:0] period;
   } expect_t;
 
   logic clk = 1'b0;
@@ -120,6 +129,10 @@ module lfg_tb_loop_replay;
   int latches_seen = 0;
   int inits_seen = 0;
   int lock_lost_seen = 0;
+  int guards_seen = 0;
+  int images_seen = 0;
+  int queries_seen = 0;
+  int forced_seen = 0;
   int discarded = 0;
   longint latency_min = 1 << 30;
   longint latency_max = 0;
@@ -153,12 +166,22 @@ module lfg_tb_loop_replay;
     while ($fscanf(
         fd, " %s", kind
     ) == 1) begin
-      if (kind == "D" || kind == "L") begin
+      if (kind == "D" || kind == "L" || kind == "S") begin
         evt_t evt;
         expect_t exp_entry;
         if (burst < 0) $fatal(1, "event outside a burst");
         evt = '0;
-        if (kind == "D") begin
+        if (kind == "S") begin
+          logic [31:0] rate;
+          void'($fscanf(fd, " %h %h %h %h %h", value[0], value[1], value[2], value[3], rate));
+          for (int k = 0; k < NumSums; k++) void'($fscanf(fd, " %h", value[4+k]));
+          evt.kind = EVT_DUMP;
+          evt.p.dump.period = value[2];
+          evt.p.dump.partial = value[3][0];
+          evt.p.dump.sw = 1'b1;
+          evt.p.dump.rate = rate_change_e'(rate[1:0]);
+          for (int k = 0; k < NumSums; k++) evt.p.dump.sums[k] = value[4+k][AccW-1:0];
+        end else if (kind == "D") begin
           void'($fscanf(
               fd,
               " %h %h %h %h %h %h %h %h %h %h %h %h %h %h",
@@ -213,8 +236,10 @@ module lfg_tb_loop_replay;
         items[burst].offset[items[burst].count] = int'(value[0]);
         items[burst].expect_index[items[burst].count] = expects.size();
         read_expected(efd, burst, items[burst].chan, exp_entry);
-        if ((kind == "D") == (exp_entry.kind == "O") || exp_entry.kind == "K")
+        if ((kind != "L") == (exp_entry.kind == "O") || exp_entry.kind == "K")
           $fatal(1, "expected line %s does not match event %s", exp_entry.kind, kind);
+        expects[expects.size()-1].bank   = evt.bank;
+        expects[expects.size()-1].period = value[2];
         items[burst].count++;
         continue;
       end
@@ -231,6 +256,27 @@ module lfg_tb_loop_replay;
         "I": begin
           item.kind = ITEM_INIT;
           void'($fscanf(fd, " %h %h %h", item.chan, item.words.car_fw, item.words.code_fw));
+        end
+        "J": begin
+          item.kind = ITEM_INIT;
+          item.full = 1'b1;
+          void'($fscanf(fd, " %h %h %h", item.chan, item.words.car_fw, item.words.code_fw));
+          read_image(fd, item.image);
+        end
+        "M": begin
+          item.kind = ITEM_IMAGE;
+          void'($fscanf(fd, " %h", item.chan));
+          read_image(fd, item.image);
+        end
+        "H": begin
+          item.kind = ITEM_LOCK;
+          void'($fscanf(fd, " %h %h", item.chan, item.data));
+        end
+        "T": begin
+          item.kind = ITEM_INTEG;
+          void'($fscanf(
+              fd, " %h %h %h %h", item.chan, item.integ[0], item.integ[1], item.integ[2]
+          ));
         end
         "W", "X", "N": begin
           item.kind = kind == "W" ? ITEM_WRITE : kind == "X" ? ITEM_WRITE_ERR : ITEM_WRITE_PENDING;
@@ -278,6 +324,14 @@ module lfg_tb_loop_replay;
     $fclose(efd);
   endtask
 
+  task automatic read_image(input int fd, output loop_image_t image);
+    logic [31:0] word;
+    for (int w = 0; w < LoopImageWords; w++) begin
+      if ($fscanf(fd, " %h", word) != 1) $fatal(1, "image line ends early");
+      image[32*w+:32] = word;
+    end
+  endtask
+
   function automatic item_t blank_item();
     item_t item;
     item.kind = ITEM_IDLE;
@@ -293,6 +347,11 @@ module lfg_tb_loop_replay;
     item.data = '0;
     item.strobe = '0;
     item.words = '0;
+    item.full = 1'b0;
+    item.image = '0;
+    item.integ[0] = '0;
+    item.integ[1] = '0;
+    item.integ[2] = '0;
     item.cycles = 0;
     item.prev_control = -1;
     item.prev_chan = -1;
@@ -305,21 +364,33 @@ module lfg_tb_loop_replay;
                                output expect_t entry);
     string kind;
     logic [31:0] value[16];
-    entry.item  = item;
-    entry.lost  = 1'b0;
+    entry.item = item;
+    entry.lost = 1'b0;
     entry.words = '0;
-    entry.obs   = '0;
-    entry.sent  = 0;
+    entry.obs = '0;
+    entry.sent = 0;
+    entry.locked = 1'b0;
+    entry.bank = 1'b0;
+    entry.period = '0;
     if ($fscanf(efd, " %s %h", kind, value[0]) != 2) $fatal(1, "expected.txt ends early");
     if (int'(value[0]) != chan)
       $fatal(1, "expected line for channel %0d, stimulus channel %0d", value[0], chan);
     entry.kind = kind[0];
     case (kind)
-      "U": begin
+      "U", "V": begin
         void'($fscanf(efd, " %h %h %h", value[1], value[2], value[3]));
         entry.lost = value[1][0];
         entry.words.car_fw = value[2];
         entry.words.code_fw = value[3];
+        if (kind == "V") begin
+          void'($fscanf(efd, " %h", value[4]));
+          entry.locked = value[4][0];
+        end
+      end
+      "E": begin
+        void'($fscanf(efd, " %h %h", value[1], value[2]));
+        entry.words.car_fw  = value[1];
+        entry.words.code_fw = value[2];
       end
       "O": begin
         void'($fscanf(
@@ -491,12 +562,77 @@ module lfg_tb_loop_replay;
       case (kind)
         ITEM_INIT: begin
           while (!deps_met(index)) @(posedge clk);
+          // A full init is made only for a parked channel
+          if (items[index].full) while (first_not_done < index) @(posedge clk);
           init.req   <= 1'b1;
           init.chan  <= ChanW'(items[index].chan);
           init.words <= items[index].words;
+          init.full  <= items[index].full;
+          init.image <= items[index].image;
           do @(posedge clk); while (!init.ack);
-          init.req <= 1'b0;
+          init.req  <= 1'b0;
+          init.full <= 1'b0;
           started[index] = 1'b1;
+        end
+        ITEM_LOCK: begin
+          while (first_not_done < index) @(posedge clk);
+          bank.lock[items[index].chan] <= items[index].data[0];
+          @(posedge clk);
+          started[index] = 1'b1;
+          done[index] = 1'b1;
+        end
+        ITEM_IMAGE: begin
+          while (first_not_done < index) @(posedge clk);
+          image.req  <= 1'b1;
+          image.chan <= ChanW'(items[index].chan);
+          do @(posedge clk); while (!image.valid);
+          if (image.image !== items[index].image) begin
+            $error("cycle %0d: image of channel %0d differs", cycle, items[index].chan);
+            for (int w = 0; w < LoopImageWords; w++) begin
+              if (image.image[32*w+:32] !== items[index].image[32*w+:32])
+                $display(
+                    "  word %0d: %08h, expected %08h",
+                    w + 12,
+                    image.image[32*w+:32],
+                    items[index].image[32*w+:32]
+                );
+            end
+            errors++;
+          end
+          images_seen++;
+          image.req <= 1'b0;
+          @(posedge clk);
+          if (image.valid) begin
+            $error("cycle %0d: second image for one request", cycle);
+            errors++;
+          end
+          started[index] = 1'b1;
+          done[index] = 1'b1;
+        end
+        ITEM_INTEG: begin
+          int waited;
+          while (first_not_done < index) @(posedge clk);
+          integ.req  <= 1'b1;
+          integ.chan <= ChanW'(items[index].chan);
+          waited = 0;
+          do begin
+            @(posedge clk);
+            waited++;
+          end while (!integ.ack && waited < AckLimit);
+          if (!integ.ack || integ.bit_start !== items[index].integ[0] ||
+              32'(integ.len_old) !== items[index].integ[1] ||
+              32'(integ.len_new) !== items[index].integ[2]) begin
+            $error(
+                "cycle %0d: channel %0d integration query: ack %0b S %0h old %0d new %0d, expected S %0h old %0d new %0d",
+                cycle, items[index].chan, integ.ack, integ.bit_start, integ.len_old, integ.len_new,
+                items[index].integ[0], items[index].integ[1], items[index].integ[2]);
+            errors++;
+          end
+          queries_seen++;
+          integ.req <= 1'b0;
+          @(posedge clk);
+          started[index] = 1'b1;
+          done[index] = 1'b1;
         end
         ITEM_WRITE, ITEM_WRITE_ERR, ITEM_READ, ITEM_READ_ERR: begin
           while (first_not_done < index) @(posedge clk);
@@ -541,6 +677,7 @@ module lfg_tb_loop_replay;
             while (chan_queue[chan].size() != 0 && expects[chan_queue[chan][0]].item < index)
             void'(chan_queue[chan].pop_front());
           end
+          foreach (guard_cycle[c]) guard_cycle[c] = -1;
           bank.active <= '0;
           repeat (items[index].cycles - 2) @(posedge clk);
           rst_n <= 1'b1;
@@ -579,6 +716,48 @@ module lfg_tb_loop_replay;
     ok = 1'b1;
   endtask
 
+  // Guard pulses wait for their dump's retire
+  localparam int unsigned GuardLead = 2;
+  longint guard_cycle[NumChannels];
+  logic guard_bank[NumChannels];
+  logic guard_locked[NumChannels];
+  logic [31:0] guard_period[NumChannels];
+
+  task automatic guard_check(input int chan, input expect_t entry);
+    bit expected = entry.kind inside {"U", "V"};
+    if (!expected) begin
+      if (guard_cycle[chan] >= 0) begin
+        $error("cycle %0d: channel %0d guard pulse for a dump without a complete integration",
+               cycle, chan);
+        errors++;
+      end
+    end else if (guard_cycle[chan] != cycle - GuardLead || guard_bank[chan] !== entry.bank ||
+                 guard_period[chan] !== entry.period ||
+                 (entry.kind == "V" && guard_locked[chan] !== entry.locked)) begin
+      $error(
+          "cycle %0d: channel %0d guard pulse at %0d bank %0b period %08h locked %0b, expected %0d %0b %08h %0b",
+          cycle, chan, guard_cycle[chan], guard_bank[chan], guard_period[chan], guard_locked[chan],
+          cycle - GuardLead, entry.bank, entry.period, entry.locked);
+      errors++;
+    end else begin
+      guards_seen++;
+    end
+    guard_cycle[chan] = -1;
+  endtask
+
+  always @(posedge clk) begin
+    if (dut_live && guard.valid) begin
+      if (guard_cycle[guard.chan] >= 0) begin
+        $error("cycle %0d: channel %0d second guard pulse before a retire", cycle, guard.chan);
+        errors++;
+      end
+      guard_cycle[guard.chan]  = cycle;
+      guard_bank[guard.chan]   = guard.bank;
+      guard_period[guard.chan] = guard.period;
+      guard_locked[guard.chan] = guard.locked;
+    end
+  end
+
   always @(posedge clk) begin
     if (dut_live) begin
       if (upd.upd_valid && !(upd.retire_valid && upd.retire_chan == upd.upd.chan)) begin
@@ -613,8 +792,19 @@ module lfg_tb_loop_replay;
                    chan, latency);
             errors++;
           end
+          if (entry.kind != "O") guard_check(chan, entry);
           case (entry.kind)
-            "U": begin
+            "E": begin
+              if (!upd.upd_valid || upd.upd.words !== entry.words || latch.valid || lock_lost_valid) begin
+                $error(
+                    "cycle %0d: channel %0d rate change: update %0b car_fw %08h code_fw %08h, expected %08h %08h",
+                    cycle, chan, upd.upd_valid, upd.upd.words.car_fw, upd.upd.words.code_fw,
+                    entry.words.car_fw, entry.words.code_fw);
+                errors++;
+              end
+              forced_seen++;
+            end
+            "U", "V": begin
               if (!upd.upd_valid || upd.upd.words !== entry.words || latch.valid ||
                   lock_lost_valid !== entry.lost) begin
                 $error("cycle %0d: channel %0d dump: %s, expected %s", cycle, chan,
@@ -683,7 +873,8 @@ module lfg_tb_loop_replay;
         end
       end
     end else if (upd.retire_valid === 1'b1 || upd.upd_valid === 1'b1 || latch.valid === 1'b1 ||
-                 init.ack === 1'b1 || regs.ack === 1'b1) begin
+                 init.ack === 1'b1 || regs.ack === 1'b1 || guard.valid === 1'b1 ||
+                 image.valid === 1'b1 || integ.ack === 1'b1) begin
       $error("cycle %0d: output pulse while in reset", cycle);
       errors++;
     end
@@ -707,6 +898,7 @@ module lfg_tb_loop_replay;
     init.words = '0;
     init.full = 1'b0;
     init.image = '0;
+    foreach (guard_cycle[c]) guard_cycle[c] = -1;
     image.req = 1'b0;
     image.chan = '0;
     integ.req = 1'b0;
@@ -763,6 +955,14 @@ module lfg_tb_loop_replay;
         cycle, events_sent, updates_seen, latches_seen, inits_seen, lock_lost_seen);
     $display("event latency %0d to %0d cycles, items discarded by reset %0d", latency_min,
              latency_max, discarded);
+    $display("guard pulses %0d, images %0d, integration queries %0d, rate-change updates %0d",
+             guards_seen, images_seen, queries_seen, forced_seen);
+    foreach (guard_cycle[c]) begin
+      if (guard_cycle[c] >= 0) begin
+        $error("channel %0d: guard pulse at cycle %0d never retired", c, guard_cycle[c]);
+        errors++;
+      end
+    end
     $display("peak of %0d events in %0d cycles", rate_peak, GroupsPerBurst);
     if (rate_peak < min_peak) begin
       $error("event rate never reached %0d events in %0d cycles", min_peak, GroupsPerBurst);

@@ -1,0 +1,431 @@
+#!/usr/bin/env python3
+"""Writes loop processor replays for commits and snapshots: chip-rate changes, guard pulses, integration
+queries, image reads and full inits.
+
+Expected values come from the loop model, with the commit and snapshot rules of the specification (chip-rate
+change, loop state image, integration query) written here on top of it. Lines beyond the model's stream
+format:
+
+  S off bank period partial rate s0 .. s9   switch dump (rate 1 up, 2 down), otherwise as D
+  M chan w12 .. w31                         image read after every earlier item, expected image words
+  J chan car_fw code_fw w12 .. w31          loop init with full set
+  T chan S len_old len_new                  integration query after every earlier item, expected answer
+  H chan value                              lock of the channel's banked registers, after every earlier item
+  V chan lost car_fw code_fw locked         expected: complete dump, with the guard pulse's phase lock
+  E chan car_fw code_fw                     expected: update of a switch dump that completed nothing
+"""
+
+import os
+import sys
+from dataclasses import dataclass
+from pathlib import Path
+
+import numpy as np
+
+REPO = Path(os.environ.get("LFG_REPO", Path(__file__).resolve().parents[3]))
+sys.path.insert(0, str(REPO / "dv" / "model"))
+sys.path.insert(0, str(REPO / "dv" / "tests" / "loop_model_exact"))
+
+from lfg_model.engine import DumpEvent, signed  # noqa: E402
+from lfg_model.loop import (CODE_WORD_MAX, COMPONENT_DATA, COMPONENT_PILOT, LENGTHS, PLL_K1,  # noqa: E402
+                            SOURCE_BIT_SYNC, SOURCE_SECONDARY, SOURCE_SOFTWARE, LoopConfig, LoopProcessor,
+                            LoopState, LoopUpdate)
+from lfg_model.loopfiles import MASK24, MASK32, LoopStream, address  # noqa: E402
+from prepare import Channel, Synthetic, random_config, random_words  # noqa: E402
+
+SEED = int(os.environ.get("LFG_SEED", "1"))
+RATE_UP, RATE_DOWN = 1, 2
+TENTH = 0x1999_999A
+MASK40 = (1 << 40) - 1
+
+
+@dataclass(frozen=True)
+class SwitchDump(DumpEvent):
+    rate: int = 0
+
+
+def sat40(value):
+    return max(-(1 << 39), min((1 << 39) - 1, value))
+
+
+def convert_word(word, rate):
+    return min(10 * word, CODE_WORD_MAX) if rate == RATE_UP else (word * TENTH) >> 32
+
+
+def convert_integrator(value, rate):
+    return sat40(10 * value) if rate == RATE_UP else (value * TENTH) >> 32
+
+
+# Loop state image, word 12 + i of the state image as image[i]
+def field_put(words, word, low, width, value):
+    words[word - 12] |= (value & ((1 << width) - 1)) << low
+
+
+def field_get(words, word, low, width):
+    return (words[word - 12] >> low) & ((1 << width) - 1)
+
+
+def pack_image(state):
+    words = [0] * 20
+    for index, value in enumerate((state.freq, state.rate, state.code)):
+        field_put(words, 12 + index, 0, 32, value)
+        field_put(words, 15, 8 * index, 8, value >> 32)
+    field_put(words, 15, 24, 8, state.n)
+    field_put(words, 16, 0, 32, state.base)
+    field_put(words, 17, 0, 16, state.pli)
+    field_put(words, 17, 16, 16, state.cn0)
+    field_put(words, 18, 0, 16, state.slips)
+    field_put(words, 18, 16, 4, state.sp_cnt)
+    field_put(words, 18, 20, 5, state.bs_phase)
+    flags = (state.bs_found, state.phase_lock, state.signal_present, state.side_peak, state.last_bank,
+             state.sign, state.sign_ok)
+    for bit, flag in enumerate(flags):
+        field_put(words, 18, 25 + bit, 1, int(flag))
+    field_put(words, 19, 0, 16, state.prev_i)
+    field_put(words, 19, 16, 16, state.prev_q)
+    field_put(words, 20, 0, 24, state.prompt_i)
+    field_put(words, 20, 24, 1, int(state.prev_ok))
+    field_put(words, 21, 0, 24, state.prompt_q)
+    field_put(words, 22, 0, 24, state.s2)
+    field_put(words, 22, 24, 8, state.s4 >> 32)
+    field_put(words, 23, 0, 32, state.s4)
+    for index, count in enumerate(state.hist):
+        field_put(words, 24 + index // 4, 8 * (index % 4), 8, count)
+    return words
+
+
+def load_image(words, car_fw, code_fw):
+    """State after a full init: every image field but the history flags, which clear with the sums."""
+    state = LoopState()
+    state.freq, state.rate, state.code = (
+        signed(field_get(words, 12 + index, 0, 32) | (field_get(words, 15, 8 * index, 8) << 32), 40)
+        for index in range(3))
+    state.n = field_get(words, 15, 24, 8)
+    state.base = field_get(words, 16, 0, 32)
+    state.pli = field_get(words, 17, 0, 16)
+    state.cn0 = field_get(words, 17, 16, 16)
+    state.slips = field_get(words, 18, 0, 16)
+    state.sp_cnt = field_get(words, 18, 16, 4)
+    state.bs_phase = field_get(words, 18, 20, 5)
+    state.bs_found, state.phase_lock, state.signal_present, state.side_peak = (
+        bool(field_get(words, 18, bit, 1)) for bit in (25, 26, 27, 28))
+    state.last_bank = field_get(words, 18, 29, 1)
+    state.sign = field_get(words, 18, 30, 1)
+    state.prev_i = signed(field_get(words, 19, 0, 16), 16)
+    state.prev_q = signed(field_get(words, 19, 16, 16), 16)
+    state.prompt_i = signed(field_get(words, 20, 0, 24), 24)
+    state.prompt_q = signed(field_get(words, 21, 0, 24), 24)
+    state.s2 = field_get(words, 22, 0, 24)
+    state.s4 = field_get(words, 23, 0, 32) | (field_get(words, 22, 24, 8) << 32)
+    state.hist = [field_get(words, 24 + index // 4, 8 * (index % 4), 8) for index in range(20)]
+    return state
+
+
+class CommitLoop(LoopProcessor):
+    """The loop model with the last words issued, chip-rate changes, images, full inits, queries and locks."""
+
+    def __init__(self, channels=96):
+        super().__init__(channels)
+        self.last = [(0, 0)] * channels
+        self.locked = [False] * channels
+
+    def reg_write(self, chan, offset, data, strobe=0xF):
+        if self.locked[chan] and 0x80 <= offset <= 0xBC:
+            return True
+        return super().reg_write(chan, offset, data, strobe)
+
+    def init(self, chan, car_fw, code_fw):
+        super().init(chan, car_fw, code_fw)
+        self.last[chan] = (car_fw & MASK32, code_fw & MASK32)
+
+    def init_full(self, chan, car_fw, code_fw, words):
+        self.states[chan] = load_image(words, car_fw, code_fw)
+        self.last[chan] = (car_fw & MASK32, code_fw & MASK32)
+
+    def image(self, chan):
+        return pack_image(self.states[chan])
+
+    def integration_query(self, chan):
+        state = self.states[chan]
+        active = self.banks[chan][self.active[chan]]
+        shadow = self.banks[chan][1 - self.active[chan]]
+        start, old = self.integration_grid(state, active)
+        new = 1 if shadow.bit_source == SOURCE_BIT_SYNC and not state.bs_found else shadow.integration
+        return start & MASK32, old, new
+
+    def dump(self, event):
+        outcome = super().dump(event)
+        chan = event.chan
+        rate = getattr(event, "rate", 0)
+        if rate in (RATE_UP, RATE_DOWN):
+            state = self.states[chan]
+            if rate == RATE_UP:
+                if abs(10 * state.code) >= 1 << 39:
+                    self.hits["rate up saturated"] += 1
+                state.code = self.sat_hit("C", 10 * state.code, 40)
+            else:
+                state.code = convert_integrator(state.code, rate)
+            car_fw, code_fw = (outcome.update.car_fw, outcome.update.code_fw) if outcome.update else self.last[chan]
+            outcome.update = LoopUpdate(chan, car_fw, convert_word(code_fw, rate))
+            outcome.forced = not outcome.complete
+            self.hits[f"rate {'up' if rate == RATE_UP else 'down'} {'complete' if outcome.complete else 'forced'}"] += 1
+        if outcome.update:
+            self.last[chan] = (outcome.update.car_fw, outcome.update.code_fw)
+        return outcome
+
+
+class CommitStream(LoopStream):
+    def __init__(self, channels=96):
+        super().__init__(channels)
+        self.model = CommitLoop(channels)
+
+    def burst(self, engine, chan, events, gap=64):
+        self.stimulus.append(f"B {engine} {chan:02x} {gap}")
+        for offset, event in events:
+            outcome = self.model.event(event)
+            self.events += 1
+            if event.kind == 0:
+                sums = " ".join(f"{value & MASK24:06x}" for value in event.sums)
+                rate = getattr(event, "rate", 0)
+                head = f"S {offset:02x} {event.bank} {event.period & MASK32:08x} {int(event.partial)} {rate:x}" \
+                    if rate else f"D {offset:02x} {event.bank} {event.period & MASK32:08x} {int(event.partial)}"
+                self.stimulus.append(f"{head} {sums}")
+                state = self.model.states[chan]
+                if outcome.complete:
+                    self.updates.append(outcome.update)
+                    self.expected.append(f"V {chan:02x} {int(outcome.lock_lost)} {outcome.update.car_fw:08x} "
+                                         f"{outcome.update.code_fw:08x} {int(state.phase_lock)}")
+                elif outcome.update:
+                    self.updates.append(outcome.update)
+                    self.expected.append(f"E {chan:02x} {outcome.update.car_fw:08x} {outcome.update.code_fw:08x}")
+                else:
+                    self.expected.append(f"P {chan:02x}")
+            else:
+                core = self.latch_fields(event)
+                self.stimulus.append(f"L {offset:02x} {event.bank} {core}")
+                self.expected.append(f"O {chan:02x} {core} {outcome.prompt_i & MASK24:06x} "
+                                     f"{outcome.prompt_q & MASK24:06x} {outcome.cn0:04x} {outcome.lock:x} "
+                                     f"{outcome.slips:04x}")
+
+    def image(self, chan):
+        words = self.model.image(chan)
+        self.stimulus.append(f"M {chan:02x} " + " ".join(f"{word:08x}" for word in words))
+        return words
+
+    def init_full(self, chan, car_fw, code_fw, words):
+        self.model.init_full(chan, car_fw, code_fw, words)
+        self.stimulus.append(f"J {chan:02x} {car_fw & MASK32:08x} {code_fw & MASK32:08x} "
+                             + " ".join(f"{word:08x}" for word in words))
+        self.expected.append(f"K {chan:02x}")
+
+    def query(self, chan):
+        start, old, new = self.model.integration_query(chan)
+        self.stimulus.append(f"T {chan:02x} {start:08x} {old:x} {new:x}")
+        return start, old, new
+
+    def lock(self, chan, value):
+        self.model.locked[chan] = value
+        self.stimulus.append(f"H {chan:02x} {int(value)}")
+
+
+class CommitChannel(Channel):
+    def switch(self, engine, rate, shape="dump"):
+        """Burst whose dump is a switch dump with the given rate change."""
+        values = self.synth.sums(self.period)
+        event = SwitchDump(self.chan, self.bank, self.period & MASK32, self.partial,
+                           tuple(v & MASK24 for v in values), rate=rate)
+        self.period += 1
+        self.partial = False
+        events = [(int(self.rng.integers(0, 40)), event)]
+        if shape == "dump+latch":
+            events.append((int(self.rng.integers(41, 64)), self.latch()))
+        self.stream.burst(engine, self.chan, events)
+
+
+def tracking(stream, rng, chans, **signal):
+    channels = []
+    for chan in chans:
+        config = random_config(rng)
+        stream.configure(chan, config)
+        synth = Synthetic(rng, amplitude=float(rng.choice([3000, 30000])), noise=450.0,
+                          step=float(rng.normal(0, 0.01)), tau=float(rng.normal(0, 0.2)), bit_length=20,
+                          bit_phase=int(rng.integers(0, 20)), walk=0.01, **signal)
+        channel = CommitChannel(stream, chan, rng, synth, period=int(rng.integers(0, 1 << 32)))
+        channel.start(*random_words(rng))
+        channels.append(channel)
+    return channels
+
+
+def run(channels, rng, bursts):
+    for index in range(bursts):
+        channel = channels[index % len(channels)]
+        channel.burst(index % 2, "dump..latch" if rng.random() < 0.2 else "dump")
+
+
+def rate_change(stream, rng):
+    """Switch dumps up and down, on dumps that complete an integration and on dumps that do not, with the
+    code integrator at both saturation limits and negative."""
+    channels = tracking(stream, rng, range(8))
+    run(channels, rng, 400)
+    for round_index in range(6):
+        for channel in channels:
+            channel.switch(channel.chan % 2, RATE_UP if (channel.chan + round_index) % 2 else RATE_DOWN,
+                           "dump+latch" if round_index % 3 == 0 else "dump")
+        run(channels, rng, 160)
+    # Integrator saturation going up, and a negative integrator from an image going down
+    big = channels[0]
+    big.start(0x1234_5678, 0x4400_0000)
+    run([big], rng, 3)
+    big.switch(0, RATE_UP)
+    negative = [0] * 20
+    field_put(negative, 14, 0, 32, 0x8000_0001)
+    field_put(negative, 15, 16, 8, 0xF7)
+    stream.init_full(channels[1].chan, 0x0100_0000, 0x0010_0000, negative)
+    channels[1].partial = True
+    channels[1].switch(1, RATE_DOWN)
+    stream.init_full(channels[2].chan, 0x0100_0000, 0x0010_0000, negative)
+    channels[2].partial = True
+    channels[2].switch(0, RATE_UP)
+    run(channels, rng, 200)
+    stream.image(channels[1].chan)
+    stream.image(channels[2].chan)
+
+
+def guard(stream, rng):
+    """Phase lock gained and lost under traffic, so the guard pulses carry both values."""
+    config = LoopConfig(order=2, component=COMPONENT_PILOT, int_code=1, bit_code=1, pll_k1=(40000, 12),
+                        pll_k2=(30000, 18), lock_on=0x0800, lock_off=0x1000, lock_shift=1)
+    channels = []
+    for chan in (20, 21, 22):
+        stream.configure(chan, config)
+        channel = CommitChannel(stream, chan, rng, Synthetic(rng, amplitude=3000, noise=300, walk=0.002))
+        channel.start(*random_words(rng))
+        channels.append(channel)
+    for index in range(900):
+        for channel in channels:
+            channel.synth.walk = 0.12 if (index // 150) % 2 else 0.002
+        run(channels, rng, 3)
+    channels += tracking(stream, rng, range(23, 31))
+    run(channels, rng, 1500)
+
+
+def integration_query(stream, rng):
+    """Each bit source in the active bank, bit sync found and not, and every length in the shadow bank."""
+    common = dict(order=2, component=COMPONENT_DATA, pll_k1=(40000, 12), pll_k2=(30000, 18), lock_on=0x2000,
+                  lock_off=0x3000)
+    setups = [
+        (40, LoopConfig(int_code=2, bit_code=5, bit_source=SOURCE_BIT_SYNC, bs_threshold=4, **common)),
+        (41, LoopConfig(int_code=3, bit_code=4, bit_source=SOURCE_SECONDARY, **common)),
+        (42, LoopConfig(int_code=1, bit_code=5, bit_source=SOURCE_SOFTWARE, bit_start=0xFFFF_FFF3, **common)),
+        (43, LoopConfig(int_code=4, bit_code=5, bit_source=SOURCE_BIT_SYNC, bs_threshold=200, **common)),
+    ]
+    channels = []
+    for chan, config in setups:
+        stream.configure(chan, config)
+        channel = CommitChannel(stream, chan, rng, Synthetic(rng, amplitude=3000, noise=450, bit_length=20,
+                                                             bit_phase=int(rng.integers(0, 20)), walk=0.004))
+        channel.start(*random_words(rng))
+        channels.append(channel)
+    for chan, _ in setups:
+        stream.query(chan)
+    stream.query(90)
+    for step in range(8):
+        run(channels, rng, 240)
+        for chan, config in setups:
+            shadow = LoopConfig(**{**config.__dict__, "int_code": int(rng.integers(0, 6)),
+                                   "bit_source": int(rng.integers(0, 3))})
+            shadow.bit_code = 5
+            stream.stage(chan, shadow)
+            stream.query(chan)
+            if step % 3 == 2 and chan in (41, 42):
+                stream.flip(chan)
+                stream.query(chan)
+    assert stream.model.states[40].bs_found and not stream.model.states[43].bs_found
+
+
+def image(stream, rng):
+    """Image reads of tracking, idle and restarted channels, full inits from those images and from random
+    words, and two channels that must stay identical after one is loaded with the other's image."""
+    channels = tracking(stream, rng, range(50, 58))
+    config = LoopConfig(order=3, component=COMPONENT_DATA, int_code=2, bit_code=5, bit_source=SOURCE_BIT_SYNC,
+                        bs_threshold=5, pll_k1=(40000, 12), pll_k2=(30000, 18), pll_k3=(2000, 12),
+                        fll_k1=(33587, 11), fll_k2=(1000, 4), side_peak=True, lock_on=0x2000, lock_off=0x3000)
+    stream.configure(58, config)
+    synced = CommitChannel(stream, 58, rng, Synthetic(rng, amplitude=1200, noise=450, bit_length=20, bit_phase=3,
+                                                      walk=0.004))
+    synced.start(*random_words(rng))
+    channels.append(synced)
+    run(channels, rng, 2500)
+    assert stream.model.states[58].bs_found
+    for channel in channels:
+        stream.image(channel.chan)
+    stream.image(95)
+
+    # Copy one channel onto another and drive both with the same sums
+    source, target = synced, CommitChannel(stream, 59, rng, None, period=synced.period)
+    stream.configure(59, config)
+    words = stream.image(source.chan)
+    stream.init_full(59, *stream.model.last[source.chan], words)
+    stream.init_full(source.chan, *stream.model.last[source.chan], words)
+    source.partial = target.partial = True
+    stream.image(59)
+    stream.image(source.chan)
+    for index in range(300):
+        sums = source.synth.sums(source.period)
+        source.burst(0, "dump", sums=sums)
+        target.burst(1, "dump", sums=sums)
+        if index % 100 == 99:
+            assert stream.model.image(59) == stream.model.image(source.chan)
+            stream.image(59)
+            stream.image(source.chan)
+
+    # Random images, read back after the load, then tracking from them
+    for chan in (60, 61, 62):
+        stream.configure(chan, random_config(rng))
+        words = [int(value) for value in rng.integers(0, 1 << 32, 20, dtype=np.uint64)]
+        car_fw, code_fw = random_words(rng)
+        stream.init_full(chan, car_fw, code_fw, words)
+        stream.image(chan)
+        channel = CommitChannel(stream, chan, rng, Synthetic(rng, amplitude=3000, noise=450), period=chan * 1000)
+        channel.partial = True
+        for _ in range(60):
+            channel.burst(chan % 2, "dump..latch")
+        stream.image(chan)
+
+    # Locked banked registers answer PSLVERR, and unlocked ones take the write again
+    stream.lock(60, True)
+    assert stream.write(60, PLL_K1, 0x0003_1234)
+    stream.lock(60, False)
+    assert not stream.write(60, PLL_K1, 0x0003_1234)
+    stream.read(60, PLL_K1)
+
+
+CASES = {
+    "--rate": ("loop_rate_change", rate_change, 5000,
+               ("rate up complete", "rate down complete", "rate up forced", "rate down forced",
+                "rate up saturated")),
+    "--guard": ("loop_guard", guard, 6000, ("lock lost",)),
+    "--integ": ("loop_integ_query", integration_query, 7000, ("bit sync found",)),
+    "--image": ("loop_image", image, 8000, ("bit sync found", "side peak set")),
+}
+
+
+def main():
+    for option, (name, builder, seed_base, coverage) in CASES.items():
+        if option not in sys.argv[1:]:
+            continue
+        rng = np.random.default_rng(seed_base + SEED)
+        stream = CommitStream()
+        builder(stream, rng)
+        hits = stream.model.hits
+        results = [(True, f"model stream: {stream.events} events, {len(stream.updates)} updates")]
+        results += [(hits[key] > 0, f"model coverage: {key} {hits[key]}") for key in coverage]
+        stream.save(Path.cwd(), results)
+        print(f"{name}: {stream.events} events, {len(stream.updates)} updates, "
+              f"coverage {[(key, hits[key]) for key in coverage]}")
+        return
+    sys.exit("one of " + ", ".join(CASES) + " is needed")
+
+
+if __name__ == "__main__":
+    main()

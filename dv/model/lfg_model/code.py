@@ -1,5 +1,6 @@
 """Code generator model: LFSR and memory codes, secondary codes, chip windows and seeks."""
 
+import math
 from dataclasses import dataclass, field
 
 LFSR_W = 14
@@ -256,7 +257,119 @@ class ChipWindow:
     wrap: bool
     wrap_off: int
     next: CodeState
+    switched: bool = False
+    old_next: int = 0
+    new_prev: int = 0
+    advance: int = 0
 
     def chip(self, offset):
         return (self.chips >> offset) & 1
+
+
+# Bank switch of an armed commit
+RATE_SAME = 0
+RATE_UP = 1
+RATE_DOWN = 2
+CODE_WORD_MAX = 0x4400_0000
+RATE_DOWN_FACTOR = 0x1999_999A
+FAST_MODE = 2
+FRAC_MASK = (1 << 32) - 1
+
+
+@dataclass(frozen=True)
+class BankSwitch:
+    """Target period p_t and its secondary index in the new bank."""
+
+    period: int
+    sec: int
+
+
+def rate_change(old_mode, new_mode):
+    if (old_mode == FAST_MODE) == (new_mode == FAST_MODE):
+        return RATE_SAME
+    return RATE_UP if new_mode == FAST_MODE else RATE_DOWN
+
+
+def convert_code_word(word, rate):
+    if rate == RATE_UP:
+        return min(10 * word, CODE_WORD_MAX)
+    if rate == RATE_DOWN:
+        return (word * RATE_DOWN_FACTOR) >> 32
+    return word
+
+
+def switch_advance(code_frac, code_fw, code_fw2, dump_sample, samples=512):
+    """E of a burst whose switch dump is at dump_sample: the new code fraction and the chips the base moves."""
+    total = code_frac + dump_sample * code_fw + (samples - dump_sample) * code_fw2
+    return total & FRAC_MASK, total >> 32
+
+
+def period_before(first, second):
+    return ((first - second) & PERIOD_MASK) >> 31 == 1
+
+
+def switched_window(old, new, base, advance, switch):
+    """Window of a burst while a commit is pending, from a base in the old bank.
+
+    Chips before chip 0 of the target period come from the old generator, and from there on the new generator
+    runs from period p_t with secondary index sec_t. A base already at or past p_t belongs to the new bank."""
+    if not period_before(base.period, switch.period):
+        window = new.window(base, advance)
+        return ChipWindow(window.chips, window.wrap, window.wrap_off, window.next, advance=advance)
+    chips = 0
+    wrap = False
+    wrap_off = 0
+    switched = False
+    old_next = 0
+    new_prev = 0
+    generator = old
+    state = base
+    next_state = base
+    for offset in range(max(WINDOW_CHIPS, advance + 1)):
+        if offset > 0 and generator is old and state.chip == 0 and state.period == switch.period:
+            old_next = old.value(state)
+            state = new.period_start(switch.period, switch.sec)
+            generator = new
+            switched = offset < WINDOW_CHIPS
+            last = new.config.length - 1
+            before = new.state_at(switch.period - 1, last, (switch.sec - 1) % new.config.sec_len)
+            new_prev = new.value(before)
+        if offset == advance:
+            next_state = state
+        if offset < WINDOW_CHIPS:
+            if offset > 0 and state.chip == 0:
+                wrap = True
+                wrap_off = offset
+            chips |= generator.value(state) << offset
+        state = generator.step(state)
+    if not switched:
+        old_next = new_prev = 0
+    return ChipWindow(chips, wrap, wrap_off, next_state, switched, old_next, new_prev, advance)
+
+
+def target_period(p0, bit_start, old_length, new_length):
+    """First period at or after p0 that starts an integration under both lengths."""
+    common = math.lcm(old_length, new_length)
+    offset = ((p0 - bit_start) & PERIOD_MASK) % common
+    return (p0 + (common - offset) % common) & PERIOD_MASK
+
+
+def first_switch_period(base, code_frac, code_fw, length):
+    """p0: the first period whose first sample is at or after sample 0 of the block that starts from base.
+
+    The prompt of sample 0 is two chips ahead of the base. A start at window offset 1, or 2 with the prompt
+    of the block's previous sample already there, was dumped by the block before."""
+    start = length - base.chip
+    if start > WINDOW_LEAD:
+        return (base.period + 1) & PERIOD_MASK
+    if start == WINDOW_LEAD and code_frac < code_fw:
+        return (base.period + 1) & PERIOD_MASK
+    return (base.period + 2) & PERIOD_MASK
+
+
+def target_sec(old_sec_len, new_sec_len, sec_before, target):
+    """Secondary index of p_t: the old sequence runs on when the lengths agree, else p_t mod SEC_LEN_new."""
+    if old_sec_len == new_sec_len:
+        return (sec_before + 1) % new_sec_len
+    return target % new_sec_len
 

@@ -4,7 +4,7 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
-from .code import CodeState, WINDOW_CHIPS, WINDOW_LEAD
+from .code import RATE_SAME, CodeState, WINDOW_CHIPS, WINDOW_LEAD, switch_advance
 
 MASK32 = (1 << 32) - 1
 MASK64 = (1 << 64) - 1
@@ -55,6 +55,17 @@ class EngineState:
 
 
 @dataclass(frozen=True)
+class BurstSwitch:
+    """New bank of a pending commit: it applies to the samples of the target period and later."""
+
+    bank: int
+    spacing: int
+    boc: bool
+    rate: int = RATE_SAME
+    code_fw: int = 0
+
+
+@dataclass(frozen=True)
 class Burst:
     chan: int
     bank: int
@@ -68,6 +79,7 @@ class Burst:
     latch_off: int
     window: object
     samples: tuple
+    sw: BurstSwitch = None
 
 
 @dataclass(frozen=True)
@@ -78,6 +90,8 @@ class DumpEvent:
     partial: bool
     sums: tuple
     kind: int = DUMP
+    switch: bool = False
+    rate: int = RATE_SAME
 
 
 @dataclass(frozen=True)
@@ -100,6 +114,7 @@ class WriteBack:
     chan: int
     state: EngineState
     events: int
+    sw_dump: bool = False
 
 
 @dataclass
@@ -152,22 +167,7 @@ def tap_sums(burst, split):
     wiped_i = i_values * cos + q_values * sin
     wiped_q = q_values * cos - i_values * sin
 
-    prompt = (WINDOW_LEAD << 32) + state.code_frac + samples.astype(np.int64) * burst.code_fw
-    chips = np.array([burst.window.chip(offset) for offset in range(WINDOW_CHIPS)], dtype=np.int64)
-    first = slice(0, split if split >= 0 else SAMPLES_PER_BLOCK)
-    rest = slice(split if split >= 0 else SAMPLES_PER_BLOCK, SAMPLES_PER_BLOCK)
-    before = []
-    after = []
-    for step in TAP_STEPS:
-        position = prompt + step * burst.spacing * (1 << 16)
-        chip = chips[position >> 32]
-        if burst.boc:
-            chip = chip ^ ((position >> 31) & 1)
-        replica = 1 - 2 * chip
-        for product in (wiped_i * replica, wiped_q * replica):
-            before.append(int(product[first].sum()))
-            after.append(int(product[rest].sum()))
-    return before, after
+    return replica_sums(burst, split, wiped_i, wiped_q)
 
 
 def run_burst(burst):
@@ -182,9 +182,11 @@ def run_burst(burst):
     events = []
     dump = None
     partial = state.partial
+    switch_dump = switch_dump_sample(burst, split) >= 0
+    rate = burst.sw.rate if switch_dump else RATE_SAME
     if split >= 0:
         totals = tuple((state.acc[k] + before[k]) & ACC_MASK for k in range(NUM_SUMS))
-        dump = DumpEvent(burst.chan, burst.bank, state.code.period, state.partial, totals)
+        dump = DumpEvent(burst.chan, burst.bank, state.code.period, state.partial, totals, DUMP, switch_dump, rate)
         new_acc = tuple(value & ACC_MASK for value in after)
         partial = False
     else:
@@ -192,39 +194,104 @@ def run_burst(burst):
 
     latch = None
     if burst.latch:
-        latch = make_latch(burst)
+        latch = make_latch(burst, split)
     if dump and latch:
         events = [latch, dump] if burst.latch_off < split else [dump, latch]
     else:
         events = [event for event in (dump, latch) if event]
 
+    if switch_dump and rate != RATE_SAME:
+        code_frac, _ = switch_advance(state.code_frac, burst.code_fw, burst.sw.code_fw, split)
+    else:
+        code_frac = (state.code_frac + SAMPLES_PER_BLOCK * burst.code_fw) & MASK32
     new_state = EngineState(
         car_cycles=((state.carrier + SAMPLES_PER_BLOCK * carrier_step) & MASK64) >> 32,
         car_phase=(state.carrier + SAMPLES_PER_BLOCK * carrier_step) & MASK32,
-        code_frac=(state.code_frac + SAMPLES_PER_BLOCK * burst.code_fw) & MASK32,
+        code_frac=code_frac,
         code=window.next,
         acc=new_acc,
         next_epoch=(state.next_epoch + (1 if burst.latch else 0)) & MASK32,
         partial=partial,
     )
-    return BurstResult(events, WriteBack(burst.chan, new_state, len(events)), split)
+    return BurstResult(events, WriteBack(burst.chan, new_state, len(events), switch_dump), split)
 
 
-def make_latch(burst):
-    """State applied to sample L; the chip counts from a flagged period start once the prompt has passed it."""
+def make_latch(burst, split=-1):
+    """State applied to sample L; the chip counts from a flagged period start once the prompt has passed it.
+
+    A sample of the target period carries the new bank, and after a chip-rate switch dump the word V2."""
     state = burst.state
     sample = burst.latch_off
     carrier = (state.carrier + sample * sign_extend_64(burst.car_fw)) & MASK64
-    prompt = prompt_position(state.code_frac, burst.code_fw, sample)
+    prompt = int(sample_positions(burst, split)[sample])
     offset = prompt >> 32
+    bank, code_fw = burst.bank, burst.code_fw
+    if burst.window.switched and offset >= burst.window.wrap_off:
+        bank = burst.sw.bank
+        if switch_dump_sample(burst, split) >= 0 and burst.sw.rate != RATE_SAME:
+            code_fw = burst.sw.code_fw
     if burst.window.wrap and offset >= burst.window.wrap_off:
         chip = offset - burst.window.wrap_off
         period = (state.code.period + 1) & MASK32
     else:
         chip = state.code.chip + offset
         period = state.code.period
-    return LatchEvent(burst.chan, burst.bank, state.next_epoch, carrier >> 32, carrier & MASK32, period, chip,
-                      prompt & MASK32, burst.car_fw, burst.code_fw)
+    return LatchEvent(burst.chan, bank, state.next_epoch, carrier >> 32, carrier & MASK32, period, chip,
+                      prompt & MASK32, burst.car_fw, code_fw)
+
+
+# Bank switch inside a burst
+def switch_dump_sample(burst, split):
+    """The dump sample when it is the switch dump, that is the dump at chip 0 of the target period, else -1."""
+    if burst.sw is None or not burst.window.switched or split < 0:
+        return -1
+    return split
+
+
+def sample_positions(burst, split):
+    """P(n) for every sample. After a chip-rate switch dump at n_d, P(n) = P(n_d) + (n - n_d) V2."""
+    state = burst.state
+    samples = np.arange(SAMPLES_PER_BLOCK, dtype=np.int64)
+    prompt = (WINDOW_LEAD << 32) + state.code_frac + samples * burst.code_fw
+    switch = switch_dump_sample(burst, split)
+    if switch >= 0 and burst.sw.rate != RATE_SAME:
+        later = samples > switch
+        prompt = np.where(later, prompt[switch] + (samples - switch) * burst.sw.code_fw, prompt)
+    return prompt
+
+
+def replica_sums(burst, split, wiped_i, wiped_q):
+    """Tap products of the wiped samples, split at the dump sample.
+
+    Tap spacing and BOC follow the bank of each sample's period. Taps that reach across chip 0 of the target
+    period from the other side take the two boundary chips of the window."""
+    prompt = sample_positions(burst, split)
+    window = burst.window
+    chips = np.array([window.chip(offset) for offset in range(WINDOW_CHIPS)], dtype=np.int64)
+    spacing = np.full(SAMPLES_PER_BLOCK, burst.spacing, dtype=np.int64)
+    boc = np.full(SAMPLES_PER_BLOCK, int(burst.boc), dtype=np.int64)
+    new_period = np.zeros(SAMPLES_PER_BLOCK, dtype=bool)
+    if window.switched and burst.sw is not None:
+        new_period = (prompt >> 32) >= window.wrap_off
+        spacing = np.where(new_period, burst.sw.spacing, spacing)
+        boc = np.where(new_period, int(burst.sw.boc), boc)
+    first = slice(0, split if split >= 0 else SAMPLES_PER_BLOCK)
+    rest = slice(split if split >= 0 else SAMPLES_PER_BLOCK, SAMPLES_PER_BLOCK)
+    before = []
+    after = []
+    for step in TAP_STEPS:
+        position = prompt + step * spacing * (1 << 16)
+        offset = position >> 32
+        chip = chips[offset]
+        if window.switched:
+            chip = np.where(~new_period & (offset == window.wrap_off), window.old_next, chip)
+            chip = np.where(new_period & (offset == window.wrap_off - 1), window.new_prev, chip)
+        chip = chip ^ (boc & ((position >> 31) & 1))
+        replica = 1 - 2 * chip
+        for product in (wiped_i * replica, wiped_q * replica):
+            before.append(int(product[first].sum()))
+            after.append(int(product[rest].sum()))
+    return before, after
 
 
 def start_state(base, code_frac=0, carrier=0, next_epoch=0, partial=True):

@@ -350,8 +350,11 @@ def switched_window(old, new, base, advance, switch):
 def target_period(p0, bit_start, old_length, new_length):
     """First period at or after p0 that starts an integration under both lengths."""
     common = math.lcm(old_length, new_length)
-    offset = ((p0 - bit_start) & PERIOD_MASK) % common
-    return (p0 + (common - offset) % common) & PERIOD_MASK
+    for step in range(2 * common):
+        period = (p0 + step) & PERIOD_MASK
+        if ((period - bit_start) & PERIOD_MASK) % common == 0:
+            return period
+    raise ValueError("no common integration start")
 
 
 def first_switch_period(base, code_frac, code_fw, length):

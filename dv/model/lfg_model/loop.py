@@ -4,6 +4,7 @@ import math
 from collections import Counter
 from dataclasses import dataclass, field, replace
 
+from .code import RATE_SAME, RATE_UP, RATE_DOWN_FACTOR, convert_code_word
 from .engine import DUMP, signed
 
 MASK16 = 0xFFFF
@@ -302,6 +303,8 @@ class LoopState:
     s4: int = 0
     n: int = 0
     cn0: int = 0
+    last_car: int = 0
+    last_code: int = 0
 
 
 @dataclass
@@ -375,6 +378,8 @@ class LoopProcessor:
         state.code = signed(code_fw << 8, 40)
         state.base = car_fw & MASK32
         state.pli = 16384
+        state.last_car = car_fw & MASK32
+        state.last_code = code_fw & MASK32
         self.states[chan] = state
 
     def event(self, event):
@@ -442,6 +447,26 @@ class LoopProcessor:
             outcome = self.close_integration(chan, state, config, new_acc)
         elif boundary:
             state.prev_ok = False
+
+        if event.switch and event.rate != RATE_SAME:
+            outcome = self.rate_switch(chan, state, event.rate, outcome)
+        if outcome.update is not None:
+            state.last_car, state.last_code = outcome.update.car_fw, outcome.update.code_fw
+        return outcome
+
+    def rate_switch(self, chan, state, rate, outcome):
+        """Switch dump of a chip-rate change: the code integrator moves to the new rate and an update always
+        follows, with the last words issued when the dump completed no integration."""
+        self.hits[f"rate switch {'up' if rate == RATE_UP else 'down'}"] += 1
+        if rate == RATE_UP:
+            state.code = self.sat_hit("C", 10 * state.code, 40)
+        else:
+            state.code = (state.code * RATE_DOWN_FACTOR) >> 32
+        if outcome.update is not None:
+            car_fw, code_fw = outcome.update.car_fw, outcome.update.code_fw
+        else:
+            car_fw, code_fw = state.last_car, state.last_code
+        outcome.update = LoopUpdate(chan, car_fw, convert_code_word(code_fw, rate))
         return outcome
 
     @staticmethod

@@ -9,6 +9,7 @@ from .code import CodeConfig, CodeGenerator, CodeRam, SOURCE_MEMORY
 from .engine import Burst, EngineState, NUM_SUMS, DUMP, run_burst, chips_advanced
 from .loop import LoopConfig, LoopProcessor, gain_register
 from .meas import EpochGrid, StateImage, propagate, observable, epoch_unit
+from .rcfg import CommitRun
 from .ring import BLOCK_MASK, TICK_MASK, block_before, block_words, tick_before
 
 SAMPLE_RATE = 40.92e6
@@ -31,6 +32,7 @@ class ChannelPlan:
     image: StateImage
     block: int
     stop_block: int = None
+    commits: list = field(default_factory=list)
 
     @property
     def boc(self):
@@ -44,6 +46,8 @@ class ChannelRun:
     observables: dict = field(default_factory=dict)
     dumps: list = field(default_factory=list)
     last_block: int = -1
+    commits: list = field(default_factory=list)
+    status: int = None
 
 
 class Chain:
@@ -82,6 +86,8 @@ class Chain:
         car_fw, code_fw = image.car_fw, image.code_fw
         result = ChannelRun(plan, next_epoch)
         final = last_block if plan.stop_block is None else min(last_block, plan.stop_block - 1)
+        if plan.commits:
+            return CommitRun(self, plan, result).run(state, car_fw, code_fw, final)
         for block in range(plan.block, final + 1):
             tick = self.grid.tick(state.next_epoch)
             latch = (tick >> 9) == (block & BLOCK_MASK)

@@ -4,7 +4,7 @@ import numpy as np
 import pytest
 
 import lfg_samples
-from lfg_model.code import CodeGenerator
+from lfg_model.code import RATE_DOWN, RATE_UP, CodeGenerator
 from lfg_model.engine import Burst, DumpEvent, LatchEvent, chips_advanced, run_burst, start_state
 from lfg_model.loop import (CORDIC_ANGLES, LOCK_BIT_PHASE, SOURCE_BIT_SYNC, COMPONENT_PILOT,
                             LoopConfig, LoopProcessor, cordic_atan, dll_error, gain_register, log2_16, sqrt16)
@@ -259,3 +259,47 @@ def test_cn0_estimate_follows_snr():
         i, q = amplitude + noise * rng.standard_normal(), noise * rng.standard_normal()
         loop.dump(dump(0, period, [0, 0, 0, 0, round(i), round(q), 0, 0, 0, 0]))
     assert abs(loop.states[0].cn0 / 256 - 43.0) < 1.0
+
+
+# Chip-rate change at the switch dump
+def switch_dump(chan, period, sums, rate, bank=0):
+    return DumpEvent(chan, bank, period, False, tuple(v & 0xFFFFFF for v in sums), switch=True, rate=rate)
+
+
+def test_rate_switch_without_a_complete_integration_issues_the_converted_last_words():
+    loop = LoopProcessor(1)
+    loop.banks[0][0] = LoopConfig(order=2, int_code=2, bit_code=5)
+    loop.init(0, 0x1234, 0x0666_6666)
+    loop.dump(dump(0, 3, [0] * 10, partial=True))
+    outcome = loop.dump(switch_dump(0, 5, [0] * 10, RATE_UP))
+    assert not outcome.complete
+    assert (outcome.update.car_fw, outcome.update.code_fw) == (0x1234, 0x3FFF_FFFC)
+    assert loop.states[0].code == 10 * (0x0666_6666 << 8)
+
+
+def test_rate_switch_after_a_complete_integration_converts_the_new_word():
+    loop = LoopProcessor(1)
+    loop.banks[0][0] = LoopConfig(order=2, int_code=0, bit_code=5, dll_k2=(40000, 4), dll_k1=(30000, 6))
+    loop.init(0, 0, 0x4000_0000)
+    loop.dump(dump(0, 3, [0] * 10, partial=True))
+    sums = [0, 0, 3000, 0, 5000, 0, 1000, 0, 0, 0]
+    reference = LoopProcessor(1)
+    reference.banks[0][0] = loop.banks[0][0]
+    reference.init(0, 0, 0x4000_0000)
+    reference.dump(dump(0, 3, [0] * 10, partial=True))
+    plain = reference.dump(dump(0, 4, sums))
+    outcome = loop.dump(switch_dump(0, 4, sums, RATE_DOWN))
+    assert outcome.complete and plain.complete
+    assert outcome.update.car_fw == plain.update.car_fw
+    assert outcome.update.code_fw == (plain.update.code_fw * 0x1999_999A) >> 32
+    assert loop.states[0].code == (reference.states[0].code * 0x1999_999A) >> 32
+    # the next update without a switch starts from the last words issued
+    assert loop.states[0].last_code == outcome.update.code_fw
+
+
+def test_rate_switch_up_saturates_the_code_integrator():
+    loop = LoopProcessor(1)
+    loop.init(0, 0, 0x7FFF_FFFF)
+    loop.states[0].code = (1 << 38) + 5
+    loop.dump(switch_dump(0, 0, [0] * 10, RATE_UP))
+    assert loop.states[0].code == (1 << 39) - 1

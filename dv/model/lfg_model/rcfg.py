@@ -247,6 +247,7 @@ class CommitRun:
         chain, plan, result = self.chain, self.plan, self.result
         commits = sorted(plan.commits, key=lambda item: item.block)
         for block in range(plan.block, final + 1):
+            state, car_fw, code_fw = chain.at_block(plan, block, state, car_fw, code_fw)
             if self.rollback_at == block:
                 state, car_fw, code_fw = self.rollback(block, state)
             while commits and commits[0].block == block:

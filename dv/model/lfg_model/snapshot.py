@@ -1,10 +1,10 @@
 """Snapshots, restores and handovers of tracking channels, on top of the chain runner."""
 
-from dataclasses import dataclass, field, replace
+from dataclasses import dataclass, field
 
 from . import records
 from .code import CodeGenerator, WINDOW_LEAD
-from .engine import DUMP, EngineState, MASK32, MASK64, NUM_SUMS, signed
+from .engine import EngineState, MASK32, MASK64, NUM_SUMS, signed
 from .loop import CODE_WORD_MAX, LoopState, clamp
 from .meas import StateImage, propagate
 from .ring import TICK_MASK
@@ -171,18 +171,6 @@ class Restore:
 
 
 @dataclass
-class Migrate:
-    """Engine change of a channel by a plain commit stamped for a block.
-
-    Only one-period integration is modelled here: the switch dump is then the first dump in the block or later, it
-    keeps the old bank, and every later dump and latch carries the other bank. The engine itself shows in no
-    record."""
-
-    chan: int
-    block: int
-
-
-@dataclass
 class Taken:
     request: Snapshot
     image: Image
@@ -220,11 +208,6 @@ class SnapshotChain(Chain):
         self.images = {}
         self.segments = {}
         self.generators = {plan.chan: CodeGenerator(plan.code, ram) for plan in plans}
-        self.migrations = {request.chan: request.block for request in requests if isinstance(request, Migrate)}
-        self.switch_period = {}
-        self.current_block = {}
-        inner = self.loop.event
-        self.loop.event = lambda event: inner(self.rebank(event))
 
     def run(self, last_block):
         order = {plan.chan: index for index, plan in enumerate(self.plans)}
@@ -234,33 +217,12 @@ class SnapshotChain(Chain):
                     raise ValueError(f"channel {request.chan} restores from a channel planned after it")
         return super().run(last_block)
 
-    def rebank(self, event):
-        chan = event.chan
-        if chan not in self.migrations:
-            return event
-        if chan not in self.switch_period:
-            if event.kind == DUMP and self.current_block[chan] >= self.migrations[chan]:
-                self.switch_period[chan] = (event.period + 1) & MASK32
-                self.trace.append(f"M {chan} {event.period + 1}")
-            return event
-        period = event.period if event.kind == DUMP else event.code_period
-        if ((period - self.switch_period[chan]) & MASK32) >> 31:
-            return event
-        return replace(event, bank=1 - ACTIVE_AFTER_START)
-
     def at_block(self, plan, block, state, car_fw, code_fw):
         chan = plan.chan
         generator = self.generators[chan]
-        self.current_block[chan] = block
         if block == plan.block:
             self.open_segment(plan, generator, block, state)
-            if chan in self.migrations:
-                if plan.loop.integration != 1:
-                    raise ValueError("a migration is modelled for one-period integration only")
-                self.loop.banks[chan][1 - ACTIVE_AFTER_START] = replace(plan.loop)
         for request in self.requests.get((chan, block), []):
-            if isinstance(request, Migrate):
-                continue
             if isinstance(request, Snapshot):
                 image = snapshot_image(generator, state, car_fw, code_fw, block, self.loop.states[chan])
                 self.images[(chan, block)] = image

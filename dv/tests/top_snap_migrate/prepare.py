@@ -12,7 +12,7 @@ from top_scenario import EpochGrid, Script, arguments, make_samples, millisecond
 from snap_scenario import (OBS_RING_BASE, SNAP_RING_BASE, SNAP_RING_SIZE, Requests, Restore,  # noqa: E402
                            restore_at, run_model, save_expected, snapshot_now, wait_all, write_image)
 
-from lfg_model.snapshot import Migrate  # noqa: E402
+from lfg_model.rcfg import ChannelConfig, CommitPlan  # noqa: E402
 
 CHANNEL = 21
 BYSTANDER = 22
@@ -21,6 +21,7 @@ COMMIT_BLOCK = 900
 RESTORE_BLOCK = 1200
 CMD_COMMIT = 1 << 1
 COMMIT_DONE = 1 << 11
+TARGET = 0xEC
 CAUSE_REFUSED = 1
 NEW_ENGINE = 1
 COMMITTED_BANK = 0
@@ -37,14 +38,20 @@ def main():
     if grid.tick(grid.first_index + args.epochs - 1) < 512 * (RESTORE_BLOCK + 400):
         sys.exit("scenario error: too few epochs after the restore")
 
+    source = plans[0]
+    source.commits = [CommitPlan(COMMIT_BLOCK, ChannelConfig(NEW_ENGINE, source.mode, source.spacing, source.code,
+                                                             source.loop))]
     requests = Requests()
     requests.add(CHANNEL, (SNAP_BLOCK, SNAP_BLOCK + 1))
     requests.add(CHANNEL, (RESTORE_BLOCK + 2, RESTORE_BLOCK + 3), bank=COMMITTED_BANK)
-    changes = [Migrate(CHANNEL, COMMIT_BLOCK), Restore(CHANNEL, RESTORE_BLOCK, snapshot=(CHANNEL, SNAP_BLOCK))]
+    changes = [Restore(CHANNEL, RESTORE_BLOCK, snapshot=(CHANNEL, SNAP_BLOCK))]
     last_index = grid.first_index + args.epochs - 1
     chain, units, span = run_model(words, truth, grid, plans, requests, changes, last_index)
     save_expected(args.out, chain, units, requests)
-    switch = chain.switch_period[CHANNEL]
+    report = chain.runs[CHANNEL].commits[0]
+    switch = report.target
+    if report.complete_block is None or report.complete_block >= RESTORE_BLOCK - 2:
+        sys.exit("scenario error: the commit must complete well before the restore")
 
     script = Script()
     script.add("I")
@@ -60,8 +67,7 @@ def main():
     script.add("SW", 1, 20000)
 
     script.note(f"engine change of channel {CHANNEL} stamped for block {COMMIT_BLOCK}, target period {switch}")
-    plan = plans[0]
-    script.write(regs.channel(CHANNEL, regs.CFG), regs.sched_cfg(plan.band, NEW_ENGINE, plan.mode))
+    script.write(regs.channel(CHANNEL, regs.CFG), regs.sched_cfg(source.band, NEW_ENGINE, source.mode))
     script.add("B", COMMIT_BLOCK - 1, 1, 5)
     script.write(regs.channel(CHANNEL, regs.CMD), CMD_COMMIT)
     script.read(regs.channel(CHANNEL, regs.STAMP_LO), COMMIT_BLOCK)
@@ -70,6 +76,7 @@ def main():
     script.add("SR", CHANNEL, 1, CAUSE_REFUSED)
     script.add("J", regs.channel(CHANNEL, regs.STATUS), COMMIT_DONE, COMMIT_DONE, 1_500_000)
     script.read(regs.channel(CHANNEL, regs.STATUS), 2 | (NEW_ENGINE << 4), 0x3F)
+    script.read(regs.channel(CHANNEL, TARGET), switch)
 
     script.note(f"restore on the new engine at block {RESTORE_BLOCK}")
     restore_at(script, chain, CHANNEL, RESTORE_BLOCK, chain.images[(CHANNEL, SNAP_BLOCK)])
@@ -79,7 +86,8 @@ def main():
     script.add("SE", 0)
     script.read(regs.channel(CHANNEL, regs.STATUS), 2 | (NEW_ENGINE << 4), 0x073F)
     script.save(args.out / "script.txt")
-    print(f"scenario: commit at block {COMMIT_BLOCK}, switch at period {switch}, restore at block {RESTORE_BLOCK}")
+    print(f"scenario: commit at block {COMMIT_BLOCK}, target period {switch}, complete in block "
+          f"{report.complete_block}, restore at block {RESTORE_BLOCK}")
 
 
 if __name__ == "__main__":

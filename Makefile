@@ -32,7 +32,7 @@ endif
 VERILATOR_LINT := verilator --lint-only -Wall --timing $(WAIVERS)
 SLANG_LINT     := slang --quiet
 
-.PHONY: all lint test throughput accuracy elab synth synth-reduced coverage formal mutants pnr format clean
+.PHONY: all lint test throughput accuracy acq-speed elab synth synth-reduced coverage formal mutants pnr format clean
 all: lint test elab
 
 $(BUILD)/lint/%.f: FORCE
@@ -64,6 +64,11 @@ throughput:
 accuracy:
 	python3 dv/run.py loop_accuracy
 	@grep -h "loop accuracy:" $(BUILD)/tests/loop_accuracy/s*/sim.log
+
+# Full 1,023-chip search at the top level, in core cycles from the command to the interrupt
+acq-speed:
+	python3 dv/run.py top_acq_speed
+	@grep -h "acquisition speed:" $(BUILD)/tests/top_acq_speed/s*/sim.log
 
 elab:
 	$(MAKE) -s -f tools/tools.mk tool-elab ELAB_TOP=$(TOP) ELAB_LIST=$(FULL_LIST)

@@ -37,6 +37,15 @@ Simulation tests
      - ``top_throughput`` (``make throughput``), ``top_ordering_full``
      - 96 channels over 20 ms with engine busy and lag; latch on a dump
        sample under full load
+   * - Snapshots and handover
+     - ``top_snap_restore``, ``top_snap_migrate``, ``top_snap_stall``,
+       ``top_handover``, ``top_acq_speed`` (``make acq-speed``)
+     - Snapshot records of tracking channels; restores into the same and
+       into another channel 10 ms later; a restore refused while an engine
+       change is pending and taken on the new engine after it; nine
+       snapshot requests in a 5 ms AXI stall at 96 channels; capture,
+       searches, handover and tracking on both bands; the search time of
+       the acquisition target
    * - Engine and code generator
      - ``engine_model``, ``engine_period_edge``, ``engine_reset``,
        ``code_gen_model``, ``corr_engine_smoke``, ``code_gen_window``,
@@ -63,6 +72,65 @@ bit-exact model, with correlator sums made by the float model from the
 model's own NCO words. The testbench replays the same event stream into the
 RTL and compares every update, so the RTL follows the same path and its
 error is the model's.
+
+Snapshots, restores and handover
+--------------------------------
+
+The model runs snapshots and restores inside its chain runner at the block
+that each request is stamped for, so the records after a restore follow
+from the snapshot image, the propagation and the loop state image exactly
+as the specification states them. A software snapshot is stamped when the
+sequencer serves it, which the script cannot fix to the block, so the model
+writes a candidate record for every block the stamp may take. The testbench
+accepts a record only when it equals one of its request's candidates, and
+then checks the channel's STAMP against the block in that record. Records
+of different requests are matched as a set.
+
+In every model run the top-level tests also check the accumulator
+invariant. At each latch of the model's run, the carrier phase and cycles
+and the code position (period, chip and fraction taken as one count of
+chips) must equal their value at the start or restore plus the sum of the
+frequency words over the elapsed samples, which the model sums from its own
+trace of words per block. The testbench then requires the RTL's observable
+records to equal the model's, so the RTL's latched accumulators obey the
+same invariant. The check starts over at each restore from the propagated
+source image, which also checks the propagation.
+
+The model has no acquisition engine. ``top_handover`` takes each expected
+result record from the reference search that the acquisition tests use,
+and before anything runs it checks that the best peak lies within one half
+chip of the generator's true code phase and in the bin nearest the true
+Doppler. The handover image of the acquisition section is built from that
+result, and the model predicts the source-2 snapshot record and every
+observable record of the started channel from it. The L5 search is a
+1,024-phase window whose centre and Doppler come from the L1 result through
+the aiding registers, with ratios chosen from the generator's truth for the
+pair of satellites in the sample file.
+
+``top_snap_stall`` predicts its drops from staging space. Nothing leaves the
+snapshot ring's 64-beat staging buffer during the stall, so six records at
+once and a seventh (63 beats) are taken, and the eighth and ninth request
+are dropped and counted in DROPS. The snapshot ring itself has room for all
+of them.
+
+.. list-table:: Measured targets
+   :header-rows: 1
+
+   * - Target
+     - Requirement
+     - Measured
+     - Make target
+   * - Full search of a 1,023-chip code, 2,046 phases by 21 bins of 500 Hz,
+       1 ms coherent and 4 noncoherent, from the search command to the
+       result interrupt, code fill included
+     - 520,000 core cycles or fewer
+     - 449,212 cycles (CYCLES reads 449,211), seed 1
+     - ``make acq-speed``
+
+The search reads a snapshot that a capture has stored before it. The
+capture copies 4 ms of samples as the ring writer writes them, so it takes
+about 1.8 million core cycles of receiver time whatever the design does,
+and it is not part of the figure.
 
 Planted faults
 --------------
@@ -96,18 +164,11 @@ These cases are written into the specification and wait for their units.
      - Sample-domain reset, overrun and stop with a commit pending and with
        a guard open; the commit reported aborted, the guard slot freed and
        nine guarded commits in a row accepted afterwards
-   * - Snapshots during a 5 ms AXI stall (R2-5)
-     - Six snapshot requests during the stall; records dropped and counted,
-       no held channel overruns
    * - Isolation under change
      - The same commit with 1 and with 48 other channels on the engine; the
        other channels' records bit-identical to a run without the commit
-   * - A commit on the dump cycle, a restore while the other engine migrates
-       the channel
-     - Directed top-level cases against the model
-   * - Acquisition handover
-     - A handover from the best peak, the started channel's first records
-       against the model
+   * - A commit on the dump cycle
+     - Directed top-level case against the model
 
 Formal proofs
 -------------

@@ -75,7 +75,8 @@ module lfg_tb_snap_check;
         logic [31:0] want;
         seen = got[k][32*j+:32];
         want = candidate_beats[first+k][32*j+:32];
-        if (seen !== want) text = {text, $sformatf(" w%0d=%08h(exp %08h)", 4 * (k - 1) + j, seen, want)};
+        if (seen !== want)
+          text = {text, $sformatf(" w%0d=%08h(exp %08h)", 4 * (k - 1) + j, seen, want)};
       end
     end
     return text;
@@ -103,11 +104,16 @@ module lfg_tb_snap_check;
         for (int k = 1; k < RecordBeats; k++) same &= unit[k] === candidate_beats[first+k];
         if (same) begin
           request_matched[r] = c;
-          request_block[r] = unit[0][62:24];
+          request_block[r]   = unit[0][62:24];
           matched++;
           if (!request_arrives[r]) begin
-            mismatch($sformatf("record of request %0d arrived, the model has it dropped: %s", r,
-                               header_text(unit[0])));
+            mismatch($sformatf(
+                     "record of request %0d arrived, the model has it dropped: %s",
+                     r,
+                     header_text(
+                         unit[0]
+                     )
+                     ));
           end
           return;
         end
@@ -118,8 +124,16 @@ module lfg_tb_snap_check;
       end
     end
     if (closest_request >= 0) begin
-      mismatch($sformatf("%s differs from request %0d:%s", header_text(unit[0]), closest_request,
-                         image_difference(unit, closest_first)));
+      mismatch($sformatf(
+               "%s differs from request %0d:%s",
+               header_text(
+                   unit[0]
+               ),
+               closest_request,
+               image_difference(
+                   unit, closest_first
+               )
+               ));
     end else begin
       mismatch($sformatf("no request expects %s", header_text(unit[0])));
     end

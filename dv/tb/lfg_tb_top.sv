@@ -659,7 +659,8 @@ module lfg_tb_top;
     failures_before = snap_ring.failures;
     snap_ring.poll(new_units);
     if (snap_ring.failures != failures_before) begin
-      board.fail($sformatf("snapshot ring framing: %0d failures", snap_ring.failures - failures_before));
+      board.fail($sformatf(
+                 "snapshot ring framing: %0d failures", snap_ring.failures - failures_before));
     end
     while (snap_ring.units_pending() != 0) begin
       snap_ring.take(unit);
@@ -737,7 +738,9 @@ module lfg_tb_top;
                  chan,
                  stamp,
                  request,
-                 snap_check.block_of(request)
+                 snap_check.block_of(
+                     request
+                 )
                  ));
     end
   endtask
@@ -784,12 +787,14 @@ module lfg_tb_top;
     while (irq_acq !== 1'b1 && core_cycles - start < limit_cycles) @(posedge clk);
     stop = core_cycles;
     apb.read(RegAcqCycles, counted);
-    $display("acquisition speed: %0d core cycles from the search command to the interrupt, CYCLES %0d, target %0d",
-             stop - start, counted, target);
+    $display(
+        "acquisition speed: %0d core cycles from the search command to the interrupt, CYCLES %0d, target %0d",
+        stop - start, counted, target);
     if (irq_acq !== 1'b1) begin
       board.fail($sformatf("no acquisition interrupt within %0d cycles", limit_cycles));
     end else if (stop - start > target || counted > target) begin
-      board.fail($sformatf("search took %0d cycles (CYCLES %0d), above %0d", stop - start, counted, target));
+      board.fail($sformatf(
+                 "search took %0d cycles (CYCLES %0d), above %0d", stop - start, counted, target));
     end
   endtask
 

@@ -141,16 +141,6 @@ module lfg_loop_cfg
     endcase
   endfunction
 
-  function automatic logic entry_bit(input logic [2*NumChannels-1:0] flags,
-                                     input logic [$clog2(2*NumChannels)-1:0] index);
-    logic result;
-    result = 1'b0;
-    for (int e = 0; e < 2 * NumChannels; e++) begin
-      if (index == ($clog2(2 * NumChannels))'(e)) result = flags[e];
-    end
-    return result;
-  endfunction
-
   // Register fields
   logic     [ChanW-1:0] req_chan;
   reg_idx_e             req_idx;
@@ -168,38 +158,41 @@ module lfg_loop_cfg
   end
 
   // Sequencer
-  cfg_state_e                   state_q;
-  logic       [      ChanW-1:0] chan_q;
-  reg_idx_e                     idx_q;
-  logic                         shadow_q;
-  logic       [NumChannels-1:0] pending_q;
-  logic       [    Entries-1:0] valid_a_q;
-  logic       [    Entries-1:0] valid_b_q;
-  logic                         read_valid_a_q;
-  logic                         read_valid_b_q;
-  logic                         ack_q;
-  logic                         err_q;
-  logic       [       RegW-1:0] rdata_q;
+  cfg_state_e                                    state_q;
+  logic       [      ChanW-1:0]                  chan_q;
+  reg_idx_e                                      idx_q;
+  logic                                          shadow_q;
+  logic       [NumChannels-1:0]                  pending_q;
+  logic       [            1:0][NumChannels-1:0] valid_a_q;
+  logic       [            1:0][NumChannels-1:0] valid_b_q;
+  logic                                          seq_bank;
+  logic                                          copy_bank_q;
+  logic                                          wr_bank;
+  logic                                          read_valid_a_q;
+  logic                                          read_valid_b_q;
+  logic                                          ack_q;
+  logic                                          err_q;
+  logic       [       RegW-1:0]                  rdata_q;
 
-  logic       [NumChannels-1:0] copy_ready;
-  logic       [      ChanW-1:0] copy_chan;
-  logic                         copy_found;
+  logic       [NumChannels-1:0]                  copy_ready;
+  logic       [      ChanW-1:0]                  copy_chan;
+  logic                                          copy_found;
 
-  logic                         a_rd_en;
-  logic       [     EntryW-1:0] a_rd_addr;
-  logic                         a_wr_en;
-  logic       [     EntryW-1:0] a_wr_addr;
-  cfg_a_t                       a_wr_data;
-  cfg_a_t                       a_rd_data;
-  logic                         b_rd_en;
-  logic       [     EntryW-1:0] b_rd_addr;
-  logic                         b_wr_en;
-  logic       [     EntryW-1:0] b_wr_addr;
-  cfg_b_t                       b_wr_data;
-  cfg_b_t                       b_rd_data;
-  logic                         seq_a_read;
-  logic                         seq_b_read;
-  logic       [     EntryW-1:0] seq_addr;
+  logic                                          a_rd_en;
+  logic       [     EntryW-1:0]                  a_rd_addr;
+  logic                                          a_wr_en;
+  logic       [     EntryW-1:0]                  a_wr_addr;
+  cfg_a_t                                        a_wr_data;
+  cfg_a_t                                        a_rd_data;
+  logic                                          b_rd_en;
+  logic       [     EntryW-1:0]                  b_rd_addr;
+  logic                                          b_wr_en;
+  logic       [     EntryW-1:0]                  b_wr_addr;
+  cfg_b_t                                        b_wr_data;
+  cfg_b_t                                        b_rd_data;
+  logic                                          seq_a_read;
+  logic                                          seq_b_read;
+  logic       [     EntryW-1:0]                  seq_addr;
 
   assign copy_ready = pending_q & ~chan_active;
 
@@ -219,20 +212,20 @@ module lfg_loop_cfg
   always_comb begin
     seq_a_read = 1'b0;
     seq_b_read = 1'b0;
-    seq_addr   = entry(shadow_q, ChanIdxW'(chan_q));
+    seq_bank   = shadow_q;
     case (state_q)
       CFG_COPY_READ: begin
         seq_a_read = !pipe_b_req;
         seq_b_read = !pipe_b_req;
-        seq_addr   = entry(chan_bit(bank.active, chan_q), ChanIdxW'(chan_q));
+        seq_bank   = chan_bit(bank.active, chan_q);
       end
       CFG_INTEG_ACTIVE: begin
         seq_a_read = 1'b1;
-        seq_addr   = entry(chan_bit(bank.active, chan_q), ChanIdxW'(chan_q));
+        seq_bank   = chan_bit(bank.active, chan_q);
       end
       CFG_INTEG_SHADOW: begin
         seq_a_read = 1'b1;
-        seq_addr   = entry(!chan_bit(bank.active, chan_q), ChanIdxW'(chan_q));
+        seq_bank   = !chan_bit(bank.active, chan_q);
       end
       CFG_ACCESS_READ: begin
         seq_a_read = in_a(idx_q);
@@ -240,6 +233,7 @@ module lfg_loop_cfg
       end
       default: ;
     endcase
+    seq_addr = entry(seq_bank, ChanIdxW'(chan_q));
   end
 
   always_comb begin
@@ -254,8 +248,10 @@ module lfg_loop_cfg
   assign cfg_b = read_valid_b_q ? b_rd_data : CfgBReset;
 
   always_ff @(posedge clk) begin
-    if (a_rd_en) read_valid_a_q <= entry_bit(valid_a_q, a_rd_addr);
-    if (b_rd_en) read_valid_b_q <= entry_bit(valid_b_q, b_rd_addr);
+    if (seq_a_read) read_valid_a_q <= chan_bit(valid_a_q[seq_bank], chan_q);
+    else if (pipe_a_req) read_valid_a_q <= chan_bit(valid_a_q[pipe_a_bank], ChanW'(pipe_a_chan));
+    if (seq_b_read) read_valid_b_q <= chan_bit(valid_b_q[seq_bank], chan_q);
+    else if (pipe_b_req) read_valid_b_q <= chan_bit(valid_b_q[pipe_b_bank], ChanW'(pipe_b_chan));
   end
 
   // Access result
@@ -321,21 +317,21 @@ module lfg_loop_cfg
 
     a_wr_en   = 1'b0;
     b_wr_en   = 1'b0;
-    a_wr_addr = entry(shadow_q, ChanIdxW'(chan_q));
-    b_wr_addr = entry(shadow_q, ChanIdxW'(chan_q));
+    wr_bank   = shadow_q;
     a_wr_data = new_a;
     b_wr_data = new_b;
     if (state_q == CFG_COPY_WRITE) begin
       a_wr_en   = 1'b1;
       b_wr_en   = 1'b1;
-      a_wr_addr = entry(!chan_bit(bank.active, chan_q), ChanIdxW'(chan_q));
-      b_wr_addr = a_wr_addr;
+      wr_bank   = copy_bank_q;
       a_wr_data = a_rd_data;
       b_wr_data = b_rd_data;
     end else if (state_q == CFG_ACCESS_DONE && write_ok) begin
       a_wr_en = in_a(idx_q);
       b_wr_en = !in_a(idx_q);
     end
+    a_wr_addr = entry(wr_bank, ChanIdxW'(chan_q));
+    b_wr_addr = a_wr_addr;
   end
 
   always_ff @(posedge clk) begin
@@ -345,6 +341,7 @@ module lfg_loop_cfg
       idx_q <= REG_LOOP_CFG;
       shadow_q <= 1'b0;
       pending_q <= '0;
+      copy_bank_q <= 1'b0;
       valid_a_q <= '0;
       valid_b_q <= '0;
       ack_q <= 1'b0;
@@ -370,11 +367,12 @@ module lfg_loop_cfg
           end
         end
         CFG_COPY_READ: begin
+          copy_bank_q <= !chan_bit(bank.active, chan_q);
           if (seq_a_read) state_q <= CFG_COPY_WRITE;
         end
         CFG_COPY_WRITE: begin
-          valid_a_q[a_wr_addr] <= read_valid_a_q;
-          valid_b_q[b_wr_addr] <= read_valid_b_q;
+          valid_a_q[wr_bank][ChanIdxW'(chan_q)] <= read_valid_a_q;
+          valid_b_q[wr_bank][ChanIdxW'(chan_q)] <= read_valid_b_q;
           state_q <= CFG_IDLE;
         end
         CFG_ACCESS_READ: begin
@@ -384,8 +382,8 @@ module lfg_loop_cfg
           ack_q   <= 1'b1;
           err_q   <= reg_bus.write && !write_ok;
           rdata_q <= reg_bus.write ? '0 : current_word;
-          if (a_wr_en) valid_a_q[a_wr_addr] <= 1'b1;
-          if (b_wr_en) valid_b_q[b_wr_addr] <= 1'b1;
+          if (a_wr_en) valid_a_q[wr_bank][ChanIdxW'(chan_q)] <= 1'b1;
+          if (b_wr_en) valid_b_q[wr_bank][ChanIdxW'(chan_q)] <= 1'b1;
           state_q <= CFG_GAP;
         end
         CFG_INTEG_ACTIVE: state_q <= CFG_INTEG_SHADOW;

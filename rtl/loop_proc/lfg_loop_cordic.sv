@@ -1,7 +1,8 @@
 // Vectoring CORDIC, 16 iterations, angle in cycles times 2^32
 //
 // The inputs are folded into the right half plane (adding half a cycle in
-// four-quadrant mode), shifted so the larger one has its top bit at 28, and
+// four-quadrant mode), shifted so the larger one has its top bit at 28 (the
+// amount is found one stage ahead of the shift), and
 // rotated onto the x axis one iteration per stage. The magnitude is dropped,
 // so the CORDIC gain never needs correcting.
 module lfg_loop_cordic
@@ -25,9 +26,12 @@ module lfg_loop_cordic
     logic                     zero;
   } vec_t;
 
-  vec_t fold_q;
-  vec_t norm_q;
-  vec_t iter_q [Iterations];
+  vec_t       fold_q;
+  vec_t       scale_q;
+  logic       down_q;
+  logic [4:0] up_shift_q;
+  vec_t       norm_q;
+  vec_t       iter_q     [Iterations];
 
   // Fold into the right half plane
   always_ff @(posedge clk) begin
@@ -58,16 +62,23 @@ module lfg_loop_cordic
     up_shift = (length == 0 || down) ? 5'd0 : 5'(TopBit + 1 - length);
   end
 
+  // The shift amount is registered before the shift
   always_ff @(posedge clk) begin
-    if (down) begin
-      norm_q.x <= fold_q.x >>> 1;
-      norm_q.y <= fold_q.y >>> 1;
+    scale_q <= fold_q;
+    down_q <= down;
+    up_shift_q <= up_shift;
+  end
+
+  always_ff @(posedge clk) begin
+    if (down_q) begin
+      norm_q.x <= scale_q.x >>> 1;
+      norm_q.y <= scale_q.y >>> 1;
     end else begin
-      norm_q.x <= fold_q.x <<< up_shift;
-      norm_q.y <= fold_q.y <<< up_shift;
+      norm_q.x <= scale_q.x <<< up_shift_q;
+      norm_q.y <= scale_q.y <<< up_shift_q;
     end
-    norm_q.z <= fold_q.z;
-    norm_q.zero <= fold_q.zero;
+    norm_q.z <= scale_q.z;
+    norm_q.zero <= scale_q.zero;
   end
 
   // Iterations
@@ -79,20 +90,20 @@ module lfg_loop_cordic
       assign step_in = iter_q[i-1];
     end
 
+    // A zero vector stays zero through the rotations, so only the angle
+    // needs holding, which keeps the select off the x and y adds
+    logic [AngleW-1:0] turn;
+    assign turn = step_in.zero ? '0 : (step_in.y >= 0) ? atan_step(4'(i)) : -atan_step(4'(i));
+
     always_ff @(posedge clk) begin
       iter_q[i].zero <= step_in.zero;
-      if (step_in.zero) begin
-        iter_q[i].x <= step_in.x;
-        iter_q[i].y <= step_in.y;
-        iter_q[i].z <= step_in.z;
-      end else if (step_in.y >= 0) begin
+      iter_q[i].z <= step_in.z + turn;
+      if (step_in.y >= 0) begin
         iter_q[i].x <= step_in.x + (step_in.y >>> i);
         iter_q[i].y <= step_in.y - (step_in.x >>> i);
-        iter_q[i].z <= step_in.z + atan_step(4'(i));
       end else begin
         iter_q[i].x <= step_in.x - (step_in.y >>> i);
         iter_q[i].y <= step_in.y + (step_in.x >>> i);
-        iter_q[i].z <= step_in.z - atan_step(4'(i));
       end
     end
   end

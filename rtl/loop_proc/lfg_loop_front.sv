@@ -21,7 +21,7 @@ module lfg_loop_front
     input  loop_image_t            load_image,
     // Front state after the event, three cycles later
     output state_a_t               state_next,
-    // Discriminator inputs, six cycles later
+    // Discriminator inputs, seven cycles later
     output logic                   complete,
     output logic                   fll_ok,
     output logic                   four_quadrant,
@@ -273,7 +273,53 @@ module lfg_loop_front
     state_next <= next_d;
   end
 
-  // Stage 4: products
+  // Stage 4: byte products, each 16x16 product split at the second operand's
+  // low byte
+  localparam int unsigned NumProducts = NumSums + 6;
+
+  typedef struct packed {
+    logic                         complete;
+    logic                         fll_ok;
+    logic                         four_quadrant;
+    logic [NumProducts-1:0][23:0] low;
+    logic [NumProducts-1:0][23:0] high;
+    logic [SumW-1:0]              prompt_i;
+    logic [SumW-1:0]              prompt_q;
+  } stage4p_t;
+
+  stage4p_t s4p_q;
+
+  always_ff @(posedge clk) begin
+    logic signed [NormW-1:0] left [NumProducts];
+    logic signed [NormW-1:0] right[NumProducts];
+    for (int k = 0; k < NumSums; k++) begin
+      left[k]  = $signed(s3_q.norm[k]);
+      right[k] = $signed(s3_q.norm[k]);
+    end
+    left[NumSums]    = $signed(s3_q.prev_i);
+    right[NumSums]   = $signed(s3_q.norm[PromptQIdx]);
+    left[NumSums+1]  = $signed(s3_q.prev_q);
+    right[NumSums+1] = $signed(s3_q.norm[PromptIdx]);
+    left[NumSums+2]  = $signed(s3_q.prev_i);
+    right[NumSums+2] = $signed(s3_q.norm[PromptIdx]);
+    left[NumSums+3]  = $signed(s3_q.prev_q);
+    right[NumSums+3] = $signed(s3_q.norm[PromptQIdx]);
+    left[NumSums+4]  = $signed(s3_q.cn0_i);
+    right[NumSums+4] = $signed(s3_q.cn0_i);
+    left[NumSums+5]  = $signed(s3_q.cn0_q);
+    right[NumSums+5] = $signed(s3_q.cn0_q);
+    for (int p = 0; p < NumProducts; p++) begin
+      s4p_q.low[p]  <= 24'(left[p] * $signed({1'b0, right[p][7:0]}));
+      s4p_q.high[p] <= 24'(left[p] * $signed(right[p][NormW-1:8]));
+    end
+    s4p_q.complete <= s3_q.complete;
+    s4p_q.fll_ok <= s3_q.fll_ok;
+    s4p_q.four_quadrant <= s3_q.four_quadrant;
+    s4p_q.prompt_i <= s3_q.prompt_i;
+    s4p_q.prompt_q <= s3_q.prompt_q;
+  end
+
+  // Stage 5: products
   typedef struct packed {
     logic                     complete;
     logic                     fll_ok;
@@ -291,24 +337,28 @@ module lfg_loop_front
 
   stage4_t s4_q;
 
+  function automatic logic [31:0] product(input logic [23:0] low, input logic [23:0] high);
+    return 32'($signed(low)) + (32'($signed(high)) <<< 8);
+  endfunction
+
   always_ff @(posedge clk) begin
     for (int k = 0; k < NumSums; k++) begin
-      s4_q.square[k] <= $signed(s3_q.norm[k]) * $signed(s3_q.norm[k]);
+      s4_q.square[k] <= product(s4p_q.low[k], s4p_q.high[k]);
     end
-    s4_q.prev_i_cur_q <= $signed(s3_q.prev_i) * $signed(s3_q.norm[PromptQIdx]);
-    s4_q.prev_q_cur_i <= $signed(s3_q.prev_q) * $signed(s3_q.norm[PromptIdx]);
-    s4_q.prev_i_cur_i <= $signed(s3_q.prev_i) * $signed(s3_q.norm[PromptIdx]);
-    s4_q.prev_q_cur_q <= $signed(s3_q.prev_q) * $signed(s3_q.norm[PromptQIdx]);
-    s4_q.cn0_ii <= $signed(s3_q.cn0_i) * $signed(s3_q.cn0_i);
-    s4_q.cn0_qq <= $signed(s3_q.cn0_q) * $signed(s3_q.cn0_q);
-    s4_q.complete <= s3_q.complete;
-    s4_q.fll_ok <= s3_q.fll_ok;
-    s4_q.four_quadrant <= s3_q.four_quadrant;
-    s4_q.prompt_i <= s3_q.prompt_i;
-    s4_q.prompt_q <= s3_q.prompt_q;
+    s4_q.prev_i_cur_q <= product(s4p_q.low[NumSums], s4p_q.high[NumSums]);
+    s4_q.prev_q_cur_i <= product(s4p_q.low[NumSums+1], s4p_q.high[NumSums+1]);
+    s4_q.prev_i_cur_i <= product(s4p_q.low[NumSums+2], s4p_q.high[NumSums+2]);
+    s4_q.prev_q_cur_q <= product(s4p_q.low[NumSums+3], s4p_q.high[NumSums+3]);
+    s4_q.cn0_ii <= product(s4p_q.low[NumSums+4], s4p_q.high[NumSums+4]);
+    s4_q.cn0_qq <= product(s4p_q.low[NumSums+5], s4p_q.high[NumSums+5]);
+    s4_q.complete <= s4p_q.complete;
+    s4_q.fll_ok <= s4p_q.fll_ok;
+    s4_q.four_quadrant <= s4p_q.four_quadrant;
+    s4_q.prompt_i <= s4p_q.prompt_i;
+    s4_q.prompt_q <= s4p_q.prompt_q;
   end
 
-  // Stage 5: powers, cross and dot products
+  // Stage 6: powers, cross and dot products
   typedef struct packed {
     logic                     complete;
     logic                     fll_ok;
@@ -337,7 +387,7 @@ module lfg_loop_front
     s5_q.prompt_q <= s4_q.prompt_q;
   end
 
-  // Stage 6: DLL operands, side peak, C/N0 power
+  // Stage 7: DLL operands, side peak, C/N0 power
   logic [31:0] cn0_scaled;
   assign cn0_scaled = s5_q.cn0_power >> 8;
 

@@ -38,11 +38,11 @@ package lfg_loop_pkg;
   localparam int unsigned PromptIdx = 2 * TAP_P;
 
   // Pipeline timing, in cycles after the issue cycle
-  localparam int unsigned StageFrontOut = 7;
-  localparam int unsigned CordicLatency = 18;
-  localparam int unsigned RecipLatency = 7;
+  localparam int unsigned StageFrontOut = 8;
+  localparam int unsigned CordicLatency = 19;
+  localparam int unsigned RecipLatency = 10;
   localparam int unsigned StageBack = StageFrontOut + CordicLatency;
-  localparam int unsigned BackLatency = 23;
+  localparam int unsigned BackLatency = 26;
   localparam int unsigned GuardLead = 2;
   localparam int unsigned StageRetire = StageBack + BackLatency;
   localparam int unsigned StageStateAWrite = 4;

@@ -3,7 +3,8 @@
 // The denominator is scaled into [2^14, 2^15), a 64-entry table gives a
 // reciprocal seed and one Newton step refines it, so no divider is needed.
 // The numerator takes the same scaling and is multiplied by the refined
-// reciprocal. Seven stages, one multiply or add each.
+// reciprocal. Each multiply is split into two byte products and their sum,
+// for ten stages in all.
 module lfg_loop_recip
   import lfg_loop_pkg::*;
   import lfg_loop_tables_pkg::*;
@@ -55,23 +56,35 @@ module lfg_loop_recip
     zero2_q <= zero_q;
   end
 
-  // Stage 3: seed times denominator
-  logic        [    30:0] check;
+  // Stage 3: seed times denominator, byte products
+  logic        [    22:0] check_low_q;
+  logic        [    22:0] check_high_q;
+  logic        [    15:0] seed_p_q;
+  logic signed [ErrW-1:0] num_p_q;
+  logic                   zero_p_q;
+
+  always_ff @(posedge clk) begin
+    check_low_q  <= den2_q * seed_q[7:0];
+    check_high_q <= den2_q * seed_q[15:8];
+    seed_p_q     <= seed_q;
+    num_p_q      <= num2_q;
+    zero_p_q     <= zero2_q;
+  end
+
+  // Stage 4: seed times denominator
   logic        [    30:0] check_q;
   logic        [    15:0] seed3_q;
   logic signed [ErrW-1:0] num3_q;
   logic                   zero3_q;
 
-  assign check = den2_q * seed_q;
-
   always_ff @(posedge clk) begin
-    check_q <= check;
-    seed3_q <= seed_q;
-    num3_q  <= num2_q;
-    zero3_q <= zero2_q;
+    check_q <= 31'(check_low_q) + {check_high_q, 8'd0};
+    seed3_q <= seed_p_q;
+    num3_q  <= num_p_q;
+    zero3_q <= zero_p_q;
   end
 
-  // Stage 4: Newton correction factor
+  // Stage 5: Newton correction factor
   logic        [    15:0] correction_q;
   logic        [    15:0] seed4_q;
   logic signed [ErrW-1:0] num4_q;
@@ -87,30 +100,54 @@ module lfg_loop_recip
     zero4_q <= zero3_q;
   end
 
-  // Stage 5: refined reciprocal
+  // Stage 6: refined reciprocal, byte products
+  logic        [    23:0] refined_low_q;
+  logic        [    23:0] refined_high_q;
+  logic signed [ErrW-1:0] num_r_q;
+  logic                   zero_r_q;
+
+  always_ff @(posedge clk) begin
+    refined_low_q  <= seed4_q * correction_q[7:0];
+    refined_high_q <= seed4_q * correction_q[15:8];
+    num_r_q        <= num4_q;
+    zero_r_q       <= zero4_q;
+  end
+
+  // Stage 7: refined reciprocal
   logic        [    31:0] refined_full;
   logic        [    15:0] refined_q;
   logic signed [ErrW-1:0] num5_q;
   logic                   zero5_q;
 
-  assign refined_full = (seed4_q * correction_q) >> 15;
+  assign refined_full = (32'(refined_low_q) + {refined_high_q, 8'd0}) >> 15;
 
   always_ff @(posedge clk) begin
     refined_q <= (refined_full > 32'd65535) ? 16'hffff : refined_full[15:0];
-    num5_q <= num4_q;
-    zero5_q <= zero4_q;
+    num5_q <= num_r_q;
+    zero5_q <= zero_r_q;
   end
 
-  // Stage 6: quotient
+  // Stage 8: quotient, byte products
+  logic signed [24:0] quotient_low_q;
+  logic signed [24:0] quotient_high_q;
+  logic               zero_q_q;
+
+  always_ff @(posedge clk) begin
+    quotient_low_q <= num5_q * $signed({1'b0, refined_q[7:0]});
+    quotient_high_q <= num5_q * $signed({1'b0, refined_q[15:8]});
+    zero_q_q <= zero5_q;
+  end
+
+  // Stage 9: quotient
   logic signed [32:0] quotient_q;
   logic               zero6_q;
 
   always_ff @(posedge clk) begin
-    quotient_q <= num5_q * $signed({1'b0, refined_q});
-    zero6_q <= zero5_q;
+    quotient_q <= 33'(quotient_low_q) + (33'(quotient_high_q) <<< 8);
+    zero6_q <= zero_q_q;
   end
 
-  // Stage 7: scale and clamp
+  // Stage 10: scale and clamp
   logic signed [32:0] quotient_scaled;
   assign quotient_scaled = quotient_q >>> 15;
 

@@ -4,8 +4,9 @@
 // compared with two levels for hysteresis. The C/N0 estimator sums the prompt
 // power and its square over a window and, when the window closes, takes a
 // table square root and two table logarithms; every table step is followed
-// by its own interpolation multiply. The estimate is ready after nineteen
-// stages and then waits for the filters.
+// by its own interpolation multiply, split into two partial products and their
+// sum. The estimate is ready after twenty-four stages and then waits for the
+// filters.
 // A bank flip that shrinks the window can close it with up to 128 powers
 // summed, so the moments are kept at full width from the window shift on.
 module lfg_loop_status
@@ -29,7 +30,7 @@ module lfg_loop_status
 );
 
   localparam int unsigned Stages = BackLatency;
-  localparam int unsigned Estimate = 18;
+  localparam int unsigned Estimate = 23;
   localparam int unsigned GuardStage = Stages - 1 - GuardLead;
   localparam int unsigned LowW = 20;
   localparam int unsigned LogW = 22;
@@ -73,6 +74,15 @@ module lfg_loop_status
     logic                       lost;
     logic [M2W-1:0]             m2;
     logic [M4W-1:0]             m4;
+    logic [1:0][23:0]           low_part;
+    logic [M2W-1:0]             middle;
+    logic [2*M2HighW-1:0]       high_sq;
+    logic [LowWordW:0]          pair_low;
+    logic [1:0][23:0]           sqrt_part;
+    logic [6:0]                 signal_length;
+    logic [6:0]                 noise_length;
+    logic [1:0][22:0]           log_part_signal;
+    logic [1:0][22:0]           log_part_noise;
     logic [MomentW-1:0]         square_term;
     logic [MomentW-1:0]         middle_term;
     logic signed [LowWordW+1:0] moment_low;
@@ -103,12 +113,11 @@ module lfg_loop_status
   stage_t stage_q[Stages];
   stage_t next[Stages];
 
-  function automatic log_norm_t log_normalize(input logic [PowerW-1:0] value);
-    logic [6:0] length;
+  function automatic log_norm_t log_normalize(input logic [PowerW-1:0] value,
+                                              input logic [6:0] length);
     logic [14:0] mantissa;
     log_norm_t result;
     // The leading one is implied
-    length = bit_length(64'(value));
     if (length > 7'd16) begin
       mantissa = 15'(value >> (length - 7'd16));
     end else begin
@@ -180,135 +189,164 @@ module lfg_loop_status
     end
     next[3].m4 = M4W'(stage_q[2].upd.s4 >> stage_q[2].window);
 
-    // Twice the second moment squared, as two terms from three partial products
+    // Twice the second moment squared, as two terms from three partial
+    // products, the square of the low half from two byte products
     begin
-      logic [   SplitW-1:0] low;
-      logic [  M2HighW-1:0] high;
-      logic [ 2*SplitW-1:0] low_sq;
-      logic [2*M2HighW-1:0] high_sq;
-      logic [      M2W-1:0] middle;
+      logic [ SplitW-1:0] low;
+      logic [M2HighW-1:0] high;
       low = stage_q[2].m2[SplitW-1:0];
       high = stage_q[2].m2[M2W-1:SplitW];
-      low_sq = low * low;
-      middle = high * low;
-      high_sq = high * high;
-      next[3].square_term = MomentW'({high_sq, low_sq, 1'b0});
-      next[3].middle_term = MomentW'(middle) << (SplitW + 2);
+      next[3].low_part[0] = 24'(low * low[7:0]);
+      next[3].low_part[1] = 24'(low * low[15:8]);
+      next[3].middle = high * low;
+      next[3].high_sq = high * high;
+    end
+
+    next[4] = stage_q[3];
+    begin
+      logic [2*SplitW-1:0] low_sq;
+      low_sq = 32'(stage_q[3].low_part[0]) + {stage_q[3].low_part[1], 8'd0};
+      next[4].square_term = MomentW'({stage_q[3].high_sq, low_sq, 1'b0});
+      next[4].middle_term = MomentW'(stage_q[3].middle) << (SplitW + 2);
     end
 
     // Signal moment, low word with its carry, then the high part
-    next[4] = stage_q[3];
-    next[4].moment_low = $signed({2'b0, stage_q[3].square_term[LowWordW-1:0]}) +
-        $signed({2'b0, stage_q[3].middle_term[LowWordW-1:0]}) -
-        $signed({2'b0, stage_q[3].m4[LowWordW-1:0]});
-
     next[5] = stage_q[4];
+    next[5].pair_low = (LowWordW + 1)'(stage_q[4].square_term[LowWordW-1:0]) +
+        (LowWordW + 1)'(stage_q[4].middle_term[LowWordW-1:0]);
+
+    next[6] = stage_q[5];
+    next[6].moment_low = $signed({1'b0, stage_q[5].pair_low}) -
+        $signed({2'b0, stage_q[5].m4[LowWordW-1:0]});
+
+    next[7] = stage_q[6];
     begin
       logic [MomentW-LowWordW-1:0] upper;
-      upper = stage_q[4].square_term[MomentW-1:LowWordW] +
-          stage_q[4].middle_term[MomentW-1:LowWordW] -
-          (MomentW - LowWordW)'(stage_q[4].m4[M4W-1:LowWordW]) +
-          (MomentW - LowWordW)'($signed(stage_q[4].moment_low[LowWordW+1:LowWordW]));
-      next[5].moment = {upper, stage_q[4].moment_low[LowWordW-1:0]};
+      upper = stage_q[6].square_term[MomentW-1:LowWordW] +
+          stage_q[6].middle_term[MomentW-1:LowWordW] -
+          (MomentW - LowWordW)'(stage_q[6].m4[M4W-1:LowWordW]) +
+          (MomentW - LowWordW)'($signed(stage_q[6].moment_low[LowWordW+1:LowWordW]));
+      next[7].moment = {upper, stage_q[6].moment_low[LowWordW-1:0]};
     end
 
     // Square root normalization
-    next[6] = stage_q[5];
-    next[6].moment_pos = (stage_q[5].moment > 0);
+    next[8] = stage_q[7];
+    next[8].moment_pos = (stage_q[7].moment > 0);
     begin
       logic [ 6:0] length;
       logic [ 6:0] even;
       logic [15:0] mantissa;
-      length = bit_length(64'(stage_q[5].moment[MomentW-2:0]));
+      length = bit_length(64'(stage_q[7].moment[MomentW-2:0]));
       // Pairs of bits keep the square root exact in the exponent
       if (length >= 7'd16) begin
         even = (length - 7'd15) & 7'h7e;
-        mantissa = 16'(stage_q[5].moment[MomentW-2:0] >> even);
-        next[6].sqrt_norm.shift_left = '0;
-        next[6].sqrt_norm.shift_right = even;
+        mantissa = 16'(stage_q[7].moment[MomentW-2:0] >> even);
+        next[8].sqrt_norm.shift_left = '0;
+        next[8].sqrt_norm.shift_right = even;
       end else begin
         even = (7'd16 - length) & 7'h7e;
-        mantissa = 16'(stage_q[5].moment[MomentW-2:0] << even);
-        next[6].sqrt_norm.shift_left = even;
-        next[6].sqrt_norm.shift_right = '0;
+        mantissa = 16'(stage_q[7].moment[MomentW-2:0] << even);
+        next[8].sqrt_norm.shift_left = even;
+        next[8].sqrt_norm.shift_right = '0;
       end
-      next[6].sqrt_norm.index = mantissa[15:10];
-      next[6].sqrt_norm.frac  = mantissa[9:0];
+      next[8].sqrt_norm.index = mantissa[15:10];
+      next[8].sqrt_norm.frac  = mantissa[9:0];
     end
 
     // Square root table
-    next[7] = stage_q[6];
-    next[7].sqrt_base = sqrt_point({1'b0, stage_q[6].sqrt_norm.index});
-    next[7].sqrt_step = $signed({1'b0, sqrt_point(7'(stage_q[6].sqrt_norm.index) + 7'd1)}) -
-        $signed({1'b0, sqrt_point({1'b0, stage_q[6].sqrt_norm.index})});
-
-    next[8] = stage_q[7];
-    next[8].sqrt_product = stage_q[7].sqrt_step * $signed({1'b0, stage_q[7].sqrt_norm.frac});
-
     next[9] = stage_q[8];
-    next[9].sqrt_value = 18'(stage_q[8].sqrt_base) + 18'(stage_q[8].sqrt_product >>> 10);
+    next[9].sqrt_base = sqrt_point({1'b0, stage_q[8].sqrt_norm.index});
+    next[9].sqrt_step = $signed({1'b0, sqrt_point(7'(stage_q[8].sqrt_norm.index) + 7'd1)}) -
+        $signed({1'b0, sqrt_point({1'b0, stage_q[8].sqrt_norm.index})});
+
+    next[10] = stage_q[9];
+    next[10].sqrt_part[0] =
+        24'(stage_q[9].sqrt_step * $signed({1'b0, stage_q[9].sqrt_norm.frac[4:0]}));
+    next[10].sqrt_part[1] =
+        24'(stage_q[9].sqrt_step * $signed({1'b0, stage_q[9].sqrt_norm.frac[9:5]}));
+
+    next[11] = stage_q[10];
+    next[11].sqrt_product = 32'($signed(stage_q[10].sqrt_part[0])) +
+        (32'($signed(stage_q[10].sqrt_part[1])) <<< 5);
+
+    next[12] = stage_q[11];
+    next[12].sqrt_value = 18'(stage_q[11].sqrt_base) + 18'(stage_q[11].sqrt_product >>> 10);
 
     // Scale to 16 sqrt(X)
-    next[10] = stage_q[9];
+    next[13] = stage_q[12];
     begin
       logic signed [7:0] exponent;
-      exponent = $signed({1'b0, stage_q[9].sqrt_norm.shift_right[6:1]}) -
-          $signed({1'b0, stage_q[9].sqrt_norm.shift_left[6:1]}) - 8'sd4;
+      exponent = $signed({1'b0, stage_q[12].sqrt_norm.shift_right[6:1]}) -
+          $signed({1'b0, stage_q[12].sqrt_norm.shift_left[6:1]}) - 8'sd4;
       if (exponent >= 0) begin
-        next[10].signal = PowerW'(stage_q[9].sqrt_value << exponent);
+        next[13].signal = PowerW'(stage_q[12].sqrt_value << exponent);
       end else begin
-        next[10].signal = PowerW'(stage_q[9].sqrt_value >> (-exponent));
+        next[13].signal = PowerW'(stage_q[12].sqrt_value >> (-exponent));
       end
     end
 
     // Noise moment
-    next[11] = stage_q[10];
-    next[11].noise = $signed({1'b0, PowerW'({stage_q[10].m2, 4'b0})}) -
-        $signed({1'b0, stage_q[10].signal});
-    next[11].noise_pos = 1'b0;
+    next[14] = stage_q[13];
+    next[14].noise = $signed({1'b0, PowerW'({stage_q[13].m2, 4'b0})}) -
+        $signed({1'b0, stage_q[13].signal});
+    next[14].noise_pos = 1'b0;
 
     // Logarithms
-    next[12] = stage_q[11];
-    next[12].noise_pos = (stage_q[11].noise > 0);
-    next[12].log_signal = log_normalize(stage_q[11].signal);
-    next[12].log_noise = log_normalize(stage_q[11].noise[PowerW-1:0]);
-
-    next[13] = stage_q[12];
-    next[13].log_base_signal = log_point({1'b0, stage_q[12].log_signal.index});
-    next[13].log_step_signal = $signed({1'b0, log_point(7'(stage_q[12].log_signal.index) + 7'd1)}) -
-        $signed({1'b0, log_point({1'b0, stage_q[12].log_signal.index})});
-    next[13].log_base_noise = log_point({1'b0, stage_q[12].log_noise.index});
-    next[13].log_step_noise = $signed({1'b0, log_point(7'(stage_q[12].log_noise.index) + 7'd1)}) -
-        $signed({1'b0, log_point({1'b0, stage_q[12].log_noise.index})});
-
-    next[14] = stage_q[13];
-    next[14].log_product_signal = stage_q[13].log_step_signal *
-        $signed({1'b0, stage_q[13].log_signal.frac});
-    next[14].log_product_noise = stage_q[13].log_step_noise *
-        $signed({1'b0, stage_q[13].log_noise.frac});
-
     next[15] = stage_q[14];
-    next[15].log_signal_value = {1'b0, stage_q[14].log_signal.octave, 16'd0}
-        + LogW'(stage_q[14].log_base_signal) + LogW'(stage_q[14].log_product_signal >>> 9);
-    next[15].log_noise_value = {1'b0, stage_q[14].log_noise.octave, 16'd0}
-        + LogW'(stage_q[14].log_base_noise) + LogW'(stage_q[14].log_product_noise >>> 9);
+    next[15].noise_pos = (stage_q[14].noise > 0);
+    next[15].signal_length = bit_length(64'(stage_q[14].signal));
+    next[15].noise_length = bit_length(64'(stage_q[14].noise[PowerW-1:0]));
 
     next[16] = stage_q[15];
-    next[16].delta = 16'(($signed({1'b0, stage_q[15].log_signal_value}) -
-                          $signed({1'b0, stage_q[15].log_noise_value})) >>> 8);
+    next[16].log_signal = log_normalize(stage_q[15].signal, stage_q[15].signal_length);
+    next[16].log_noise = log_normalize(stage_q[15].noise[PowerW-1:0], stage_q[15].noise_length);
 
     next[17] = stage_q[16];
-    next[17].db_product = stage_q[16].delta * DbPerOctave;
+    next[17].log_base_signal = log_point({1'b0, stage_q[16].log_signal.index});
+    next[17].log_step_signal = $signed({1'b0, log_point(7'(stage_q[16].log_signal.index) + 7'd1)}) -
+        $signed({1'b0, log_point({1'b0, stage_q[16].log_signal.index})});
+    next[17].log_base_noise = log_point({1'b0, stage_q[16].log_noise.index});
+    next[17].log_step_noise = $signed({1'b0, log_point(7'(stage_q[16].log_noise.index) + 7'd1)}) -
+        $signed({1'b0, log_point({1'b0, stage_q[16].log_noise.index})});
+
+    next[18] = stage_q[17];
+    next[18].log_part_signal[0] =
+        23'(stage_q[17].log_step_signal * $signed({1'b0, stage_q[17].log_signal.frac[4:0]}));
+    next[18].log_part_signal[1] =
+        23'(stage_q[17].log_step_signal * $signed({1'b0, stage_q[17].log_signal.frac[8:5]}));
+    next[18].log_part_noise[0] =
+        23'(stage_q[17].log_step_noise * $signed({1'b0, stage_q[17].log_noise.frac[4:0]}));
+    next[18].log_part_noise[1] =
+        23'(stage_q[17].log_step_noise * $signed({1'b0, stage_q[17].log_noise.frac[8:5]}));
+
+    next[19] = stage_q[18];
+    next[19].log_product_signal = 32'($signed(stage_q[18].log_part_signal[0])) +
+        (32'($signed(stage_q[18].log_part_signal[1])) <<< 5);
+    next[19].log_product_noise = 32'($signed(stage_q[18].log_part_noise[0])) +
+        (32'($signed(stage_q[18].log_part_noise[1])) <<< 5);
+
+    next[20] = stage_q[19];
+    next[20].log_signal_value = {1'b0, stage_q[19].log_signal.octave, 16'd0}
+        + LogW'(stage_q[19].log_base_signal) + LogW'(stage_q[19].log_product_signal >>> 9);
+    next[20].log_noise_value = {1'b0, stage_q[19].log_noise.octave, 16'd0}
+        + LogW'(stage_q[19].log_base_noise) + LogW'(stage_q[19].log_product_noise >>> 9);
+
+    next[21] = stage_q[20];
+    next[21].delta = 16'(($signed({1'b0, stage_q[20].log_signal_value}) -
+                          $signed({1'b0, stage_q[20].log_noise_value})) >>> 8);
+
+    next[22] = stage_q[21];
+    next[22].db_product = stage_q[21].delta * DbPerOctave;
 
     // Estimate, signal-present flag, window restart
-    next[18] = stage_q[17];
+    next[23] = stage_q[22];
     begin
       logic signed [31:0] estimate;
       logic [Cn0W-1:0]    cn0;
-      estimate = (stage_q[17].db_product >>> 12) + 32'($signed(stage_q[17].cfg.cn0_offset));
-      if (!stage_q[17].moment_pos) begin
+      estimate = (stage_q[22].db_product >>> 12) + 32'($signed(stage_q[22].cfg.cn0_offset));
+      if (!stage_q[22].moment_pos) begin
         cn0 = '0;
-      end else if (!stage_q[17].noise_pos) begin
+      end else if (!stage_q[22].noise_pos) begin
         cn0 = '1;
       end else if (estimate < 0) begin
         cn0 = '0;
@@ -317,16 +355,16 @@ module lfg_loop_status
       end else begin
         cn0 = estimate[Cn0W-1:0];
       end
-      if (stage_q[17].window_end) begin
-        next[18].upd.cn0 = cn0;
-        if (stage_q[17].old.present) begin
-          next[18].upd.present = !(cn0 < stage_q[17].cfg.cn0_off);
+      if (stage_q[22].window_end) begin
+        next[23].upd.cn0 = cn0;
+        if (stage_q[22].old.present) begin
+          next[23].upd.present = !(cn0 < stage_q[22].cfg.cn0_off);
         end else begin
-          next[18].upd.present = (cn0 >= stage_q[17].cfg.cn0_on);
+          next[23].upd.present = (cn0 >= stage_q[22].cfg.cn0_on);
         end
-        next[18].upd.s2 = '0;
-        next[18].upd.s4 = '0;
-        next[18].upd.n  = '0;
+        next[23].upd.s2 = '0;
+        next[23].upd.s4 = '0;
+        next[23].upd.n  = '0;
       end
     end
 

@@ -4,7 +4,10 @@ Verification
 The bit-exact transaction model in ``dv/model`` and the tests that use it
 (engine, code generator, loop processor and top level) were written from the
 interface specification by engineers who did not read the RTL bodies. The
-other unit tests were written by each unit's designer.
+other unit tests were written by each unit's designer, and so were the loop
+processor's commit and snapshot tests (``loop_rate_change``, ``loop_guard``,
+``loop_integ_query``, ``loop_image``), whose chip-rate change, image layout
+and query rules sit in their prepare script on top of the loop model.
 Expected values come from the model, from the NumPy floating-point loop
 model, or from an independent reference written in a unit's testbench. Every
 test prints ``TEST PASSED`` or ``TEST FAILED`` and fails the simulator's exit
@@ -47,11 +50,16 @@ Simulation tests
    * - Loop processor
      - ``loop_model_exact``, ``loop_accuracy`` (``make accuracy``),
        ``loop_bank_flip``, ``loop_cn0_window``, ``loop_cordic_edge``,
-       ``loop_proc_basic``, ``loop_proc_reduced``
+       ``loop_proc_basic``, ``loop_proc_reduced``, ``loop_rate_change``,
+       ``loop_guard``, ``loop_integ_query``, ``loop_image``
      - Every update, retire and latch record against the model; the
        closed-loop carrier-phase accuracy against the float model's theory;
        integrator saturation, C/N0 range, bit sync, four events per 64
-       cycles
+       cycles; every guard pulse against its dump; chip-rate switch dumps
+       up and down, with and without a complete integration; integration
+       queries for each bit source; image reads, full inits from read and
+       random images, and a channel loaded with another's image that then
+       tracks identically; writes refused while the banks are locked
    * - Other units
      - ``sample_in_*``, ``dma_*``, ``regs_*``, ``chan_sched_*``, ``meas_*``,
        ``time_*``, ``acq_*``, ``common_*``

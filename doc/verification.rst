@@ -6,8 +6,8 @@ The bit-exact transaction model in ``dv/model`` and the tests that use it
 interface specification by engineers who did not read the RTL bodies. The
 other unit tests were written by each unit's designer, and so were the loop
 processor's commit and snapshot tests (``loop_rate_change``, ``loop_guard``,
-``loop_integ_query``, ``loop_image``), whose chip-rate change, image layout
-and query rules sit in their prepare script on top of the loop model.
+``loop_integ_query``, ``loop_image``), whose image layout, full init and
+query rules sit in their prepare script on top of the loop model.
 Expected values come from the model, from the NumPy floating-point loop
 model, or from an independent reference written in a unit's testbench. Every
 test prints ``TEST PASSED`` or ``TEST FAILED`` and fails the simulator's exit

@@ -2,9 +2,9 @@
 """Writes loop processor replays for commits and snapshots: chip-rate changes, guard pulses, integration
 queries, image reads and full inits.
 
-Expected values come from the loop model, with the commit and snapshot rules of the specification (chip-rate
-change, loop state image, integration query) written here on top of it. Lines beyond the model's stream
-format:
+Expected values come from the loop model, which handles the chip-rate change, with the snapshot rules of the
+specification (loop state image, full init, integration query, lock) written here on top of it. Lines beyond
+the model's stream format:
 
   S off bank period partial rate s0 .. s9   switch dump (rate 1 up, 2 down), otherwise as D
   M chan w12 .. w31                         image read after every earlier item, expected image words
@@ -17,7 +17,6 @@ format:
 
 import os
 import sys
-from dataclasses import dataclass
 from pathlib import Path
 
 import numpy as np
@@ -27,33 +26,13 @@ sys.path.insert(0, str(REPO / "dv" / "model"))
 sys.path.insert(0, str(REPO / "dv" / "tests" / "loop_model_exact"))
 
 from lfg_model.engine import DumpEvent, signed  # noqa: E402
-from lfg_model.loop import (CODE_WORD_MAX, COMPONENT_DATA, COMPONENT_PILOT, LENGTHS, PLL_K1,  # noqa: E402
-                            SOURCE_BIT_SYNC, SOURCE_SECONDARY, SOURCE_SOFTWARE, LoopConfig, LoopProcessor,
-                            LoopState, LoopUpdate)
+from lfg_model.code import RATE_DOWN, RATE_UP  # noqa: E402
+from lfg_model.loop import (COMPONENT_DATA, COMPONENT_PILOT, PLL_K1, SOURCE_BIT_SYNC,  # noqa: E402
+                            SOURCE_SECONDARY, SOURCE_SOFTWARE, LoopConfig, LoopProcessor, LoopState)
 from lfg_model.loopfiles import MASK24, MASK32, LoopStream, address  # noqa: E402
 from prepare import Channel, Synthetic, random_config, random_words  # noqa: E402
 
 SEED = int(os.environ.get("LFG_SEED", "1"))
-RATE_UP, RATE_DOWN = 1, 2
-TENTH = 0x1999_999A
-MASK40 = (1 << 40) - 1
-
-
-@dataclass(frozen=True)
-class SwitchDump(DumpEvent):
-    rate: int = 0
-
-
-def sat40(value):
-    return max(-(1 << 39), min((1 << 39) - 1, value))
-
-
-def convert_word(word, rate):
-    return min(10 * word, CODE_WORD_MAX) if rate == RATE_UP else (word * TENTH) >> 32
-
-
-def convert_integrator(value, rate):
-    return sat40(10 * value) if rate == RATE_UP else (value * TENTH) >> 32
 
 
 # Loop state image, word 12 + i of the state image as image[i]
@@ -95,8 +74,10 @@ def pack_image(state):
 
 
 def load_image(words, car_fw, code_fw):
-    """State after a full init: every image field but the history flags, which clear with the sums."""
+    """State after a full init: every image field but the history flags, which clear with the sums, and the
+    last words from the init words."""
     state = LoopState()
+    state.last_car, state.last_code = car_fw & MASK32, code_fw & MASK32
     state.freq, state.rate, state.code = (
         signed(field_get(words, 12 + index, 0, 32) | (field_get(words, 15, 8 * index, 8) << 32), 40)
         for index in range(3))
@@ -122,11 +103,10 @@ def load_image(words, car_fw, code_fw):
 
 
 class CommitLoop(LoopProcessor):
-    """The loop model with the last words issued, chip-rate changes, images, full inits, queries and locks."""
+    """The loop model with images, full inits, integration queries and the lock of the banked registers."""
 
     def __init__(self, channels=96):
         super().__init__(channels)
-        self.last = [(0, 0)] * channels
         self.locked = [False] * channels
 
     def reg_write(self, chan, offset, data, strobe=0xF):
@@ -134,16 +114,14 @@ class CommitLoop(LoopProcessor):
             return True
         return super().reg_write(chan, offset, data, strobe)
 
-    def init(self, chan, car_fw, code_fw):
-        super().init(chan, car_fw, code_fw)
-        self.last[chan] = (car_fw & MASK32, code_fw & MASK32)
-
     def init_full(self, chan, car_fw, code_fw, words):
         self.states[chan] = load_image(words, car_fw, code_fw)
-        self.last[chan] = (car_fw & MASK32, code_fw & MASK32)
 
     def image(self, chan):
         return pack_image(self.states[chan])
+
+    def last_words(self, chan):
+        return self.states[chan].last_car, self.states[chan].last_code
 
     def integration_query(self, chan):
         state = self.states[chan]
@@ -155,22 +133,11 @@ class CommitLoop(LoopProcessor):
 
     def dump(self, event):
         outcome = super().dump(event)
-        chan = event.chan
-        rate = getattr(event, "rate", 0)
-        if rate in (RATE_UP, RATE_DOWN):
-            state = self.states[chan]
-            if rate == RATE_UP:
-                if abs(10 * state.code) >= 1 << 39:
-                    self.hits["rate up saturated"] += 1
-                state.code = self.sat_hit("C", 10 * state.code, 40)
-            else:
-                state.code = convert_integrator(state.code, rate)
-            car_fw, code_fw = (outcome.update.car_fw, outcome.update.code_fw) if outcome.update else self.last[chan]
-            outcome.update = LoopUpdate(chan, car_fw, convert_word(code_fw, rate))
-            outcome.forced = not outcome.complete
-            self.hits[f"rate {'up' if rate == RATE_UP else 'down'} {'complete' if outcome.complete else 'forced'}"] += 1
-        if outcome.update:
-            self.last[chan] = (outcome.update.car_fw, outcome.update.code_fw)
+        if event.switch and event.rate in (RATE_UP, RATE_DOWN):
+            kind = "up" if event.rate == RATE_UP else "down"
+            self.hits[f"rate {kind} {'complete' if outcome.complete else 'forced'}"] += 1
+            if event.rate == RATE_UP and self.states[event.chan].code in (-(1 << 39), (1 << 39) - 1):
+                self.hits["rate up saturated"] += 1
         return outcome
 
 
@@ -186,7 +153,7 @@ class CommitStream(LoopStream):
             self.events += 1
             if event.kind == 0:
                 sums = " ".join(f"{value & MASK24:06x}" for value in event.sums)
-                rate = getattr(event, "rate", 0)
+                rate = event.rate if event.switch else 0
                 head = f"S {offset:02x} {event.bank} {event.period & MASK32:08x} {int(event.partial)} {rate:x}" \
                     if rate else f"D {offset:02x} {event.bank} {event.period & MASK32:08x} {int(event.partial)}"
                 self.stimulus.append(f"{head} {sums}")
@@ -232,8 +199,8 @@ class CommitChannel(Channel):
     def switch(self, engine, rate, shape="dump"):
         """Burst whose dump is a switch dump with the given rate change."""
         values = self.synth.sums(self.period)
-        event = SwitchDump(self.chan, self.bank, self.period & MASK32, self.partial,
-                           tuple(v & MASK24 for v in values), rate=rate)
+        event = DumpEvent(self.chan, self.bank, self.period & MASK32, self.partial,
+                          tuple(v & MASK24 for v in values), switch=True, rate=rate)
         self.period += 1
         self.partial = False
         events = [(int(self.rng.integers(0, 40)), event)]
@@ -365,8 +332,8 @@ def image(stream, rng):
     source, target = synced, CommitChannel(stream, 59, rng, None, period=synced.period)
     stream.configure(59, config)
     words = stream.image(source.chan)
-    stream.init_full(59, *stream.model.last[source.chan], words)
-    stream.init_full(source.chan, *stream.model.last[source.chan], words)
+    stream.init_full(59, *stream.model.last_words(source.chan), words)
+    stream.init_full(source.chan, *stream.model.last_words(source.chan), words)
     source.partial = target.partial = True
     stream.image(59)
     stream.image(source.chan)

@@ -2,7 +2,7 @@
 
 from pathlib import Path
 
-from top_scenario import CYCLES_PER_TICK, OBS_RING_BASE, TICK_MASK, regs, save_units, truth_ram
+from top_scenario import CYCLES_PER_TICK, OBS_RING_BASE, TICK_MASK, regs, save_units, truth_ram  # noqa: F401
 
 from lfg_model.snapshot import Restore, Snapshot, SnapshotChain, snapshot_record
 
@@ -11,7 +11,6 @@ SNAP_RING_SIZE = 0x4000
 SNAP_CMD = 0xE4
 RCFG_STATE = 0xE8
 SNAP_QUEUED = 1 << 4
-SEQ_DONE = 1 << 3
 
 
 class Requests:
@@ -80,6 +79,3 @@ def save_expected(out, chain, units, requests):
 def wait_all(script, span):
     script.add("N", (span + 4096) * CYCLES_PER_TICK)
 
-
-__all__ = ["OBS_RING_BASE", "Requests", "Restore", "SNAP_RING_BASE", "SNAP_RING_SIZE", "restore_at", "run_model",
-           "save_expected", "snapshot_now", "wait_all", "write_image"]

@@ -5,7 +5,7 @@ import pytest
 import lfg_samples
 from lfg_model import codes, records
 from lfg_model.code import CodeGenerator, CodeRam
-from lfg_model.engine import MASK32, MASK64, signed
+from lfg_model.engine import MASK32, MASK64, EngineState, signed
 from lfg_model.loop import LoopProcessor, LoopState
 from lfg_model.meas import EpochGrid, StateImage
 from lfg_model.ring import pack_words
@@ -117,7 +117,6 @@ def test_snapshot_prompt_crosses_a_period():
     generator = CodeGenerator(config, CodeRam())
     for chip, sec in ((1021, 4), (1022, 2), (0, 0), (500, 3)):
         base = generator.state_at(700, chip, sec)
-        from lfg_model.engine import EngineState
         image = snapshot_image(generator, EngineState(code=base, next_epoch=3), 5, 6, 40).state
         expected = generator.advance(700, chip, sec, 2)
         assert (image.period, image.chip, image.sec) == expected
@@ -228,3 +227,20 @@ def test_accumulator_invariant(tracked):
             chain.check_invariant()
     finally:
         run.observables[epoch] = saved
+
+
+def test_restore_after_an_engine_change(tracked):
+    from lfg_model.rcfg import ChannelConfig, CommitPlan
+    chain, grid = tracked
+    source = chain.plans[0]
+    plan = ChannelPlan(chan=20, band=0, engine=0, mode=source.mode, spacing=source.spacing, code=source.code,
+                       loop=source.loop, image=source.image, block=source.block)
+    plan.commits = [CommitPlan(300, ChannelConfig(1, plan.mode, plan.spacing, plan.code, plan.loop))]
+    moved = SnapshotChain(chain.band_words, chain.ram, grid, [plan],
+                          [Snapshot(20, 200), Restore(20, 900, snapshot=(20, 200)), Snapshot(20, 901)])
+    moved.run(1100)
+    report = moved.runs[20].commits[0]
+    assert report.complete_block is not None and report.complete_block < 900
+    assert "R 20 900" in moved.trace and moved.check_invariant() >= 10
+    after = moved.images[(20, 901)]
+    assert after.state.next_epoch == grid.first_at_or_after(512 * 901)

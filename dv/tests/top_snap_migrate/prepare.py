@@ -1,7 +1,8 @@
 #!/usr/bin/env python3
-"""A restore while the other engine migrates the channel. Software commits an engine change, a restore asked
-while the commit is pending is refused (cause 1), and once the commit has completed the restore acts at its
-own B_eff on the new engine. Records of the migrated channel and a bystander against the model."""
+"""Restores while an engine change migrates a channel. Software commits the change, a restore of that channel
+asked while the commit is pending is refused (cause 1), a restore of a channel on the new engine is taken
+before the switch, and once the commit has completed the refused restore is asked again and acts at its own
+B_eff on the new engine. Records of both channels against the model."""
 
 import sys
 from pathlib import Path
@@ -19,6 +20,8 @@ BYSTANDER = 22
 SNAP_BLOCK = 600
 COMMIT_BLOCK = 900
 RESTORE_BLOCK = 1200
+BYSTANDER_SNAP_BLOCK = 700
+BYSTANDER_RESTORE_BLOCK = 925
 CMD_COMMIT = 1 << 1
 COMMIT_DONE = 1 << 11
 TARGET = 0xEC
@@ -43,8 +46,10 @@ def main():
                                                              source.loop))]
     requests = Requests()
     requests.add(CHANNEL, (SNAP_BLOCK, SNAP_BLOCK + 1))
+    requests.add(BYSTANDER, (BYSTANDER_SNAP_BLOCK, BYSTANDER_SNAP_BLOCK + 1))
     requests.add(CHANNEL, (RESTORE_BLOCK + 2, RESTORE_BLOCK + 3), bank=COMMITTED_BANK)
-    changes = [Restore(CHANNEL, RESTORE_BLOCK, snapshot=(CHANNEL, SNAP_BLOCK))]
+    changes = [Restore(CHANNEL, RESTORE_BLOCK, snapshot=(CHANNEL, SNAP_BLOCK)),
+               Restore(BYSTANDER, BYSTANDER_RESTORE_BLOCK, snapshot=(BYSTANDER, BYSTANDER_SNAP_BLOCK))]
     last_index = grid.first_index + args.epochs - 1
     chain, units, span = run_model(words, truth, grid, plans, requests, changes, last_index)
     save_expected(args.out, chain, units, requests)
@@ -52,6 +57,8 @@ def main():
     switch = report.target
     if report.complete_block is None or report.complete_block >= RESTORE_BLOCK - 2:
         sys.exit("scenario error: the commit must complete well before the restore")
+    if report.switch_block is None or report.switch_block <= BYSTANDER_RESTORE_BLOCK:
+        sys.exit("scenario error: the bystander's restore must act while the commit is pending")
 
     script = Script()
     script.add("I")
@@ -64,7 +71,8 @@ def main():
         script.restore_slot(plan.image)
         script.start(plan, chain.runs[plan.chan].next_epoch)
     snapshot_now(script, CHANNEL, SNAP_BLOCK)
-    script.add("SW", 1, 20000)
+    snapshot_now(script, BYSTANDER, BYSTANDER_SNAP_BLOCK)
+    script.add("SW", 2, 20000)
 
     script.note(f"engine change of channel {CHANNEL} stamped for block {COMMIT_BLOCK}, target period {switch}")
     script.write(regs.channel(CHANNEL, regs.CFG), regs.sched_cfg(source.band, NEW_ENGINE, source.mode))
@@ -74,6 +82,9 @@ def main():
     write_image(script, chain.images[(CHANNEL, SNAP_BLOCK)])
     script.note("restore while the commit is pending")
     script.add("SR", CHANNEL, 1, CAUSE_REFUSED)
+    script.note(f"restore of channel {BYSTANDER} on the new engine at block {BYSTANDER_RESTORE_BLOCK}")
+    restore_at(script, chain, BYSTANDER, BYSTANDER_RESTORE_BLOCK, chain.images[(BYSTANDER, BYSTANDER_SNAP_BLOCK)])
+    script.read(regs.channel(CHANNEL, regs.STATUS), 1 << 5, 1 << 5)
     script.add("J", regs.channel(CHANNEL, regs.STATUS), COMMIT_DONE, COMMIT_DONE, 1_500_000)
     script.read(regs.channel(CHANNEL, regs.STATUS), 2 | (NEW_ENGINE << 4), 0x3F)
     script.read(regs.channel(CHANNEL, TARGET), switch)
@@ -81,13 +92,14 @@ def main():
     script.note(f"restore on the new engine at block {RESTORE_BLOCK}")
     restore_at(script, chain, CHANNEL, RESTORE_BLOCK, chain.images[(CHANNEL, SNAP_BLOCK)])
     snapshot_now(script, CHANNEL, RESTORE_BLOCK + 2)
-    script.add("SW", 2, 40000)
+    script.add("SW", 3, 40000)
     wait_all(script, span)
     script.add("SE", 0)
     script.read(regs.channel(CHANNEL, regs.STATUS), 2 | (NEW_ENGINE << 4), 0x073F)
     script.save(args.out / "script.txt")
-    print(f"scenario: commit at block {COMMIT_BLOCK}, target period {switch}, complete in block "
-          f"{report.complete_block}, restore at block {RESTORE_BLOCK}")
+    print(f"scenario: commit at block {COMMIT_BLOCK}, target period {switch}, switch dump in block "
+          f"{report.switch_block}, complete in block {report.complete_block}, restores at blocks "
+          f"{BYSTANDER_RESTORE_BLOCK} and {RESTORE_BLOCK}")
 
 
 if __name__ == "__main__":

@@ -45,7 +45,8 @@ Simulation tests
        ``top_handover``, ``top_acq_speed`` (``make acq-speed``)
      - Snapshot records of tracking channels; restores into the same and
        into another channel 10 ms later; a restore refused while an engine
-       change is pending and taken on the new engine after it; nine
+       change is pending and taken on the new engine after it, with a
+       restore of a channel on that engine during the change; nine
        snapshot requests in a 5 ms AXI stall at 96 channels; capture,
        searches, handover and tracking on both bands; the search time of
        the acquisition target

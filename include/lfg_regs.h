@@ -376,6 +376,45 @@
 #define LFG_CHAN_LOOP_END        0xe0u
 #define LFG_CHAN_RECONFIG_BASE   0xe0u
 
+/* Reconfiguration part */
+#define LFG_RCFG_GUARD_CFG       0xe0u /* RW, reset 0x004 */
+#define LFG_RCFG_GUARD_LEN_MASK  0x000000ffu
+#define LFG_RCFG_GUARD_TO_RING   (1u << 8)
+#define LFG_RCFG_SNAP_CMD        0xe4u /* WO */
+#define LFG_RCFG_SNAP_RING       (1u << 0)
+#define LFG_RCFG_STATE           0xe8u /* RO */
+#define LFG_RCFG_STATE_PENDING   (1u << 0)
+#define LFG_RCFG_STATE_ARMED     (1u << 1)
+#define LFG_RCFG_STATE_SWITCHED  (1u << 2)
+#define LFG_RCFG_STATE_GUARD     (1u << 3)
+#define LFG_RCFG_STATE_SNAPSHOT  (1u << 4)
+#define LFG_RCFG_STATE_ROLLBACK  (1u << 5)
+#define LFG_RCFG_STATE_RATE      (1u << 6)
+#define LFG_RCFG_STATE_SLOT_SHIFT 8
+#define LFG_RCFG_STATE_SLOT_MASK 0x00000700u
+#define LFG_RCFG_STATE_SLOT_HELD (1u << 11)
+#define LFG_RCFG_COUNT_SHIFT     16
+#define LFG_RCFG_COUNT_MASK      0x00ff0000u
+#define LFG_RCFG_TARGET          0xecu /* RO */
+#define LFG_RCFG_RESULT          0xf0u /* RO */
+#define LFG_RCFG_RESULT_MASK     0x00000007u
+#define LFG_RCFG_RESULT_NONE     0u
+#define LFG_RCFG_RESULT_COMMITTED 1u
+#define LFG_RCFG_RESULT_PASSED   2u
+#define LFG_RCFG_RESULT_ROLLED_BACK 3u
+#define LFG_RCFG_RESULT_ABORTED  4u
+#define LFG_RCFG_CAUSE_SHIFT     4
+#define LFG_RCFG_CAUSE_MASK      0x00000070u
+#define LFG_RCFG_CAUSE_STOP      1u
+#define LFG_RCFG_CAUSE_OVERRUN   2u
+#define LFG_RCFG_CAUSE_TIME_LOST 3u
+#define LFG_RCFG_CAUSE_BAND_LOST 4u
+#define LFG_RCFG_RESULT_GUARDED  (1u << 8)
+#define LFG_RCFG_DECIDE_PERIOD   0xf4u /* RO */
+#define LFG_RCFG_ROLLBACK_LO     0xf8u /* RO */
+#define LFG_RCFG_ROLLBACK_HI     0xfcu /* RO */
+#define LFG_RCFG_ROLLBACK_HI_MASK 0x0000007fu
+
 /* Loop processor part, all RW, with offsets 0xc0 to 0xdf answering PSLVERR */
 #define LFG_LOOP_CFG             0x80u /* RW, reset 0x0502 */
 #define LFG_LOOP_CFG_ORDER_MASK  0x00000003u

@@ -16,6 +16,7 @@ rtl/if/lfg_loop_image_if.sv
 rtl/if/lfg_loop_init_if.sv
 rtl/if/lfg_loop_upd_if.sv
 rtl/if/lfg_rcfg_seq_if.sv
+rtl/if/lfg_sched_rcfg_if.sv
 rtl/if/lfg_rec_if.sv
 rtl/if/lfg_reg_if.sv
 rtl/if/lfg_ring_rd_if.sv
@@ -25,6 +26,7 @@ rtl/if/lfg_seek_if.sv
 -f rtl/code_gen/code_gen.f
 -f rtl/corr_engine/corr_engine.f
 -f rtl/chan_sched/chan_sched.f
+-f rtl/reconfig/reconfig.f
 -f rtl/loop_proc/loop_proc.f
 -f rtl/meas/meas.f
 -f rtl/dma/dma.f

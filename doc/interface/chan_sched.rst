@@ -4,8 +4,9 @@ Channel scheduler
 The scheduler shares the two engines among the tracking channels. It keeps a
 lag per channel, picks each engine's next channel round robin, prefetches that
 burst one ahead while the engine runs the current one, and writes the engine
-state back when the burst ends. It also stamps the sequencer's requests with
-their effective block and halts channels that fall out of the ring.
+state back when the burst ends. It also stamps the sequencer's requests and
+software's commits with their effective block, carries the bank switch of an
+armed commit into the bursts, and halts channels that fall out of the ring.
 
 Lag and block numbers
 ^^^^^^^^^^^^^^^^^^^^^
@@ -32,7 +33,7 @@ A channel is ready for engine e when all of these hold:
 * its active configuration selects engine e (CFG bit 1);
 * it is in flight on neither engine;
 * its event count is zero (see below);
-* it is not held at its stamped block;
+* it is not held at its stamped block, and no rollback holds it;
 * the sequencer is not reading or writing its context.
 
 Each engine has a pointer. The next channel is the lowest ready channel at or
@@ -68,6 +69,9 @@ The descriptor merges the three parts of the context:
      - Loop-word RAM, as written by the last loop update or context write
    * - ``spacing``, ``boc``
      - Active bank of the scheduler's configuration (SPACING, CFG mode 1)
+   * - ``sw``, ``sw_spacing``, ``sw_boc``, ``sw_rate``, ``sw_code_fw``
+     - Bank switch of an armed commit (`Commit acceptance and the switch`_),
+       all zero otherwise
    * - ``latch``, ``latch_off``
      - Epoch table (below)
    * - ``window``
@@ -77,8 +81,10 @@ The descriptor merges the three parts of the context:
 
 The window request carries the channel, the active bank, ``st.code`` as the
 base and ``advance = (st.code_frac + 512 x words.code_fw) >> 32``, truncated
-to 8 bits (at most 137 for the specification's largest code word). Exactly one
-window request per engine is outstanding at a time.
+to 8 bits (at most 137 for the specification's largest code word). The
+request also carries ``code_frac = st.code_frac``, ``code_fw = words.code_fw``
+and the descriptor's ``sw``, ``sw_rate`` and ``sw_code_fw``. Exactly one window
+request per engine is outstanding at a time.
 
 The latch is placed when one valid entry of the epoch table has
 ``index == st.next_epoch`` and a tick inside the block
@@ -112,10 +118,12 @@ Every stamp is answered, and an error stamp has no effect. A stamp answers
 * the channel number is 96 or more (16 in the reduced build);
 * no block has completed since reset or since the last ``time_lost``;
 * ``time_lost`` pulses in the same cycle;
-* the channel already holds a stamped block;
-* the kind is commit (reconfiguration is not built);
+* the channel already holds a stamped block, including the hold of a commit
+  that is not yet armed;
+* the kind is commit (commits come from CMD, never from the sequencer);
 * a start names a channel that is starting, tracking or has a start pending;
-* a restore names an idle channel.
+* a restore names an idle channel, or a channel with a commit pending, a guard
+  window open or a rollback under way.
 
 An accepted stamp holds the channel before block B_eff. A start and a restore
 keep the hold until ``release_req``. A snapshot of a starting or tracking
@@ -131,7 +139,10 @@ starting or tracking channel with a hold, standing at block B_eff. A snapshot
 therefore reads the state at the start of block B_eff and a restore writes
 it there. ``rd_valid`` comes three cycles after the channel parks when the read
 port is free. A write puts ``wr_state`` into the engine-state RAM and
-``wr_words`` into the loop-word RAM, then pulses ``wr_ack``.
+``wr_words`` into the loop-word RAM, then pulses ``wr_ack``. ``rd_status`` gives
+the channel's state, active bank, commit pending and guard open flags
+alongside ``rd_valid``. The read port serves the prefetches first, then the
+sequencer, then the arming read of a commit, then register reads.
 
 With ``wr_start`` set on a channel whose start stamp is pending, the channel
 becomes starting, its active bank flips and ``bank.flip_valid`` pulses one
@@ -159,15 +170,68 @@ first, one per cycle, so after a ``time_lost`` the last report comes within
 96 cycles. ``chan_irq_set[c]`` pulses in the cycle after a sticky cause of
 channel c sets. A stop sets no cause.
 
+Commit acceptance and the switch
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+A CMD write with bit 1 or 2 is decided by the control logic within a few
+cycles, against the conditions of `Commits`_. The shadow band is compared with
+the active band when the write is taken. An accepted commit is stamped like a
+sequencer request (B_eff is the last completed block plus 2, readable in
+STAMP_LO and STAMP_HI) and holds the channel before B_eff. The reconfiguration
+unit arms it once the channel is parked there and then releases the hold.
+From then on, and until the commit completes, every descriptor and window
+request of the channel carries the switch:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - ``sw``
+     - ``valid`` 1, ``bank`` the shadow bank, ``period`` p_t, ``sec`` the
+       secondary index of p_t
+   * - ``sw_spacing``, ``sw_boc``
+     - SPACING and CFG mode 1 of the shadow bank
+   * - ``sw_rate``
+     - RATE_UP or RATE_DOWN when CFG modes 0/1 and 2 meet in the two banks and
+       the switch dump has not yet been written back, RATE_SAME otherwise
+   * - ``sw_code_fw``
+     - ``conv(words.code_fw)`` of `Chip-rate change`_ with a rate change,
+       ``words.code_fw`` otherwise
+
+``bank`` stays the old active bank until completion. The conversion is made
+in four pipeline stages from four 16x16 products, so the window request of
+every burst leaves about three cycles later than it would without it.
+
+The scheduler matches each write-back with the descriptor its engine took,
+in order. A write-back with ``sw_dump`` that does not complete the commit
+moves the channel to the engine of the shadow bank from its next burst on. The
+write-back whose ``st.code.period`` is p_t or later (``period - p_t`` taken
+modulo 2^32 and read as signed) completes the commit: the active bank flips
+in the next cycle and the channel is issued from the new bank from then on. A
+completion is ignored for a channel that halts in the same cycle.
+
+A rollback hold is raised by the reconfiguration unit after the deciding
+guard pulse. It holds the channel before its next block, which is b + 1 since
+the burst of the deciding dump has issued and no other can issue before the
+dump retires, and it is released together with the flip back.
+
 Configuration banks
 ^^^^^^^^^^^^^^^^^^^
 
 CFG and SPACING exist in two banks per channel. Software reads and writes the
-shadow bank (the one not in ``bank.active``). When a start flips the active
-bank, the new active bank is copied into the shadow in the cycle of the
-``flip_valid`` pulse, and a CFG or SPACING write to that channel in that cycle
-answers PSLVERR. The engine choice and band are read from the active bank at
-every issue.
+shadow bank (the one not in ``bank.active``). The active bank changes at a
+start, at the completion of a commit and at a rollback. ``bank.active`` changes
+in the cycle after the event, and ``flip_valid``/``flip_chan`` report the
+flips one channel per cycle, lowest channel first, so a report can come a few
+cycles after the change when several channels flip together. Every unit copies
+the active bank into the shadow on ``copy_valid``/``copy_chan``. For a start
+the copy comes in the cycle of the ``flip_valid`` report, after a plain commit,
+a passed or aborted guard and a rollback the reconfiguration unit sends it.
+CFG and SPACING writes answer PSLVERR in the copy cycle and while
+``bank.lock`` holds the channel. The engine choice and band are read from the
+active bank at every issue, except that a channel whose switch dump has been
+written back runs on the shadow bank's engine until its commit completes.
 
 Channel window registers
 ^^^^^^^^^^^^^^^^^^^^^^^^
@@ -184,20 +248,20 @@ Channel window registers
      - CMD
      - WO
      -
-     - Bit 0 stop. Bits 1 (commit) and 2 (guarded commit) answer PSLVERR and
-       have no effect, because reconfiguration is not built yet. A stop of
-       an idle or halted channel has no effect.
+     - Bit 0 stop, bit 1 commit, bit 2 guarded commit. A commit write answers
+       PSLVERR unless exactly one of the three bits is set and the conditions
+       of `Commits`_ hold. A stop of an idle or halted channel has no effect.
    * - 0x04
      - STATUS
      - RO, W1C
      - 0
      - Bits 2:0 state (0 idle, 1 starting, 2 tracking, 3 halted), bit 3
-       active bank, bit 4 engine of the active bank, bit 5 commit pending
-       (0), bit 6 guard window open (0); sticky causes (W1C): bit 8 overrun,
-       bit 9 time lost, bit 10 band lost, bit 11 commit done, bit 12 commit
-       aborted, bit 13 rollback, bit 14 guard passed, bit 15 loss of lock.
-       Bits 11 to 14 stay 0 until reconfiguration exists. A write clears the
-       cause bits written as one and ignores the rest.
+       active bank, bit 4 engine of the active bank, bit 5 commit pending,
+       bit 6 guard window open; sticky causes (W1C): bit 8 overrun, bit 9 time
+       lost, bit 10 band lost, bit 11 commit done, bit 12 commit aborted, bit
+       13 rollback, bit 14 guard passed, bit 15 loss of lock. A write clears
+       the cause bits written as one and ignores the rest. A cause set by
+       hardware in the cycle of the write stays set.
    * - 0x08
      - STAMP_LO
      - RO
@@ -287,12 +351,14 @@ fraction is BUSYn / CYCLES after a clear.
        MAX_LAG. A count in the clearing cycle is kept.
 
 Other offsets of the page answer PSLVERR. Every access is answered in the
-cycle after it is taken, STAMP reads one cycle later and NEXT_EPOCH reads
-when the context read port grants them (within a few cycles).
+cycle after it is taken, STAMP reads one cycle later, NEXT_EPOCH reads when
+the context read port grants them (within a few cycles) and commit writes
+when the control logic has decided them (within a few cycles).
 
 Reset
 ^^^^^
 
 A core reset returns every channel to idle with lag 0, clears holds, causes,
-counters and both configuration banks, and drops any prefetched descriptor.
+counters, both configuration banks and the commit bookkeeping, and drops any
+prefetched descriptor.
 The first register access after reset is answered normally.

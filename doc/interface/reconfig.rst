@@ -52,7 +52,11 @@ the start of block B_eff, after every event of block B_eff - 1 has retired,
 fixes the target period p_t and its secondary index, and, for a guarded
 commit, writes the guard snapshot. The hold only delays the channel's
 bursts and cannot change a record. TARGET shows p_t once the commit is
-armed (RCFG_STATE bit 1).
+armed (RCFG_STATE bit 1). Commits are armed one at a time, lowest channel
+first among those standing at their B_eff, so a commit waits at most a few
+hundred cycles for each commit armed before it. Until its commit is armed a
+channel holds a stamped block, so a snapshot stamp of the channel in that
+window is refused like any second stamp.
 
 Target period
 ~~~~~~~~~~~~~
@@ -91,6 +95,14 @@ The secondary index of period p_t continues the old sequence,
 the lengths differ it is ``p_t mod SEC_LEN_new``, formed at arming by a
 sequential reducer, which keeps the secondary code aligned for software
 that numbers periods so that period 0 starts the secondary code.
+
+The context at the start of B_eff gives the window base in period p_b at chip
+c_b, with W = L_old - c_b chips to the next period start. p0 is p_b + 1,
+except that it is p_b + 2 when W is 1, or when W is 2 and the code fraction
+is at or above the code word, because that start was dumped by the burst of
+block B_eff - 1 (see `Dump`_). Lengths outside the legal set are not expected
+from the loop processor. If one comes, the product of the two lengths takes
+the place of their least common multiple.
 
 The switch
 ~~~~~~~~~~
@@ -145,6 +157,11 @@ For a plain commit the copy-forward follows. Every unit copies the new
 active bank of the channel into the shadow, and banked writes answer
 PSLVERR until its copy is written. Software can then change one field at a
 time.
+
+The banked registers of a channel stay locked (``bank.lock``) from the
+acceptance until 255 cycles after the last copy-forward pulse of any channel,
+which covers a unit that copies only once the channel's queued events have
+left its pipeline. A commit of the channel is refused while the lock holds.
 
 The commit stays pending up to that write-back because the window base of
 the burst after the switch can still lie in the old period, two chips
@@ -245,6 +262,11 @@ the copy-forward runs, the slot is freed, STATUS bit 6 clears and bit 13
 (rollback) sets. DECIDE_PERIOD holds the period that the deciding dump
 ended. The channel stays in every epoch it belongs to.
 
+The block b comes from the scheduler's own bookkeeping. The burst of the
+deciding dump has issued and the channel cannot issue again before that dump
+retires, so the channel's next block is b + 1 when the guard pulse arrives.
+RESULT then counts the integrations that passed before the deciding one.
+
 The rolled-back state is an extrapolation with the words of the snapshot,
 so its carrier phase is only as good as those words over the guard window.
 A short window keeps that error small, and the loops restart from the first
@@ -267,7 +289,10 @@ shadow keeps what software wrote, with no copy-forward. When the guard
 window was open, the new bank stays active and the copy-forward runs, so
 the shadow again equals the active bank. A halt while a rollback is with the
 sequencer lets the rollback finish its steps, bank flip included, and
-reports the outcome as aborted.
+reports the outcome as aborted. The abort cause is the
+first of time lost, band lost, overrun and stop that applies in the halt
+cycle. A burst of the channel already issued still completes, but it no
+longer completes the commit.
 
 Snapshots
 ~~~~~~~~~
@@ -373,6 +398,128 @@ it keeps the channel's next epoch index. The scheduler refuses its stamp
 window open, because a restore would move the period numbers that the
 commit's target depends on.
 
+Reconfiguration unit
+~~~~~~~~~~~~~~~~~~~~
+
+lfg_reconfig keeps the commit state of every channel and the bookkeeping of
+the eight guard slots, while the images of the slots sit in the sequencer.
+The scheduler decides acceptance, holds the channel, carries the switch into
+the bursts and flips the active bank, and the two talk over a link of their
+own. The unit's ports are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Interface and modport
+     - Use
+   * - ``sched``
+     - ``lfg_sched_rcfg_if.rcfg``
+     - Link to the scheduler (below)
+   * - ``bank``
+     - ``lfg_bank_if.rcfg``
+     - Reads ``active`` and the flip reports, drives ``copy_valid``,
+       ``copy_chan`` and ``lock``
+   * - ``guard``
+     - ``lfg_guard_if.rcfg``
+     - Lock flag after each complete integration
+   * - ``integ``
+     - ``lfg_integ_if.rcfg``
+     - Bit start and both integration lengths at arming
+   * - ``query``
+     - ``lfg_code_query_if.requester``
+     - Code and secondary lengths of both banks at arming, old bank first
+   * - ``seq``
+     - ``lfg_rcfg_seq_if.rcfg``
+     - Guard snapshots, software snapshots and rollbacks
+   * - ``reg_bus``
+     - ``lfg_reg_if.unit``
+     - Offsets 0xe0-0xff of every channel window
+
+Every request (``integ.req``, ``query.req``, ``seq.req``) is held with its
+fields until its ``ack`` and dropped in the cycle after. The one exception is
+a guard snapshot whose channel halts before it is taken, which is withdrawn.
+``seq.cancel`` pulses for one cycle with the channel when a halt ends a guard
+snapshot that was requested and is not done, and a ``done`` for it after the
+cancel is ignored. The sequencer is given one request at a time, rollbacks
+first, then guard snapshots, then software snapshots. A software snapshot
+asks for the ring (``to_ring`` 1). A rollback request carries the slot, the
+block b + 1 and the old bank, and a guard snapshot the slot, ``to_ring`` from
+GUARD_CFG bit 8, B_eff and the old bank. ``done_err`` is not expected for
+either, and a guard snapshot answered with it arms the commit all the same.
+
+A start flip of the scheduler carries a copy, and ``copy_valid`` then pulses
+in the cycle of its ``flip_valid``. The unit's own copy-forwards go out one
+per cycle, lowest channel first, in cycles without a start copy. A rollback's
+copy-forward follows its flip back.
+
+The link ``lfg_sched_rcfg_if`` carries:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signals
+     - From
+     - Meaning
+   * - ``accept_valid``, ``accept_chan``, ``accept_guarded``,
+       ``accept_block``
+     - Scheduler
+     - A commit was accepted with its B_eff, in the cycle its register write
+       is answered
+   * - ``refuse_commit``, ``refuse_restore``, ``slot_free``, ``pending``,
+       ``guard_open``
+     - Unit
+     - Per channel: a commit is refused (commit pending, guard open,
+       rollback under way or banked registers locked); a restore stamp is
+       refused (pending, guard or rollback); a guard slot is free; STATUS
+       bits 5 and 6
+   * - ``commit_parked``
+     - Scheduler
+     - Per channel: standing at B_eff under its commit hold, every event of
+       B_eff - 1 retired
+   * - ``ctx_req``, ``ctx_chan``, ``ctx_valid``, ``ctx_code``,
+       ``ctx_code_frac``, ``ctx_code_fw``
+     - Both
+     - Arming read of the context, a request pulse and the data with the
+       valid pulse
+   * - ``arm_valid``, ``arm_chan``, ``arm_period``, ``arm_sec``
+     - Unit
+     - The commit is armed with p_t and its secondary index, and the hold is
+       released
+   * - ``armed``
+     - Unit
+     - Per channel: the bursts carry the switch
+   * - ``switched``, ``rate_change``
+     - Scheduler
+     - Per channel: switch dump written back and commit not complete; the two
+       banks differ in chip rate
+   * - ``complete``
+     - Scheduler
+     - Per channel pulse: the commit completed and the active bank flipped
+   * - ``flip_copy``
+     - Scheduler
+     - The flip reported in this cycle is a start's and takes a copy
+   * - ``rb_hold_valid``, ``rb_hold_chan``
+     - Unit
+     - Hold the channel before its next block, one cycle after the deciding
+       guard pulse
+   * - ``rb_block_valid``, ``rb_block_chan``, ``rb_block``
+     - Scheduler
+     - That next block, b + 1, three cycles later
+   * - ``rb_release_valid``, ``rb_release_chan``
+     - Unit
+     - Flip the bank back and release the rollback hold, one cycle after the
+       sequencer's ``done``
+   * - ``halt``, ``halt_cause``
+     - Scheduler
+     - Per channel: halted in this cycle, with the RESULT cause
+   * - ``retire_valid``, ``retire_chan``
+     - Scheduler
+     - The loop processor's retires, for the retire cycle of a guard pass
+   * - ``cause_set``
+     - Unit
+     - Per channel pulses of STATUS bits 11 to 14
+
 Reconfiguration registers
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -438,7 +585,9 @@ Reconfiguration registers
 
 A plain commit sets RESULT to 1 when it completes. A guarded commit sets it
 to 1 at completion and then to 2, 3 or 4 when the guard ends. Unlisted bits
-read as zero, and GUARD_CFG ignores writes to them.
+read as zero, and GUARD_CFG ignores writes to them. A SNAP_CMD write with bit
+0 clear has no effect. Every access is answered in the cycle after it is
+taken.
 
 The commit bits of the scheduler part's STATUS register have these
 meanings. Each sticky cause sets the channel's pending bit.

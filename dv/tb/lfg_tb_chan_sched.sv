@@ -1,4 +1,5 @@
-// Scheduler testbench: behavioural ring, engines, window generators and loop
+// Scheduler testbench: behavioural ring, engines, window generators and loop,
+// with the reconfiguration unit and stand-ins for its other peers
 module lfg_tb_chan_sched;
   import lfg_pkg::*;
 
@@ -22,6 +23,12 @@ module lfg_tb_chan_sched;
   lfg_ctx_if ctx ();
   lfg_bank_if bank ();
   lfg_reg_if reg_bus ();
+  lfg_reg_if rcfg_bus ();
+  lfg_sched_rcfg_if sched_rcfg ();
+  lfg_guard_if guard ();
+  lfg_integ_if integ ();
+  lfg_code_query_if query ();
+  lfg_rcfg_seq_if rcfg_seq ();
 
   logic [NumChannels-1:0] chan_irq_set;
   logic lock_lost_valid = 1'b0;
@@ -45,6 +52,7 @@ module lfg_tb_chan_sched;
       .ctx            (ctx),
       .bank           (bank),
       .reg_bus        (reg_bus),
+      .rcfg           (sched_rcfg),
       .chan_irq_set   (chan_irq_set),
       .lock_lost_valid(lock_lost_valid),
       .lock_lost_chan (lock_lost_chan)
@@ -94,7 +102,21 @@ module lfg_tb_chan_sched;
       .evt_valid(evt_valid),
       .evt_chan (evt_chan),
       .evt_dump (evt_dump),
-      .upd      (upd)
+      .upd      (upd),
+      .integ    (integ),
+      .guard    (guard)
+  );
+
+  lfg_reconfig u_rcfg (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .sched  (sched_rcfg),
+      .bank   (bank),
+      .guard  (guard),
+      .integ  (integ),
+      .query  (query),
+      .seq    (rcfg_seq),
+      .reg_bus(rcfg_bus)
   );
 
   // Scoreboard
@@ -104,6 +126,7 @@ module lfg_tb_chan_sched;
   bit tracking[NumChannels];
   int chan_band[NumChannels];
   int chan_engine[NumChannels];
+  sig_mode_e chan_mode[NumChannels];
   bit halted_seen[NumChannels];
   bit irq_seen[NumChannels];
   longint unsigned next_block[NumChannels];
@@ -120,6 +143,8 @@ module lfg_tb_chan_sched;
   bit epochs_on = 1'b0;
   longint unsigned epoch_base = 1000;
   longint unsigned epoch_period = 3000;
+
+  `include "lfg_tb_sched_rcfg.svh"
 
   function automatic longint unsigned epoch_tick(input longint unsigned index);
     return epoch_base + index * epoch_period;
@@ -186,10 +211,14 @@ module lfg_tb_chan_sched;
              wb_pending[chan], events_out[chan]);
       errors++;
     end
-    if (engine != chan_engine[chan]) begin
-      $error("channel %0d ran on engine %0d, configured for %0d", chan, engine, chan_engine[chan]);
+    if (engine != expected_engine(chan)) begin
+      $error("channel %0d ran on engine %0d, configured for %0d (cycle %0d, commit state %0d)",
+             chan, engine, expected_engine(chan), cycle, ref_state[chan]);
+      $display("active %0d switched %0d bank0 %h bank1 %h", dut.active[chan], dut.switched[chan],
+               dut.u_regs.bank0_q[chan], dut.u_regs.bank1_q[chan]);
       errors++;
     end
+    check_switch(engine, desc, block);
     if (desc.block != BlockW'(block)) begin
       $error("channel %0d block %0d, expected %0d", chan, desc.block, block);
       errors++;
@@ -267,10 +296,12 @@ module lfg_tb_chan_sched;
       if (burst0.wb_valid) begin
         exp_state[burst0.wb.chan]  = burst0.wb.st;
         wb_pending[burst0.wb.chan] = 1'b0;
+        ref_write_back(burst0.wb);
       end
       if (burst1.wb_valid) begin
         exp_state[burst1.wb.chan]  = burst1.wb.st;
         wb_pending[burst1.wb.chan] = 1'b0;
+        ref_write_back(burst1.wb);
       end
       if (epoch.halt_valid) halted_seen[epoch.halt_chan] = 1'b1;
       for (int chan = 0; chan < NumChannels; chan++) begin
@@ -284,22 +315,30 @@ module lfg_tb_chan_sched;
                             input logic [RegW-1:0] wdata, input logic [3:0] wstrb,
                             output logic [RegW-1:0] rdata, output logic err);
     int waited = 0;
-    reg_bus.req   <= 1'b1;
-    reg_bus.write <= write;
-    reg_bus.addr  <= addr;
-    reg_bus.wdata <= wdata;
-    reg_bus.wstrb <= wstrb;
+    bit to_rcfg;
+    to_rcfg = (addr[19:16] == 4'h1) && (addr[7:0] >= 8'he0);
+    reg_bus.req    <= !to_rcfg;
+    rcfg_bus.req   <= to_rcfg;
+    reg_bus.write  <= write;
+    reg_bus.addr   <= addr;
+    reg_bus.wdata  <= wdata;
+    reg_bus.wstrb  <= wstrb;
+    rcfg_bus.write <= write;
+    rcfg_bus.addr  <= addr;
+    rcfg_bus.wdata <= wdata;
+    rcfg_bus.wstrb <= wstrb;
     do begin
       @(posedge clk);
       waited++;
-    end while (!reg_bus.ack && waited < 64);
-    if (!reg_bus.ack) begin
+    end while (!(to_rcfg ? rcfg_bus.ack : reg_bus.ack) && waited < 64);
+    if (!(to_rcfg ? rcfg_bus.ack : reg_bus.ack)) begin
       $error("register access at %h not answered in 64 cycles", addr);
       errors++;
     end
-    rdata = reg_bus.rdata;
-    err   = reg_bus.err;
-    reg_bus.req <= 1'b0;
+    rdata = to_rcfg ? rcfg_bus.rdata : reg_bus.rdata;
+    err   = to_rcfg ? rcfg_bus.err : reg_bus.err;
+    reg_bus.req  <= 1'b0;
+    rcfg_bus.req <= 1'b0;
   endtask
 
   task automatic reg_write(input logic [ApbAddrW-1:0] addr, input logic [RegW-1:0] data,
@@ -437,6 +476,7 @@ module lfg_tb_chan_sched;
     tracking[chan] = 1'b1;
     chan_band[chan] = band;
     chan_engine[chan] = engine;
+    chan_mode[chan] = SIG_BPSK1;
     halted_seen[chan] = 1'b0;
     bank_before = bank.active[chan];
     ctx_write(chan, 1'b1, state, words);
@@ -445,6 +485,7 @@ module lfg_tb_chan_sched;
       $error("channel %0d start did not flip the active bank", chan);
       errors++;
     end
+    ref_active[chan] = !bank_before;
     reg_expect(chan_addr(chan, 8'h04), 32'h1, 32'h7);
     reg_expect(chan_addr(chan, 8'h08), RegW'(block));
     reg_expect(chan_addr(chan, 8'h10), RegW'(band | (engine << 1)), 32'hf);
@@ -507,6 +548,11 @@ module lfg_tb_chan_sched;
   endtask
 
   task automatic idle_inputs();
+    rcfg_bus.req <= 1'b0;
+    rcfg_bus.write <= 1'b0;
+    rcfg_bus.addr <= '0;
+    rcfg_bus.wdata <= '0;
+    rcfg_bus.wstrb <= '0;
     reg_bus.req <= 1'b0;
     reg_bus.write <= 1'b0;
     reg_bus.addr <= '0;
@@ -596,7 +642,7 @@ module lfg_tb_chan_sched;
     end
     stamp(STAMP_COMMIT, 1, err, block, expected);
     if (!err) begin
-      $error("commit was stamped without reconfiguration");
+      $error("commit stamp from the sequencer was taken");
       errors++;
     end
 
@@ -795,6 +841,7 @@ module lfg_tb_chan_sched;
     reg_expect(chan_addr(5, 8'h0c), 32'h0);
     reg_expect(chan_addr(5, 8'h18), 32'h0);
     reg_read(chan_addr(5, 8'h00), data, 1'b1);
+    // Commits of an idle channel
     reg_write(chan_addr(5, 8'h00), 32'h2, 1'b1);
     reg_write(chan_addr(5, 8'h00), 32'h4, 1'b1);
     reg_write(chan_addr(5, 8'h08), 32'h1, 1'b1);
@@ -888,6 +935,11 @@ module lfg_tb_chan_sched;
       "throughput": test_throughput();
       "reset": test_reset();
       "regs": test_regs();
+      "commit": test_commit();
+      "commit_refuse": test_commit_refuse();
+      "commit_halt": test_commit_halt();
+      "guard": test_guard();
+      "rcfg_regs": test_rcfg_regs();
       default: begin
         $error("unknown test %s", name);
         errors++;
@@ -895,6 +947,8 @@ module lfg_tb_chan_sched;
     endcase
     repeat (10) @(posedge clk);
     errors += dut.u_checker.failures;
+    errors += u_rcfg.u_checker.failures;
+    check_commits_ended();
     $display("%0d bursts and %0d latches checked, %0d errors", bursts_seen, latches_seen, errors);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");

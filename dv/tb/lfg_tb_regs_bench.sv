@@ -5,9 +5,9 @@ module lfg_tb_regs_bench;
 
   localparam int ClkHalf = 1111;
   localparam int WatchdogCycles = 2_000_000;
-  localparam int NumUnits = 8;
-  localparam int TargetLocal = 8;
-  localparam int TargetNone = 9;
+  localparam int NumUnits = 9;
+  localparam int TargetLocal = 9;
+  localparam int TargetNone = 10;
   localparam int PendingWords = 3;
   localparam logic [RegW-1:0] IdValue = 32'h4c46_4701;
   localparam logic [5:0][RegW-1:0] ClassBits = {32'h3f, 32'h07, 32'h01, 32'h7f, 32'h1f, 32'h07};
@@ -75,6 +75,7 @@ module lfg_tb_regs_bench;
       .sched_reg   (unit_bus[5]),
       .code_reg    (unit_bus[6]),
       .loop_reg    (unit_bus[7]),
+      .rcfg_reg    (unit_bus[8]),
       .epoch_set   (epoch_set),
       .snap_set    (snap_set),
       .acq_set     (acq_set),
@@ -111,7 +112,8 @@ module lfg_tb_regs_bench;
       4: return g_unit[4].u_unit.accesses;
       5: return g_unit[5].u_unit.accesses;
       6: return g_unit[6].u_unit.accesses;
-      default: return g_unit[7].u_unit.accesses;
+      7: return g_unit[7].u_unit.accesses;
+      default: return g_unit[8].u_unit.accesses;
     endcase
   endfunction
 
@@ -166,12 +168,19 @@ module lfg_tb_regs_bench;
         g_unit[6].u_unit.last_wdata,
         g_unit[6].u_unit.last_wstrb
       };
-      default:
+      7:
       return {
         g_unit[7].u_unit.last_write,
         g_unit[7].u_unit.last_addr,
         g_unit[7].u_unit.last_wdata,
         g_unit[7].u_unit.last_wstrb
+      };
+      default:
+      return {
+        g_unit[8].u_unit.last_write,
+        g_unit[8].u_unit.last_addr,
+        g_unit[8].u_unit.last_wdata,
+        g_unit[8].u_unit.last_wstrb
       };
     endcase
   endfunction
@@ -195,7 +204,7 @@ module lfg_tb_regs_bench;
       if (offset < 'h40) return 5;
       if (offset < 'h80) return 6;
       if (offset < 'he0) return 7;
-      return TargetNone;
+      return 8;
     end
     if (a >= 'h20000 && a < 'h28000) return 6;
     return TargetNone;

@@ -1,4 +1,7 @@
-// Correlator engine stand-in: 64 busy cycles per burst, events, write-back
+// Correlator engine stand-in: 64 busy cycles per burst, events, write-back.
+// A period ends at each dump. Under a bank switch the dump into the target
+// period is the switch dump, and sometimes the window base stays one burst
+// behind it (acc[1] bit 0 of the state carries that).
 module lfg_tb_sched_engine
   import lfg_pkg::*;
 (
@@ -14,6 +17,7 @@ module lfg_tb_sched_engine
 
   int unsigned max_gap = 3;
   int unsigned dump_pct = 50;
+  int unsigned late_base_pct = 50;
   bit stall = 1'b0;
 
   burst_desc_t pend;
@@ -30,12 +34,26 @@ module lfg_tb_sched_engine
   burst_wb_t wb_next;
 
   // Engine state after the burst, as the testbench expects it
-  function automatic eng_state_t advance_state(input burst_desc_t desc);
+  function automatic eng_state_t advance_state(input burst_desc_t desc, input bit dumped,
+                                               input bit late, output bit sw_dump);
     eng_state_t state;
+    bit into_target;
     state = desc.st;
     state.car_cycles = state.car_cycles + 1;
     state.code_frac = state.code_frac + 32'h1234_5679;
-    state.code.period = state.code.period + 1;
+    into_target = desc.sw.valid && (desc.st.code.period + 1 == desc.sw.period);
+    sw_dump = 1'b0;
+    if (desc.st.acc[1][0]) begin
+      state.code.period = state.code.period + 1;
+      state.acc[1][0]   = 1'b0;
+    end else if (dumped) begin
+      sw_dump = into_target;
+      if (into_target && late) begin
+        state.acc[1][0] = 1'b1;
+      end else begin
+        state.code.period = state.code.period + 1;
+      end
+    end
     state.acc[0] = desc.block[AccW-1:0];
     state.next_epoch = state.next_epoch + EpochW'(desc.latch);
     state.partial = 1'b0;
@@ -75,11 +93,17 @@ module lfg_tb_sched_engine
         end
         if (run_cycle == GroupsPerBurst - 1) begin
           run_active <= 1'b0;
-          gap_left <= $urandom_range(max_gap);
-          wb_armed <= 1'b1;
-          wb_timer <= WbDelay;
-          wb_next.chan <= run.chan;
-          wb_next.st <= advance_state(run);
+          gap_left   <= $urandom_range(max_gap);
+          wb_armed   <= 1'b1;
+          wb_timer   <= WbDelay;
+          begin
+            bit sw_dump;
+            wb_next.chan <= run.chan;
+            wb_next.st <= advance_state(
+                run, dump_at >= 0, $urandom_range(99) < late_base_pct, sw_dump
+            );
+            wb_next.sw_dump <= sw_dump;
+          end
           wb_next.events <= 2'((dump_at >= 0) + run.latch);
         end
         run_cycle <= run_cycle + 1;

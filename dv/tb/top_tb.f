@@ -10,6 +10,8 @@ rtl/corr_engine/lfg_corr_engine_checker.sv
 rtl/corr_engine/lfg_corr_engine_bind.sv
 rtl/chan_sched/lfg_chan_sched_checker.sv
 rtl/chan_sched/lfg_chan_sched_bind.sv
+rtl/reconfig/lfg_reconfig_checker.sv
+rtl/reconfig/lfg_reconfig_bind.sv
 rtl/loop_proc/lfg_loop_proc_checker.sv
 rtl/loop_proc/lfg_loop_proc_bind.sv
 rtl/meas/lfg_meas_checker.sv

@@ -36,5 +36,9 @@ bind lfg_chan_sched lfg_chan_sched_checker u_checker (
     .rd_req        (ctx.rd_req),
     .rd_valid      (ctx.rd_valid),
     .reg_req       (reg_bus.req),
-    .reg_ack       (reg_bus.ack)
+    .reg_ack       (reg_bus.ack),
+    .active        (active),
+    .armed         (rcfg.armed),
+    .fifo_chan     (u_commit.fifo_chan_q),
+    .fifo_head     (u_commit.head_q)
 );

@@ -47,7 +47,13 @@ module lfg_chan_sched_checker
     input logic rd_req,
     input logic rd_valid,
     input logic reg_req,
-    input logic reg_ack
+    input logic reg_ack,
+
+    // Commit state
+    input logic [NumChannels-1:0]                 active,
+    input logic [NumChannels-1:0]                 armed,
+    input logic [ NumEngines-1:0][3:0][ChanW-1:0] fifo_chan,
+    input logic [ NumEngines-1:0][1:0]            fifo_head
 );
 
   localparam int unsigned SlotCycles = 68;
@@ -81,6 +87,31 @@ module lfg_chan_sched_checker
   end
 
   for (genvar engine = 0; engine < NumEngines; engine++) begin : g_engine
+    // No dump mixes configurations: a descriptor carries the active bank, and
+    // the switch exactly while the channel's commit is armed, into the other bank
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+        desc_valid[engine] && desc_ready[engine] |->
+        (desc[engine].bank == active[desc[engine].chan]) &&
+        (desc[engine].sw.valid == armed[desc[engine].chan]) &&
+        (!desc[engine].sw.valid || (desc[engine].sw.bank != desc[engine].bank)) &&
+        (desc[engine].sw.valid || ((desc[engine].sw_rate == RATE_SAME) &&
+                                   (desc[engine].sw_code_fw == '0) &&
+                                   (desc[engine].sw_spacing == '0) && !desc[engine].sw_boc &&
+                                   (desc[engine].sw == '0))))
+    else begin
+      failures++;
+      $error("engine %0d descriptor of channel %0d disagrees with its commit state", engine,
+             desc[engine].chan);
+    end
+
+    // Write-backs come in the order the engine took the descriptors
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+        wb_valid[engine] |-> (fifo_chan[engine][fifo_head[engine]] == wb_chan[engine]))
+    else begin
+      failures++;
+      $error("engine %0d write-back of channel %0d out of order", engine, wb_chan[engine]);
+    end
+
     // Write-backs come only for a burst in flight on that engine
     assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
         wb_valid[engine] |-> (wb_chan[engine] < ChanW'(NumChannels)) &&

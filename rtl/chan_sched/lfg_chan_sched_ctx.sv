@@ -4,8 +4,8 @@
 // RAMs. Engine state is written only by burst write-backs and by the
 // sequencer's context write, loop words only by loop updates and the same
 // context write. Both RAMs are read together through one arbitrated read port
-// that serves the two prefetches, the sequencer's snapshot read and register
-// reads, with the data one cycle after the grant.
+// that serves the two prefetches, the sequencer's snapshot read, the arming
+// read of a commit and register reads, with the data one cycle after the grant.
 module lfg_chan_sched_ctx
   import lfg_pkg::*;
   import lfg_chan_sched_pkg::*;
@@ -36,6 +36,11 @@ module lfg_chan_sched_ctx
     input  logic [ChanW-1:0] reg_chan,
     output logic             reg_gnt,
     output logic             reg_valid,
+
+    // Arming read of a commit, a request pulse
+    input  logic             rcfg_req,
+    input  logic [ChanW-1:0] rcfg_chan,
+    output logic             rcfg_valid,
 
     // Read data, shared by every reader
     output eng_state_t  rd_state,
@@ -73,12 +78,17 @@ module lfg_chan_sched_ctx
   localparam int unsigned StateW = $bits(eng_state_t);
   localparam int unsigned WordsW = $bits(loop_words_t);
 
-  typedef enum logic [1:0] {
-    READ_PF0 = 2'd0,
-    READ_PF1 = 2'd1,
-    READ_SEQ = 2'd2,
-    READ_REG = 2'd3
+  typedef enum logic [2:0] {
+    READ_PF0  = 3'd0,
+    READ_PF1  = 3'd1,
+    READ_SEQ  = 3'd2,
+    READ_RCFG = 3'd3,
+    READ_REG  = 3'd4
   } reader_e;
+
+  // Arming read
+  logic                         rcfg_pend_q;
+  logic        [     ChanW-1:0] rcfg_chan_q;
 
   // Write-back holding
   logic        [NumEngines-1:0] wb_pend_q;
@@ -273,6 +283,9 @@ module lfg_chan_sched_ctx
     end else if (rd_active_q && !rd_issued_q) begin
       reader  = READ_SEQ;
       rd_chan = rd_chan_q[AddrW-1:0];
+    end else if (rcfg_pend_q) begin
+      reader  = READ_RCFG;
+      rd_chan = rcfg_chan_q[AddrW-1:0];
     end else if (reg_req) begin
       reg_gnt = 1'b1;
       reader  = READ_REG;
@@ -285,7 +298,7 @@ module lfg_chan_sched_ctx
   // Register reads are range-checked before they get here, so the channel
   // number's upper bits go unused in the reduced build
   logic unused_reg_chan;
-  assign unused_reg_chan = ^reg_chan;
+  assign unused_reg_chan = ^{reg_chan, rcfg_chan_q};
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -296,6 +309,20 @@ module lfg_chan_sched_ctx
       reader_q     <= reader;
     end
   end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rcfg_pend_q <= 1'b0;
+      rcfg_chan_q <= '0;
+    end else if (rcfg_req) begin
+      rcfg_pend_q <= 1'b1;
+      rcfg_chan_q <= rcfg_chan;
+    end else if (rd_en && (reader == READ_RCFG)) begin
+      rcfg_pend_q <= 1'b0;
+    end
+  end
+
+  assign rcfg_valid = read_valid_q && (reader_q == READ_RCFG);
 
   always_comb begin
     pf_valid[0] = read_valid_q && (reader_q == READ_PF0);

@@ -13,7 +13,8 @@ package lfg_chan_sched_pkg;
   typedef enum logic [1:0] {
     HOLD_START    = 2'd0,
     HOLD_RESTORE  = 2'd1,
-    HOLD_SNAPSHOT = 2'd2
+    HOLD_SNAPSHOT = 2'd2,
+    HOLD_COMMIT   = 2'd3
   } hold_kind_e;
 
   // The lag is kept signed so that a started channel can sit at -1 until its
@@ -76,6 +77,8 @@ package lfg_chan_sched_pkg;
   // STATUS layout
   localparam int unsigned StatusBankBit = 3;
   localparam int unsigned StatusEngineBit = 4;
+  localparam int unsigned StatusPendingBit = 5;
+  localparam int unsigned StatusGuardBit = 6;
   localparam int unsigned StatusCauseLsb = 8;
 
   // Sticky causes, bit i of the cause field is STATUS bit 8 + i
@@ -83,6 +86,14 @@ package lfg_chan_sched_pkg;
   localparam int unsigned CauseOverrun = 0;
   localparam int unsigned CauseTimeLost = 1;
   localparam int unsigned CauseBandLost = 2;
+  localparam int unsigned CauseCommitLsb = 3;
+  localparam int unsigned CommitCauses = 4;
   localparam int unsigned CauseLockLost = 7;
+
+  // Halt causes as the commit result reports them
+  localparam logic [2:0] HaltStop = 3'd1;
+  localparam logic [2:0] HaltOverrun = 3'd2;
+  localparam logic [2:0] HaltTimeLost = 3'd3;
+  localparam logic [2:0] HaltBandLost = 3'd4;
 
 endpackage

@@ -5,7 +5,9 @@
 // window generator for the window and read the block's eight ring words, with
 // these steps overlapped. The latch is placed from the epoch table once the
 // block and next epoch are known, and the finished descriptor is held for the
-// engine. A new issue is taken only after the engine has accepted it.
+// engine. A new issue is taken only after the engine has accepted it. While a
+// commit of the channel is armed, the window request and the descriptor carry
+// the bank switch, and a chip-rate change the converted code word.
 module lfg_chan_sched_prefetch
   import lfg_pkg::*;
   import lfg_chan_sched_pkg::*;
@@ -24,6 +26,16 @@ module lfg_chan_sched_prefetch
     input  logic                 issue_boc,
     input  logic [ SpacingW-1:0] issue_spacing,
     output logic                 idle,
+
+    // Armed commit of the issued channel, target from the switch table one
+    // cycle after the issue
+    input logic                        issue_sw,
+    input logic                        issue_sw_bank,
+    input rate_change_e                issue_sw_rate,
+    input logic                        issue_sw_boc,
+    input logic         [SpacingW-1:0] issue_sw_spacing,
+    input logic         [ PeriodW-1:0] sw_period,
+    input logic         [ SecIdxW-1:0] sw_sec,
 
     // Context read
     output logic                    ctx_req,
@@ -63,6 +75,10 @@ module lfg_chan_sched_prefetch
   localparam int unsigned FwLowW = FreqW - FracShift;
   localparam logic [RingSlotW-1:0] RingBlocksSlot = RingSlotW'(RingBlocks);
   localparam logic [WordCountW-1:0] WordsAll = WordCountW'(WordsPerBlock);
+  localparam int unsigned HalfW = FreqW / 2;
+  localparam int unsigned ConvStages = 4;
+  localparam logic [HalfW-1:0] DownHigh = 16'h1999;
+  localparam logic [HalfW-1:0] DownLow = 16'h999a;
 
   // Captured at issue
   logic                                busy_q;
@@ -117,6 +133,35 @@ module lfg_chan_sched_prefetch
 
   logic                                handover;
 
+  // Bank switch
+  logic                                sw_q;
+  logic                                sw_bank_q;
+  rate_change_e                        sw_rate_q;
+  logic                                sw_boc_q;
+  logic           [      SpacingW-1:0] sw_spacing_q;
+  logic           [       PeriodW-1:0] sw_period_q;
+  logic           [       SecIdxW-1:0] sw_sec_q;
+  bank_switch_t                        sw_field;
+  logic           [         FreqW-1:0] sw_code_fw;
+
+  // Code word conversion for a chip-rate change, up min(10 w, max) and down
+  // (w * 0x1999_999A) >> 32 from four 16x16 products
+  logic           [    ConvStages-1:0] conv_pipe_q;
+  logic           [       2*HalfW-1:0] prod_hh_q;
+  logic           [       2*HalfW-1:0] prod_hl_q;
+  logic           [       2*HalfW-1:0] prod_lh_q;
+  logic           [       2*HalfW-1:0] prod_ll_q;
+  logic           [         2*HalfW:0] mid_q;
+  logic           [       2*HalfW-1:0] hh_d_q;
+  logic           [       2*HalfW-1:0] ll_d_q;
+  logic           [         2*HalfW:0] low_sum_q;
+  logic           [       2*HalfW-1:0] hh_dd_q;
+  logic           [           HalfW:0] mid_d_q;
+  logic           [         FreqW+3:0] ten_q;
+  logic           [         FreqW-1:0] up_q;
+  logic           [         FreqW-1:0] up_d_q;
+  logic           [         FreqW-1:0] conv_q;
+
   assign handover = desc_valid && desc_ready;
 
   // Issue capture
@@ -132,14 +177,19 @@ module lfg_chan_sched_prefetch
 
   always_ff @(posedge clk) begin
     if (issue) begin
-      chan_q      <= issue_chan;
-      bank_q      <= issue_bank;
-      band_q      <= issue_band;
-      boc_q       <= issue_boc;
-      spacing_q   <= issue_spacing;
-      behind_q    <= issue_lag - 1'b1;
-      blk_last_q  <= blk_last;
-      slot_last_q <= slot_last;
+      chan_q       <= issue_chan;
+      bank_q       <= issue_bank;
+      band_q       <= issue_band;
+      boc_q        <= issue_boc;
+      spacing_q    <= issue_spacing;
+      sw_q         <= issue_sw;
+      sw_bank_q    <= issue_sw_bank;
+      sw_rate_q    <= issue_sw ? issue_sw_rate : RATE_SAME;
+      sw_boc_q     <= issue_sw_boc;
+      sw_spacing_q <= issue_sw_spacing;
+      behind_q     <= issue_lag - 1'b1;
+      blk_last_q   <= blk_last;
+      slot_last_q  <= slot_last;
     end
   end
 
@@ -162,6 +212,8 @@ module lfg_chan_sched_prefetch
 
   always_ff @(posedge clk) begin
     if (geom1_q) begin
+      sw_period_q <= sw_period;
+      sw_sec_q    <= sw_sec;
       blk_low_q   <= {1'b0, blk_last_q[SampleInBlockW-1:0]} - (SampleInBlockW + 1)'(behind_q);
       slot_diff_q <= {1'b0, slot_last_q} - (RingSlotW + 1)'(behind_q);
     end
@@ -230,6 +282,56 @@ module lfg_chan_sched_prefetch
     end
   end
 
+  // Code word conversion
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      conv_pipe_q <= '0;
+    end else begin
+      conv_pipe_q <= {conv_pipe_q[ConvStages-2:0], adv1_q};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (adv1_q) begin
+      prod_hh_q <= words_q.code_fw[FreqW-1:HalfW] * DownHigh;
+      prod_hl_q <= words_q.code_fw[FreqW-1:HalfW] * DownLow;
+      prod_lh_q <= words_q.code_fw[HalfW-1:0] * DownHigh;
+      prod_ll_q <= words_q.code_fw[HalfW-1:0] * DownLow;
+      ten_q     <= {words_q.code_fw, 3'b000} + {2'b00, words_q.code_fw, 1'b0};
+    end
+    if (conv_pipe_q[0]) begin
+      mid_q  <= {1'b0, prod_hl_q} + {1'b0, prod_lh_q};
+      hh_d_q <= prod_hh_q;
+      ll_d_q <= prod_ll_q;
+      up_q   <= (ten_q > (FreqW + 4)'(CodeWordMax)) ? CodeWordMax : ten_q[FreqW-1:0];
+    end
+    if (conv_pipe_q[1]) begin
+      low_sum_q <= {1'b0, ll_d_q} + {1'b0, mid_q[HalfW-1:0], HalfW'(0)};
+      hh_dd_q   <= hh_d_q;
+      mid_d_q   <= mid_q[2*HalfW:HalfW];
+      up_d_q    <= up_q;
+    end
+    if (conv_pipe_q[2]) begin
+      if (sw_rate_q == RATE_UP) begin
+        conv_q <= up_d_q;
+      end else begin
+        conv_q <= hh_dd_q + FreqW'(mid_d_q) + FreqW'(low_sum_q[2*HalfW]);
+      end
+    end
+  end
+
+  assign sw_code_fw = !sw_q ? '0 : ((sw_rate_q == RATE_SAME) ? words_q.code_fw : conv_q);
+
+  always_comb begin
+    sw_field = '0;
+    if (sw_q) begin
+      sw_field.valid  = 1'b1;
+      sw_field.bank   = sw_bank_q;
+      sw_field.period = sw_period_q;
+      sw_field.sec    = sw_sec_q;
+    end
+  end
+
   // Window request
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -237,7 +339,7 @@ module lfg_chan_sched_prefetch
       chip_wait_q <= 1'b0;
       chip_done_q <= 1'b0;
     end else begin
-      if (adv2_q) begin
+      if (conv_pipe_q[ConvStages-1]) begin
         chip_pend_q <= 1'b1;
       end else if (chip_req_ready) begin
         chip_pend_q <= 1'b0;
@@ -263,11 +365,16 @@ module lfg_chan_sched_prefetch
 
   assign chip_req_valid = chip_pend_q;
   always_comb begin
-    chip_req         = '0;
-    chip_req.chan    = chan_q;
-    chip_req.bank    = bank_q;
-    chip_req.base    = state_q.code;
-    chip_req.advance = advance_q;
+    chip_req            = '0;
+    chip_req.chan       = chan_q;
+    chip_req.bank       = bank_q;
+    chip_req.base       = state_q.code;
+    chip_req.advance    = advance_q;
+    chip_req.sw         = sw_field;
+    chip_req.sw_rate    = sw_rate_q;
+    chip_req.code_frac  = state_q.code_frac;
+    chip_req.code_fw    = words_q.code_fw;
+    chip_req.sw_code_fw = sw_code_fw;
   end
 
   // Ring words, requests on grants and data in order two cycles later
@@ -332,17 +439,24 @@ module lfg_chan_sched_prefetch
       (word_recv_q == WordsAll);
 
   always_comb begin
-    desc           = '0;
-    desc.chan      = chan_q;
-    desc.bank      = bank_q;
-    desc.block     = block_q;
-    desc.st        = state_q;
-    desc.words     = words_q;
-    desc.spacing   = spacing_q;
-    desc.boc       = boc_q;
-    desc.latch     = latch_q;
-    desc.latch_off = latch_off_q;
-    desc.window    = window_q;
+    desc            = '0;
+    desc.chan       = chan_q;
+    desc.bank       = bank_q;
+    desc.block      = block_q;
+    desc.st         = state_q;
+    desc.words      = words_q;
+    desc.spacing    = spacing_q;
+    desc.boc        = boc_q;
+    desc.latch      = latch_q;
+    desc.latch_off  = latch_off_q;
+    desc.window     = window_q;
+    desc.sw         = sw_field;
+    desc.sw_rate    = sw_rate_q;
+    desc.sw_code_fw = sw_code_fw;
+    if (sw_q) begin
+      desc.sw_spacing = sw_spacing_q;
+      desc.sw_boc     = sw_boc_q;
+    end
   end
 
   assign samples  = samples_q;

@@ -4,8 +4,8 @@
 // global page. Both configuration banks of every channel sit here, the shadow
 // bank behind the window and the active bank feeding the control logic and
 // the prefetches. An access is taken in one cycle and answered in the next,
-// except that stamp reads wait one cycle for their RAM and next-epoch reads
-// wait for the context read port.
+// except that stamp reads wait one cycle for their RAM, next-epoch reads wait
+// for the context read port and commits wait for the control logic's decision.
 module lfg_chan_sched_regs
   import lfg_pkg::*;
   import lfg_chan_sched_pkg::*;
@@ -30,8 +30,12 @@ module lfg_chan_sched_regs
     input logic [Channels-1:0][ LagSW-1:0] lag,
     input logic [Channels-1:0][CauseW-1:0] causes,
     input logic [Channels-1:0]             active,
-    input logic                            flip_valid,
-    input logic [   ChanW-1:0]             flip_chan,
+    input logic                            copy_valid,
+    input logic [   ChanW-1:0]             copy_chan,
+    input logic [Channels-1:0]             lock,
+    input logic [Channels-1:0]             pending,
+    input logic [Channels-1:0]             guard_open,
+    input logic [Channels-1:0]             switched,
 
     // Stamps
     input logic              stamp_write,
@@ -52,11 +56,21 @@ module lfg_chan_sched_regs
     output logic [ ChanW-1:0] cause_clear_chan,
     output logic [CauseW-1:0] cause_clear_bits,
 
+    // Commits
+    output logic             commit_req,
+    output logic [ChanW-1:0] commit_chan,
+    output logic             commit_guarded,
+    output logic             commit_band_ok,
+    input  logic             commit_ack,
+    input  logic             commit_err,
+
     // Active configuration
     output logic      [  Channels-1:0]            engine_sel,
     output logic      [  Channels-1:0]            band_sel,
     input  logic      [NumEngines-1:0][ChanW-1:0] pick_chan,
     output chan_cfg_t [NumEngines-1:0]            pick_cfg,
+    output chan_cfg_t [NumEngines-1:0]            pick_new_cfg,
+    output logic      [  Channels-1:0]            rate_change,
 
     // Statistics
     input logic [NumEngines-1:0]            issue,
@@ -85,6 +99,8 @@ module lfg_chan_sched_regs
   logic                                     stamp_hi_q;
   logic                                     epoch_wait_q;
   logic                                     epoch_asked_q;
+  logic                                     commit_wait_q;
+  logic                                     commit_band_ok_q;
   logic                                     stamp_rd_valid;
   logic      [    BlockW-1:0]               stamp_rd_data;
   logic      [  Channels-1:0]               stamped_q;
@@ -100,8 +116,21 @@ module lfg_chan_sched_regs
   logic      [      RegW-1:0]               strobe_bits;
   logic                                     shadow_bank;
   chan_cfg_t                                shadow_cfg;
+  logic                                     active_band;
+  logic                                     active_engine;
   logic                                     copy_busy;
-  logic      [     AddrW-1:0]               flip_index;
+
+  // Addressed channel, selected without leaving the arrays
+  logic                                     sel_active;
+  chan_cfg_t                                sel_bank0;
+  chan_cfg_t                                sel_bank1;
+  logic      [           2:0]               sel_state;
+  logic      [    CauseW-1:0]               sel_causes;
+  logic      [     LagSW-1:0]               sel_lag;
+  logic                                     sel_stamped;
+  logic                                     sel_lock;
+  logic                                     sel_pending;
+  logic                                     sel_guard;
 
   // Statistics
   logic      [  CounterW-1:0]               cycles_q;
@@ -126,6 +155,8 @@ module lfg_chan_sched_regs
   logic                                     acc_stop;
   logic                                     acc_clear;
   logic                                     acc_ctrl;
+  logic                                     acc_commit;
+  logic      [           2:0]               cmd_bits;
 
   function automatic logic [RegW-1:0] merge_bytes(input logic [RegW-1:0] old_value,
                                                   input logic [RegW-1:0] new_value,
@@ -133,7 +164,7 @@ module lfg_chan_sched_regs
     return (old_value & ~mask) | (new_value & mask);
   endfunction
 
-  assign take = req && !ack_q && !epoch_wait_q;
+  assign take = req && !ack_q && !epoch_wait_q && !commit_wait_q;
 
   // Address decode
   always_comb begin
@@ -151,10 +182,39 @@ module lfg_chan_sched_regs
     end
   end
 
-  assign shadow_bank = !active[chan_index];
-  assign shadow_cfg  = shadow_bank ? bank1_q[chan_index] : bank0_q[chan_index];
-  assign copy_busy   = flip_valid && (flip_chan == chan);
-  assign flip_index  = flip_chan[AddrW-1:0];
+  always_comb begin
+    sel_active  = 1'b0;
+    sel_bank0   = CfgReset;
+    sel_bank1   = CfgReset;
+    sel_state   = '0;
+    sel_causes  = '0;
+    sel_lag     = '0;
+    sel_stamped = 1'b0;
+    sel_lock    = 1'b0;
+    sel_pending = 1'b0;
+    sel_guard   = 1'b0;
+    for (int index = 0; index < Channels; index++) begin
+      if (chan == ChanW'(index)) begin
+        sel_active  = active[index];
+        sel_bank0   = bank0_q[index];
+        sel_bank1   = bank1_q[index];
+        sel_state   = state[index];
+        sel_causes  = causes[index];
+        sel_lag     = lag[index];
+        sel_stamped = stamped_q[index];
+        sel_lock    = lock[index];
+        sel_pending = pending[index];
+        sel_guard   = guard_open[index];
+      end
+    end
+  end
+
+  assign shadow_bank = !sel_active;
+  assign shadow_cfg  = shadow_bank ? sel_bank1 : sel_bank0;
+  assign active_band   = shadow_bank ? sel_bank0.band : sel_bank1.band;
+  assign active_engine = shadow_bank ? sel_bank0.engine : sel_bank1.engine;
+  assign copy_busy   = (copy_valid && (copy_chan == chan)) || sel_lock;
+  assign cmd_bits    = wdata[CmdGuarded:CmdStop];
 
   // Access decision
   always_comb begin
@@ -169,6 +229,7 @@ module lfg_chan_sched_regs
     acc_stop          = 1'b0;
     acc_clear         = 1'b0;
     acc_ctrl          = 1'b0;
+    acc_commit        = 1'b0;
     merged            = '0;
 
     if (addr[1:0] != 2'b00) begin
@@ -179,8 +240,10 @@ module lfg_chan_sched_regs
           if (!write) begin
             acc_err = 1'b1;
           end else if (wstrb[0] && (wdata[CmdCommit] || wdata[CmdGuarded])) begin
-            // Commits come with reconfiguration, which is not built
-            acc_err = 1'b1;
+            // A commit needs exactly one command bit, and the control logic
+            // decides the rest
+            acc_err    = !$onehot(cmd_bits);
+            acc_commit = !acc_err;
           end else begin
             acc_stop = wstrb[0] && wdata[CmdStop];
           end
@@ -189,11 +252,12 @@ module lfg_chan_sched_regs
           if (write) begin
             acc_clear = wstrb[1];
           end else begin
-            acc_rdata[2:0] = state[chan_index];
-            acc_rdata[StatusBankBit] = active[chan_index];
-            acc_rdata[StatusEngineBit] = active[chan_index] ? bank1_q[chan_index].engine :
-                bank0_q[chan_index].engine;
-            acc_rdata[StatusCauseLsb+:CauseW] = causes[chan_index];
+            acc_rdata[2:0] = sel_state;
+            acc_rdata[StatusBankBit] = sel_active;
+            acc_rdata[StatusEngineBit] = active_engine;
+            acc_rdata[StatusPendingBit] = sel_pending;
+            acc_rdata[StatusGuardBit] = sel_guard;
+            acc_rdata[StatusCauseLsb+:CauseW] = sel_causes;
           end
         end
         OffStampLo: begin
@@ -225,7 +289,7 @@ module lfg_chan_sched_regs
         end
         OffLag: begin
           acc_err = write;
-          acc_rdata[LagW-1:0] = lag[chan_index][LagSW-1] ? '0 : lag[chan_index][LagW-1:0];
+          acc_rdata[LagW-1:0] = sel_lag[LagSW-1] ? '0 : sel_lag[LagW-1:0];
         end
         OffNextEpoch: begin
           acc_err   = write;
@@ -274,14 +338,18 @@ module lfg_chan_sched_regs
   // Response
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      ack_q         <= 1'b0;
-      err_q         <= 1'b0;
-      rdata_q       <= '0;
-      stamp_lo_q    <= 1'b0;
-      stamp_hi_q    <= 1'b0;
-      epoch_wait_q  <= 1'b0;
-      epoch_asked_q <= 1'b0;
-      ctx_chan      <= '0;
+      ack_q            <= 1'b0;
+      err_q            <= 1'b0;
+      rdata_q          <= '0;
+      stamp_lo_q       <= 1'b0;
+      stamp_hi_q       <= 1'b0;
+      epoch_wait_q     <= 1'b0;
+      epoch_asked_q    <= 1'b0;
+      ctx_chan         <= '0;
+      commit_wait_q    <= 1'b0;
+      commit_chan      <= '0;
+      commit_guarded   <= 1'b0;
+      commit_band_ok_q <= 1'b0;
     end else begin
       ack_q      <= 1'b0;
       stamp_lo_q <= 1'b0;
@@ -293,10 +361,21 @@ module lfg_chan_sched_regs
           epoch_wait_q  <= 1'b1;
           epoch_asked_q <= 1'b0;
           ctx_chan      <= chan;
+        end else if (!acc_err && acc_commit) begin
+          commit_wait_q    <= 1'b1;
+          commit_chan      <= chan;
+          commit_guarded   <= wdata[CmdGuarded];
+          commit_band_ok_q <= (shadow_cfg.band == active_band);
         end else begin
           ack_q      <= 1'b1;
           stamp_lo_q <= !acc_err && acc_stamp_lo;
           stamp_hi_q <= !acc_err && acc_stamp_hi;
+        end
+      end else if (commit_wait_q) begin
+        if (commit_ack) begin
+          commit_wait_q <= 1'b0;
+          err_q         <= commit_err;
+          ack_q         <= 1'b1;
         end
       end else if (epoch_wait_q) begin
         if (ctx_gnt) begin
@@ -312,6 +391,8 @@ module lfg_chan_sched_regs
   end
 
   assign ctx_req = epoch_wait_q && !epoch_asked_q;
+  assign commit_req = commit_wait_q;
+  assign commit_band_ok = commit_band_ok_q;
 
   always_comb begin
     rdata = rdata_q;
@@ -338,7 +419,7 @@ module lfg_chan_sched_regs
     if (!rst_n) begin
       stamp_valid_q <= 1'b0;
     end else if (take) begin
-      stamp_valid_q <= in_window && stamped_q[chan_index];
+      stamp_valid_q <= in_window && sel_stamped;
     end
   end
 
@@ -376,7 +457,7 @@ module lfg_chan_sched_regs
     end
   end
 
-  // Configuration banks: software writes the shadow, a flip copies the new
+  // Configuration banks: software writes the shadow, a copy-forward copies the
   // active bank into the shadow
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -403,26 +484,35 @@ module lfg_chan_sched_regs
           bank0_q[chan_index].spacing <= merged[SpacingW-1:0];
         end
       end
-      if (flip_valid && (flip_chan < ChanW'(Channels))) begin
-        if (active[flip_index]) begin
-          bank0_q[flip_index] <= bank1_q[flip_index];
-        end else begin
-          bank1_q[flip_index] <= bank0_q[flip_index];
+      for (int index = 0; index < Channels; index++) begin
+        if (copy_valid && (copy_chan == ChanW'(index))) begin
+          if (active[index]) begin
+            bank0_q[index] <= bank1_q[index];
+          end else begin
+            bank1_q[index] <= bank0_q[index];
+          end
         end
       end
     end
   end
 
+  // After its switch dump a channel runs on the new bank's engine
   always_comb begin
     for (int index = 0; index < Channels; index++) begin
-      engine_sel[index] = active[index] ? bank1_q[index].engine : bank0_q[index].engine;
-      band_sel[index]   = active[index] ? bank1_q[index].band : bank0_q[index].band;
+      engine_sel[index] = (active[index] != switched[index]) ? bank1_q[index].engine :
+          bank0_q[index].engine;
+      band_sel[index] = active[index] ? bank1_q[index].band : bank0_q[index].band;
+      rate_change[index] = (bank0_q[index].mode == SIG_BPSK10) !=
+          (bank1_q[index].mode == SIG_BPSK10);
     end
     for (int engine = 0; engine < NumEngines; engine++) begin
-      pick_cfg[engine] = CfgReset;
-      if (pick_chan[engine] < ChanW'(Channels)) begin
-        pick_cfg[engine] = active[pick_chan[engine][AddrW-1:0]] ?
-            bank1_q[pick_chan[engine][AddrW-1:0]] : bank0_q[pick_chan[engine][AddrW-1:0]];
+      pick_cfg[engine]     = CfgReset;
+      pick_new_cfg[engine] = CfgReset;
+      for (int index = 0; index < Channels; index++) begin
+        if (pick_chan[engine] == ChanW'(index)) begin
+          pick_cfg[engine]     = active[index] ? bank1_q[index] : bank0_q[index];
+          pick_new_cfg[engine] = active[index] ? bank0_q[index] : bank1_q[index];
+        end
       end
     end
   end

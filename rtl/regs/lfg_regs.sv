@@ -32,6 +32,7 @@ module lfg_regs
     lfg_reg_if.master sched_reg,
     lfg_reg_if.master code_reg,
     lfg_reg_if.master loop_reg,
+    lfg_reg_if.master rcfg_reg,
 
     // Interrupt sets
     input logic [           31:0] epoch_set,
@@ -54,7 +55,7 @@ module lfg_regs
     output logic irq_error
 );
 
-  localparam int unsigned NumBuses = 8;
+  localparam int unsigned NumBuses = 9;
   localparam int unsigned BusIndexW = $clog2(NumBuses);
   localparam int unsigned LocalOffsetW = 9;
   localparam int unsigned PageW = 8;
@@ -69,8 +70,9 @@ module lfg_regs
     TGT_SCHED  = 4'd5,
     TGT_CODE   = 4'd6,
     TGT_LOOP   = 4'd7,
-    TGT_LOCAL  = 4'd8,
-    TGT_NONE   = 4'd9
+    TGT_RCFG   = 4'd8,
+    TGT_LOCAL  = 4'd9,
+    TGT_NONE   = 4'd10
   } target_e;
 
   typedef enum logic [1:0] {
@@ -128,6 +130,7 @@ module lfg_regs
       if (window_offset < ChanReconfigStart) begin
         return TGT_LOOP;
       end
+      return TGT_RCFG;
     end
     return TGT_NONE;
   endfunction
@@ -303,6 +306,15 @@ module lfg_regs
   assign bus_ack[BusIndexW'(TGT_LOOP)] = loop_reg.ack;
   assign bus_err[BusIndexW'(TGT_LOOP)] = loop_reg.err;
   assign bus_rdata[BusIndexW'(TGT_LOOP)] = loop_reg.rdata;
+
+  assign rcfg_reg.req = bus_req_q[BusIndexW'(TGT_RCFG)];
+  assign rcfg_reg.write = bus_write_q;
+  assign rcfg_reg.addr = bus_addr_q;
+  assign rcfg_reg.wdata = bus_wdata_q;
+  assign rcfg_reg.wstrb = bus_wstrb_q;
+  assign bus_ack[BusIndexW'(TGT_RCFG)] = rcfg_reg.ack;
+  assign bus_err[BusIndexW'(TGT_RCFG)] = rcfg_reg.err;
+  assign bus_rdata[BusIndexW'(TGT_RCFG)] = rcfg_reg.rdata;
 
   // Global registers and interrupts
   lfg_regs_global #(

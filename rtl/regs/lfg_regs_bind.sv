@@ -7,6 +7,7 @@ bind lfg_regs lfg_regs_checker u_checker (
     .pready(pready),
     .pslverr(pslverr),
     .bus_req({
+      rcfg_reg.req,
       loop_reg.req,
       code_reg.req,
       sched_reg.req,

@@ -10,8 +10,8 @@ module lfg_regs_checker
     input logic pready,
     input logic pslverr,
 
-    input logic [         7:0] bus_req,
-    input logic [         7:0] bus_ack,
+    input logic [         8:0] bus_req,
+    input logic [         8:0] bus_ack,
     input logic [ApbAddrW-1:0] bus_addr,
     input logic                bus_write,
     input logic [    RegW-1:0] bus_wdata,
@@ -48,7 +48,7 @@ module lfg_regs_checker
   // Unit buses
   a_one_request :
   assert property ($onehot0(bus_req));
-  for (genvar bus = 0; bus < 8; bus++) begin : g_bus
+  for (genvar bus = 0; bus < 9; bus++) begin : g_bus
     a_req_held :
     assert property (bus_req[bus] && !bus_ack[bus] |=> bus_req[bus] && $stable(
         bus_addr

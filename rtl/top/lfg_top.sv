@@ -1,7 +1,7 @@
 // Llanfyllin-GNSS top level: two sample ports, two correlator engines under one
-// scheduler, the shared loop processor, the measurement unit, the acquisition
-// unit and the DMA, with APB control and an AXI4 write master. Units talk through interfaces; the
-// ports here are flat.
+// scheduler, the shared loop processor, the measurement unit, reconfiguration,
+// the acquisition unit and the DMA, with APB control and an AXI4 write master.
+// Units talk through interfaces; the ports here are flat.
 module lfg_top #(
     parameter logic [lfg_pkg::TickW-1:0] TickStart = '0
 ) (
@@ -91,6 +91,12 @@ module lfg_top #(
   lfg_reg_if sched_reg ();
   lfg_reg_if code_reg ();
   lfg_reg_if loop_reg ();
+  lfg_reg_if rcfg_reg ();
+  lfg_sched_rcfg_if sched_rcfg ();
+  lfg_guard_if guard ();
+  lfg_integ_if integ ();
+  lfg_code_query_if code_query ();
+  lfg_rcfg_seq_if rcfg_seq ();
 
   logic [            2:0]            sample_err_set;
   logic [      TickW-1:0]            smp_tick;
@@ -115,7 +121,6 @@ module lfg_top #(
   logic                              tap_valid;
   logic [   NumBands-1:0][WordW-1:0] tap_words;
   logic [           31:0]            acq_irq_set;
-  logic                              handover_done_q;
 
   // Sample input and rings
   lfg_sample_in #(
@@ -186,6 +191,7 @@ module lfg_top #(
       .ctx            (ctx),
       .bank           (bank),
       .reg_bus        (sched_reg),
+      .rcfg           (sched_rcfg),
       .chan_irq_set   (chan_irq_set),
       .lock_lost_valid(lock_lost_valid),
       .lock_lost_chan (lock_lost_chan)
@@ -258,22 +264,81 @@ module lfg_top #(
       .irq_set  (acq_irq_set)
   );
 
-  // The sequencer takes no handover in this build, so every request is
-  // acknowledged and then fails with the refusal cause.
+  // Reconfiguration
+  lfg_reconfig u_reconfig (
+      .clk    (clk),
+      .rst_n  (core_rst_n),
+      .sched  (sched_rcfg),
+      .bank   (bank),
+      .guard  (guard),
+      .integ  (integ),
+      .query  (code_query),
+      .seq    (rcfg_seq),
+      .reg_bus(rcfg_reg)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Far ends of the reconfiguration links, until the code generator (query),
+  // the loop processor (guard, integ) and the sequencer (rcfg, handover) take
+  // their ports. The whole block goes when those units connect.
+  // ---------------------------------------------------------------------------
   localparam logic [2:0] HandoverRefused = 3'd1;
+  localparam logic [ChipW-1:0] TieCodeLen = ChipW'(CodeLenMin);
+
+  logic                   handover_done_q;
+  logic                   rcfg_done_q;
+  rseq_kind_e             rcfg_done_kind_q;
+  logic       [ChanW-1:0] rcfg_done_chan_q;
 
   always_ff @(posedge clk) begin
     if (!core_rst_n) begin
-      handover_done_q <= 1'b0;
+      handover_done_q  <= 1'b0;
+      rcfg_done_q      <= 1'b0;
+      rcfg_done_kind_q <= RSEQ_GUARD_SNAP;
+      rcfg_done_chan_q <= '0;
     end else begin
-      handover_done_q <= handover.req;
+      handover_done_q  <= handover.req;
+      rcfg_done_q      <= rcfg_seq.req;
+      rcfg_done_kind_q <= rcfg_seq.kind;
+      rcfg_done_chan_q <= rcfg_seq.chan;
     end
   end
 
-  assign handover.ack   = handover.req;
-  assign handover.done  = handover_done_q;
-  assign handover.err   = handover_done_q;
-  assign handover.cause = handover_done_q ? HandoverRefused : '0;
+  assign handover.ack        = handover.req;
+  assign handover.done       = handover_done_q;
+  assign handover.err        = handover_done_q;
+  assign handover.cause      = handover_done_q ? HandoverRefused : '0;
+  assign code_query.ack      = code_query.req;
+  assign code_query.code_len = TieCodeLen;
+  assign code_query.sec_len  = SecIdxW'(1);
+  assign integ.ack           = integ.req;
+  assign integ.bit_start     = '0;
+  assign integ.len_old       = IntegLenW'(1);
+  assign integ.len_new       = IntegLenW'(1);
+  assign guard.valid         = 1'b0;
+  assign guard.chan          = '0;
+  assign guard.bank          = 1'b0;
+  assign guard.period        = '0;
+  assign guard.locked        = 1'b0;
+  assign rcfg_seq.ack        = rcfg_seq.req;
+  assign rcfg_seq.done       = rcfg_done_q;
+  assign rcfg_seq.done_kind  = rcfg_done_kind_q;
+  assign rcfg_seq.done_chan  = rcfg_done_chan_q;
+  assign rcfg_seq.done_err   = 1'b0;
+
+  logic unused_rcfg_seq;
+  assign unused_rcfg_seq = ^{
+    rcfg_seq.slot,
+    rcfg_seq.to_ring,
+    rcfg_seq.block,
+    rcfg_seq.bank,
+    rcfg_seq.cancel,
+    rcfg_seq.cancel_chan,
+    code_query.chan,
+    code_query.bank,
+    integ.chan
+  };
+  // ---------------------------------------------------------------------------
 
   // DMA
   lfg_dma u_dma (
@@ -352,6 +417,7 @@ module lfg_top #(
       .sched_reg   (sched_reg),
       .code_reg    (code_reg),
       .loop_reg    (loop_reg),
+      .rcfg_reg    (rcfg_reg),
       .epoch_set   (epoch_set),
       .snap_set    (snap_set),
       .acq_set     (acq_set),

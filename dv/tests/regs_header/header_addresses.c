@@ -5,7 +5,7 @@
 #include "lfg_regs.h"
 
 /* Unit numbers as the register testbench counts them */
-enum target { SAMPLE, DMA, MEAS, TIME, ACQ, SCHED, CODE, LOOP, LOCAL };
+enum target { SAMPLE, DMA, MEAS, TIME, ACQ, SCHED, CODE, LOOP, RCFG, LOCAL };
 
 /* Readable covers RO, RW and W1C. Absent marks an address that the specification says answers PSLVERR. */
 enum access { READABLE, WRITE_ONLY, ABSENT };
@@ -202,6 +202,14 @@ static void channel(int chan) {
   }
   CHAN_REG(chan, LFG_LOOP_REG_END, LOOP, ABSENT);
   CHAN_REG(chan, LFG_CHAN_LOOP_END - 4u, LOOP, ABSENT);
+  CHAN_REG(chan, LFG_RCFG_GUARD_CFG, RCFG, READABLE);
+  CHAN_REG(chan, LFG_RCFG_SNAP_CMD, RCFG, WRITE_ONLY);
+  CHAN_REG(chan, LFG_RCFG_STATE, RCFG, READABLE);
+  CHAN_REG(chan, LFG_RCFG_TARGET, RCFG, READABLE);
+  CHAN_REG(chan, LFG_RCFG_RESULT, RCFG, READABLE);
+  CHAN_REG(chan, LFG_RCFG_DECIDE_PERIOD, RCFG, READABLE);
+  CHAN_REG(chan, LFG_RCFG_ROLLBACK_LO, RCFG, READABLE);
+  CHAN_REG(chan, LFG_RCFG_ROLLBACK_HI, RCFG, READABLE);
 }
 
 int main(int argc, char **argv) {

@@ -1,0 +1,116 @@
+// Assertions on the reconfiguration unit, bound into lfg_reconfig
+module lfg_reconfig_checker
+  import lfg_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic [NumChannels-1:0]                 pending,
+    input logic [NumChannels-1:0]                 guard_open,
+    input logic [NumChannels-1:0]                 lock,
+    input logic [NumChannels-1:0][GuardSlotW-1:0] slot,
+    input logic [NumChannels-1:0]                 slot_held,
+    input logic [ GuardSlots-1:0]                 slot_busy,
+    input logic [ GuardSlotW-1:0]                 free_slot,
+    input logic [NumChannels-1:0][           3:0] cause,
+
+    input logic             accept_valid,
+    input logic [ChanW-1:0] accept_chan,
+    input logic             accept_guarded,
+
+    input logic                   seq_req,
+    input logic                   seq_ack,
+    input rseq_kind_e             seq_kind,
+    input logic       [ChanW-1:0] seq_chan
+);
+
+  // The testbench reads these counts
+  int unsigned failures = 0;
+  int unsigned accepted = 0;
+  int unsigned ended = 0;
+
+  logic [NumChannels-1:0] open_q;
+  logic [NumChannels-1:0] guarded_q;
+  logic [GuardSlots-1:0] over_held;
+
+  // A guard slot is taken only when free
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      accept_valid && accept_guarded |-> !slot_busy[free_slot])
+  else begin
+    failures++;
+    $error("guard slot %0d allocated twice", free_slot);
+  end
+
+  // Each slot belongs to one channel at most
+  always_comb begin
+    for (int guard_slot = 0; guard_slot < GuardSlots; guard_slot++) begin
+      int holders;
+      holders = 0;
+      for (int chan = 0; chan < NumChannels; chan++) begin
+        if (slot_held[chan] && (slot[chan] == GuardSlotW'(guard_slot))) begin
+          holders++;
+        end
+      end
+      over_held[guard_slot] = (holders > 1);
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) over_held == '0)
+  else begin
+    failures++;
+    $error("a guard slot is held by two channels");
+  end
+
+  // Banked registers stay locked while a commit is pending or guarded
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      ((pending | guard_open) & ~lock) == '0)
+  else begin
+    failures++;
+    $error("banked registers unlocked during a commit");
+  end
+
+  // Sequencer requests are held until taken, except a withdrawn guard snapshot
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      seq_req && !seq_ack && (seq_kind != RSEQ_GUARD_SNAP) |=>
+      seq_req && $stable(
+      seq_kind
+  ) && $stable(
+      seq_chan
+  ))
+  else begin
+    failures++;
+    $error("sequencer request dropped or changed before it was taken");
+  end
+
+  // Every accepted commit ends as completed, aborted or rolled back, and a
+  // channel has one commit at a time. Causes: 0 done, 1 aborted, 2 rollback,
+  // 3 guard passed.
+  always @(posedge clk) begin
+    if (rst_n !== 1'b1) begin
+      open_q    <= '0;
+      guarded_q <= '0;
+    end else begin
+      for (int chan = 0; chan < NumChannels; chan++) begin
+        if (cause[chan][1] || cause[chan][2] || cause[chan][3] ||
+            (cause[chan][0] && !guarded_q[chan])) begin
+          if (!open_q[chan]) begin
+            failures++;
+            $error("channel %0d commit ended twice", chan);
+          end
+          open_q[chan] <= 1'b0;
+          ended++;
+        end
+        if (accept_valid && (accept_chan == ChanW'(chan))) begin
+          if (open_q[chan]) begin
+            failures++;
+            $error("channel %0d accepted a commit while one is open", chan);
+          end
+          open_q[chan]    <= 1'b1;
+          guarded_q[chan] <= accept_guarded;
+          accepted++;
+        end
+      end
+    end
+  end
+
+endmodule

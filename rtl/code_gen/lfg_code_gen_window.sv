@@ -514,6 +514,7 @@ module lfg_code_gen_window
       rsp_q.old_next <= 1'b0;
       rsp_q.new_prev <= 1'b0;
       rsp_q.advance <= req_q.advance;
+      rsp_q.sw_sample <= (SampleInBlockW + 1)'(SamplesPerBlock);
     end
   end
 

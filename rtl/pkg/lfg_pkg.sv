@@ -185,16 +185,19 @@ package lfg_pkg;
   // With switched set, chips from wrap_off on come from the new bank, and the
   // two boundary chips serve taps that reach across the switch. A chip-rate
   // change moves the base by an advance that the generator works out from
-  // the two code words, and the response gives the advance it used.
+  // the two code words, and the response gives the advance it used and the
+  // first sample whose prompt reaches the switch (512 when none does or the
+  // rate stays).
   typedef struct packed {
-    logic [WindowChips-1:0] chips;
-    logic                   wrap;
-    logic [WinOffW-1:0]     wrap_off;
-    code_state_t            next;
-    logic                   switched;
-    logic                   old_next;
-    logic                   new_prev;
-    logic [WinOffW-1:0]     advance;
+    logic [WindowChips-1:0]  chips;
+    logic                    wrap;
+    logic [WinOffW-1:0]      wrap_off;
+    code_state_t             next;
+    logic                    switched;
+    logic                    old_next;
+    logic                    new_prev;
+    logic [WinOffW-1:0]      advance;
+    logic [SampleInBlockW:0] sw_sample;
   } chip_window_t;
 
   // Engine-owned part of the channel context

@@ -23,6 +23,8 @@ module lfg_tb_code_gen_bench
 
   int unsigned errors = 0;
 
+  lfg_code_query_if query ();
+
   lfg_code_gen dut (
       .clk    (clk),
       .rst_n  (rst_n),
@@ -31,7 +33,8 @@ module lfg_tb_code_gen_bench
       .seek   (seek),
       .fill   (fill),
       .bank   (bank),
-      .reg_bus(reg_bus)
+      .reg_bus(reg_bus),
+      .query  (query)
   );
 
   lfg_tb_reg_master u_master (
@@ -58,6 +61,12 @@ module lfg_tb_code_gen_bench
     bank.active = '0;
     bank.flip_valid = 1'b0;
     bank.flip_chan = '0;
+    bank.copy_valid = 1'b0;
+    bank.copy_chan = '0;
+    bank.lock = '0;
+    query.req = 1'b0;
+    query.chan = '0;
+    query.bank = 1'b0;
   endfunction
 
   function automatic void watchdog(input int unsigned cycle);

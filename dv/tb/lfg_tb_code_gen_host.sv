@@ -20,6 +20,7 @@ module lfg_tb_code_gen_host
 
   // No acquisition fill here
   lfg_fill_if fill ();
+  lfg_code_query_if query ();
   assign fill.req_valid = 1'b0;
   assign fill.chan = '0;
   assign fill.active = 1'b0;
@@ -32,7 +33,8 @@ module lfg_tb_code_gen_host
       .seek   (seek.generator),
       .fill   (fill.generator),
       .bank   (bank.unit),
-      .reg_bus(reg_bus.unit)
+      .reg_bus(reg_bus.unit),
+      .query  (query.generator)
   );
 
   // Idle requests, called from the test before its stimulus
@@ -51,6 +53,12 @@ module lfg_tb_code_gen_host
     bank.active = '0;
     bank.flip_valid = 1'b0;
     bank.flip_chan = '0;
+    bank.copy_valid = 1'b0;
+    bank.copy_chan = '0;
+    bank.lock = '0;
+    query.req = 1'b0;
+    query.chan = '0;
+    query.bank = 1'b0;
     reg_bus.req = 1'b0;
     reg_bus.write = 1'b0;
     reg_bus.addr = '0;
@@ -118,8 +126,11 @@ module lfg_tb_code_gen_host
           bank.active[addr[ChanIdxW-1:0]] <= ~bank.active[addr[ChanIdxW-1:0]];
           bank.flip_valid <= 1'b1;
           bank.flip_chan <= addr[ChanW-1:0];
+          bank.copy_valid <= 1'b1;
+          bank.copy_chan <= addr[ChanW-1:0];
           @(posedge clk);
           bank.flip_valid <= 1'b0;
+          bank.copy_valid <= 1'b0;
           repeat (CopyWait) @(posedge clk);
         end
         default: $fatal(1, "setup: unknown command %s", kind);

@@ -3,7 +3,7 @@
 //
 // The configuration banks sit in one two-port RAM whose read port is shared by
 // the window generators, the seek generator, the fill path and the register
-// window, in that order of priority. Entries that software has never written read as the
+// window, in that order of priority, with the code length query last. Entries that software has never written read as the
 // register reset values, which we track with one flop per entry instead of
 // sweeping the RAM after reset. The code RAM has one port, shared by the
 // window generators, the fill path's window and the register window in the
@@ -12,14 +12,15 @@ module lfg_code_gen
   import lfg_pkg::*;
   import lfg_code_gen_pkg::*;
 (
-    input logic                 clk,
-    input logic                 rst_n,
-          lfg_chip_if.generator chip0,
-          lfg_chip_if.generator chip1,
-          lfg_seek_if.generator seek,
-          lfg_fill_if.generator fill,
-          lfg_bank_if.unit      bank,
-          lfg_reg_if.unit       reg_bus
+    input logic                       clk,
+    input logic                       rst_n,
+          lfg_chip_if.generator       chip0,
+          lfg_chip_if.generator       chip1,
+          lfg_seek_if.generator       seek,
+          lfg_fill_if.generator       fill,
+          lfg_bank_if.unit            bank,
+          lfg_reg_if.unit             reg_bus,
+          lfg_code_query_if.generator query
 );
 
   typedef enum logic [2:0] {
@@ -28,7 +29,8 @@ module lfg_code_gen
     CFG_SEEK        = 3'd2,
     CFG_FILL_WINDOW = 3'd3,
     CFG_FILL        = 3'd4,
-    CFG_REGS        = 3'd5
+    CFG_REGS        = 3'd5,
+    CFG_QUERY       = 3'd6
   } cfg_reader_e;
 
   typedef enum logic [1:0] {
@@ -38,7 +40,7 @@ module lfg_code_gen
     CODE_REGS        = 2'd3
   } code_user_e;
 
-  localparam int unsigned CfgReaders = 6;
+  localparam int unsigned CfgReaders = 7;
   localparam int unsigned CodeUsers = 4;
 
   // Configuration RAM read port
@@ -218,7 +220,8 @@ module lfg_code_gen
   );
 
   lfg_code_gen_window #(
-      .Secondary(1'b0)
+      .Secondary(1'b0),
+      .Switch   (1'b0)
   ) u_fill_window (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -232,6 +235,40 @@ module lfg_code_gen
       .code_rd_gnt (code_gnt[CODE_FILL_WINDOW]),
       .code_rd_data(code_ram_rdata)
   );
+
+  // Code length query. The request holds until ack, so we read once and answer
+  // the cycle after the data.
+  logic query_busy_q;
+  logic query_data_q;
+  logic query_ack_q;
+
+  assign cfg_req[CFG_QUERY]  = query.req && !query_busy_q && !query_ack_q;
+  assign cfg_addr[CFG_QUERY] = {query.chan[ChanIdxW-1:0], query.bank};
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      query_busy_q <= 1'b0;
+      query_data_q <= 1'b0;
+      query_ack_q  <= 1'b0;
+    end else begin
+      query_data_q <= cfg_req[CFG_QUERY] && cfg_gnt[CFG_QUERY];
+      query_ack_q  <= query_data_q;
+      if (cfg_req[CFG_QUERY] && cfg_gnt[CFG_QUERY]) begin
+        query_busy_q <= 1'b1;
+      end else if (query_ack_q) begin
+        query_busy_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (query_data_q) begin
+      query.code_len <= cfg_rd_data.code_len;
+      query.sec_len  <= cfg_rd_data.sec_len;
+    end
+  end
+
+  assign query.ack = query_ack_q;
 
   // Register window
   lfg_code_gen_regs u_regs (

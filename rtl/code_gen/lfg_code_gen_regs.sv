@@ -3,8 +3,9 @@
 // Channel registers live in the configuration RAM, so a write reads the shadow
 // entry, merges the field under the byte strobes, checks the whole entry and
 // writes it back. Code RAM writes go to the RAM wrapper as masked writes. A
-// bank flip marks the channel, and we copy its new active entry into the
-// shadow between register accesses, taking turns with them.
+// copy request marks the channel, and we copy its active entry into the
+// shadow between register accesses, taking turns with them. Writes of a
+// locked or marked channel are refused.
 module lfg_code_gen_regs
   import lfg_pkg::*;
   import lfg_code_gen_pkg::*;
@@ -69,6 +70,8 @@ module lfg_code_gen_regs
   logic                                  shadow_q;
   logic                                  flip_hit_q;
   logic                                  flip_hit;
+  logic                                  copy_hit_q;
+  logic                                  copy_hit;
   cfg_reg_e                              reg_index;
   logic        [       CodeLaneIdxW-1:0] lane;
 
@@ -147,7 +150,7 @@ module lfg_code_gen_regs
               ack_q <= 1'b1;
             end else if (addr_code) begin
               state_q <= REGS_CODE_ACCESS;
-            end else if (reg_bus.write && chan_bit(copy_pending_q, addr_chan_idx)) begin
+            end else if (reg_bus.write && chan_bit(copy_pending_q | bank.lock, addr_chan_idx)) begin
               ack_q <= 1'b1;
             end else begin
               state_q <= REGS_CFG_READ;
@@ -230,14 +233,28 @@ module lfg_code_gen_regs
         (bank.flip_chan == ChanW'(copy_chan_q));
   end
 
+  // A copy or lock of the channel that arrives while its write is under way
+  // refuses the write as well
+  assign copy_hit = copy_hit_q || chan_bit(
+      copy_pending_q | bank.lock, chan_q
+  ) || (bank.copy_valid && (bank.copy_chan == ChanW'(chan_q)));
+
+  always_ff @(posedge clk) begin
+    if (start_access) begin
+      copy_hit_q <= 1'b0;
+    end else if (state_q != REGS_IDLE) begin
+      copy_hit_q <= copy_hit;
+    end
+  end
+
   // Pending copies
   always_comb begin
     copy_pending_next = copy_pending_q;
     if ((state_q == REGS_COPY_READ) && cfg_rd_gnt) begin
       copy_pending_next[copy_chan_q] = 1'b0;
     end
-    if (bank.flip_valid && (bank.flip_chan < ChanW'(NumChannels))) begin
-      copy_pending_next[bank.flip_chan[ChanIdxW-1:0]] = 1'b1;
+    if (bank.copy_valid && (bank.copy_chan < ChanW'(NumChannels))) begin
+      copy_pending_next[bank.copy_chan[ChanIdxW-1:0]] = 1'b1;
     end
   end
 
@@ -260,7 +277,7 @@ module lfg_code_gen_regs
     field_new = (field_old & ~byte_mask) | (wdata_q & byte_mask);
     entry_new = cfg_reg_write(cfg_rd_data, reg_index, field_new);
     write_legal = ((field_new & ~cfg_reg_mask(reg_index)) == '0) && cfg_legal(entry_new) &&
-        !flip_hit;
+        !flip_hit && !copy_hit;
   end
 
   // Configuration RAM ports
@@ -301,7 +318,7 @@ module lfg_code_gen_regs
       rdata_q <= '0;
       err_q   <= !addr_aligned || !(addr_code || addr_chan) ||
           (!addr_code && reg_bus.write && chan_bit(
-          copy_pending_q, addr_chan_idx
+          copy_pending_q | bank.lock, addr_chan_idx
       ));
     end else if (state_q == REGS_CFG_DATA) begin
       rdata_q <= write_q ? '0 : field_old;

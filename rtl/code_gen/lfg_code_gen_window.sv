@@ -6,12 +6,20 @@
 // chips, each chip one parity of the group's start state. A memory code reads
 // three code RAM words and shifts them into place. The secondary code is
 // applied last, and the state at base + advance is captured on the way.
+//
+// A window that crosses into the target period of a commit takes two passes.
+// The first runs the old bank up to the chip after the switch offset W, the
+// second runs the new bank from chip 0 of the target period, and the two are
+// merged at W. The new code's last chip, for the late taps just before W,
+// comes from a third RAM word or from a short matrix power loop, and for a
+// chip-rate change the advance is worked out before the passes start.
 module lfg_code_gen_window
   import lfg_pkg::*;
   import lfg_code_gen_pkg::*;
 #(
-    // The acquisition fill wants the bare primary code
-    parameter bit Secondary = 1'b1
+    // The acquisition fill wants the bare primary code and never switches
+    parameter bit Secondary = 1'b1,
+    parameter bit Switch = 1'b1
 ) (
     input  logic                                    clk,
     input  logic                                    rst_n,
@@ -26,7 +34,7 @@ module lfg_code_gen_window
     input  logic                 [    CodeRamW-1:0] code_rd_data
 );
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     GEN_IDLE,
     GEN_CFG_REQ,
     GEN_CFG_DATA,
@@ -34,7 +42,11 @@ module lfg_code_gen_window
     GEN_GROUPS,
     GEN_MEM_READ,
     GEN_MEM_SHIFT,
-    GEN_RESPOND
+    GEN_RESPOND,
+    GEN_ADVANCE,
+    GEN_PASS_END,
+    GEN_PASS_START,
+    GEN_TAIL_WAIT
   } gen_state_e;
 
   localparam int unsigned MemWordsPerWindow = 3;
@@ -44,37 +56,77 @@ module lfg_code_gen_window
 
   typedef logic [GroupChips-1:0][LfsrW-1:0] group_states_t;
 
-  gen_state_e                   state_q;
-  logic                         up_q;
-  chip_req_t                    req_q;
-  // The source and Galois bits are used as the entry arrives, not from here
+  gen_state_e                     state_q;
+  logic                           up_q;
+  chip_req_t                      req_q;
+  // The Galois bits are used as a pass starts, not from here
   /* verilator lint_off UNUSEDSIGNAL */
-  code_cfg_t                    cfg_q;
+  code_cfg_t                      cfg_q;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Bank switch
+  logic                           sw_hit_q;
+  logic                           switched_q;
+  logic                           pass_b_q;
+  logic                           capture_en_q;
+  logic        [     WinOffW-1:0] stop_q;
+  logic        [     WinOffW-1:0] adv_q;
+  logic        [   GroupIdxW-1:0] last_group_q;
+  code_cfg_t                      cfg_new_q;
+  logic                           cfg_new_pend_q;
+  logic                           cfg_new_gnt_q;
+  logic                           cfg_new_valid_q;
+  logic        [ WindowChips-1:0] old_chips_q;
+  logic                           old_next_q;
+  logic                           sec_new;
+  logic                           sec_prev;
+  logic                           tail_mem_q;
+  logic                           tail_done_q;
+  logic        [SampleInBlockW:0] sw_sample_q;
+  logic        [   CodeSpanW-1:0] to_wrap_now;
+  logic                           switch_now;
+  logic                           defer_now;
+  logic                           pass_start;
+  code_cfg_t                      pass_cfg;
+  // The pass start needs no period or secondary index
+  /* verilator lint_off UNUSEDSIGNAL */
+  code_state_t                    pass_base;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic        [     SecIdxW-1:0] sec_prev_idx;
+  logic                           adv_start;
+  logic                           adv_done;
+  logic                           adv_found;
+  logic        [SampleInBlockW:0] adv_sample;
+  logic        [     WinOffW-1:0] adv_value;
+  logic                           tail_start;
+  logic                           tail_done;
+  logic                           tail_chip;
+  logic        [ ChipInWordW-1:0] tail_pos;
+  logic        [CodeRamAddrW-1:0] tail_addr;
+
   // Derived once per request
-  logic       [  CodeSpanW-1:0] to_wrap;
-  logic       [    WinOffW-1:0] wrap_clamp;
-  logic       [WindowChips-1:0] before_wrap;
-  logic       [WindowChips-1:0] before_wrap_q;
-  logic                         sec_bit0_q;
-  logic                         sec_bit1_q;
-  logic                         wrap_q;
-  logic       [    WinOffW-1:0] wrap_off_q;
-  logic       [  CodeSpanW-1:0] next_sum;
-  logic       [      ChipW-1:0] next_chip_q;
-  logic       [    PeriodW-1:0] next_period_q;
-  logic       [    SecIdxW-1:0] next_sec_q;
-  logic       [    SecIdxW-1:0] sec_after;
-  logic       [    SecExtW-1:0] sec_ext;
+  logic        [   CodeSpanW-1:0] to_wrap;
+  logic        [     WinOffW-1:0] wrap_clamp;
+  logic        [ WindowChips-1:0] before_wrap;
+  logic        [ WindowChips-1:0] before_wrap_q;
+  logic                           sec_bit0_q;
+  logic                           sec_bit1_q;
+  logic                           wrap_q;
+  logic        [     WinOffW-1:0] wrap_off_q;
+  logic        [   CodeSpanW-1:0] next_sum;
+  logic        [       ChipW-1:0] next_chip_q;
+  logic        [     PeriodW-1:0] next_period_q;
+  logic        [     SecIdxW-1:0] next_sec_q;
+  logic        [     SecIdxW-1:0] sec_after;
+  logic        [     SecExtW-1:0] sec_ext;
 
   // Powers of both registers
-  logic                         powers_start;
-  logic                         powers_busy_a;
-  logic                         powers_busy_b;
-  logic                         powers_last;
-  logic       [  GroupPosW-1:0] power_a;
-  logic       [  GroupPosW-1:0] power_b;
+  logic                           powers_start;
+  logic                           powers_busy_a;
+  logic                           powers_busy_b;
+  logic                           powers_last;
+  logic        [   GroupPosW-1:0] power_a;
+  logic        [   GroupPosW-1:0] power_b;
   lfsr_matrix_t even_cols_a, odd_cols_a, jump_a;
   lfsr_matrix_t even_cols_b, odd_cols_b, jump_b;
   logic [LfsrW-1:0] even_seed_a, odd_seed_a;
@@ -86,7 +138,6 @@ module lfg_code_gen_window
 
   // Group loop
   logic         [   GroupIdxW-1:0] group_q;
-  logic         [       ChipW-1:0] group_chip_q;
   logic         [       ChipW-1:0] count_a_q;
   logic         [       ChipW-1:0] count_b_q;
   logic         [       LfsrW-1:0] lfsr_a_q;
@@ -130,6 +181,8 @@ module lfg_code_gen_window
   logic         [ WindowChips-1:0] mem_tail;
   logic         [ WindowChips-1:0] mem_wrapped;
 
+  logic         [ WindowChips-1:0] old_chips;
+  logic         [ WindowChips-1:0] new_chips;
   chip_window_t                    rsp_q;
   logic                            rsp_valid_q;
 
@@ -210,6 +263,18 @@ module lfg_code_gen_window
     end
   endtask
 
+  // After the old pass of a switched window the new pass follows, and the
+  // response waits for the new code's last chip
+  function automatic gen_state_e pass_end_state();
+    if (switched_q && !pass_b_q) begin
+      return GEN_PASS_END;
+    end
+    if (switched_q && !tail_done_q) begin
+      return GEN_TAIL_WAIT;
+    end
+    return GEN_RESPOND;
+  endfunction
+
   // Control
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -233,7 +298,29 @@ module lfg_code_gen_window
           end
         end
         GEN_CFG_DATA: begin
-          state_q <= cfg_rd_data.memory ? GEN_MEM_READ : GEN_POWERS;
+          if (defer_now) begin
+            state_q <= GEN_ADVANCE;
+          end else begin
+            state_q <= cfg_rd_data.memory ? GEN_MEM_READ : GEN_POWERS;
+          end
+        end
+        GEN_ADVANCE: begin
+          if (adv_done) begin
+            state_q <= GEN_PASS_START;
+          end
+        end
+        GEN_PASS_START: begin
+          if (!pass_b_q || cfg_new_valid_q) begin
+            state_q <= pass_cfg.memory ? GEN_MEM_READ : GEN_POWERS;
+          end
+        end
+        GEN_PASS_END: begin
+          state_q <= GEN_PASS_START;
+        end
+        GEN_TAIL_WAIT: begin
+          if (tail_done_q) begin
+            state_q <= GEN_RESPOND;
+          end
         end
         GEN_POWERS: begin
           if (powers_last) begin
@@ -241,8 +328,8 @@ module lfg_code_gen_window
           end
         end
         GEN_GROUPS: begin
-          if (group_q == GroupIdxW'(WindowGroups - 1)) begin
-            state_q <= GEN_RESPOND;
+          if (group_q == last_group_q) begin
+            state_q <= pass_end_state();
           end
         end
         GEN_MEM_READ: begin
@@ -251,7 +338,7 @@ module lfg_code_gen_window
           end
         end
         GEN_MEM_SHIFT: begin
-          state_q <= GEN_RESPOND;
+          state_q <= pass_end_state();
         end
         default: begin
           state_q     <= GEN_IDLE;
@@ -265,25 +352,156 @@ module lfg_code_gen_window
   assign chip.rsp_valid = rsp_valid_q;
   assign chip.rsp       = rsp_q;
 
-  logic unused_switch;
-  assign unused_switch = ^{req_q.sw, req_q.sw_rate, req_q.code_frac, req_q.code_fw, req_q.sw_code_fw};
-
   // Request and configuration
   always_ff @(posedge clk) begin
     if (chip.req_valid && chip.req_ready) begin
       req_q <= chip.req;
+      sw_hit_q <= Switch && chip.req.sw.valid &&
+          (chip.req.base.period + 1'b1 == chip.req.sw.period);
     end
+    if (pass_start) begin
+      cfg_q <= pass_cfg;
+    end
+  end
+
+  // The window switches when the target period starts inside it. A chip-rate
+  // change first waits for the advance.
+  assign to_wrap_now = CodeSpanW'(cfg_rd_data.code_len) - CodeSpanW'(req_q.base.chip);
+  assign switch_now = sw_hit_q && (to_wrap_now != '0) && (to_wrap_now < CodeSpanW'(WinOffMax));
+  assign defer_now = switch_now && (req_q.sw_rate != RATE_SAME);
+  assign adv_start = (state_q == GEN_CFG_DATA) && defer_now;
+
+  assign pass_start = ((state_q == GEN_CFG_DATA) && !defer_now) ||
+      ((state_q == GEN_PASS_START) && (!pass_b_q || cfg_new_valid_q));
+  assign pass_cfg = (state_q == GEN_CFG_DATA) ? cfg_rd_data : pass_b_q ? cfg_new_q : cfg_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pass_b_q   <= 1'b0;
+      switched_q <= 1'b0;
+    end else if (state_q == GEN_CFG_DATA) begin
+      pass_b_q   <= 1'b0;
+      switched_q <= switch_now;
+    end else if (state_q == GEN_PASS_END) begin
+      pass_b_q <= 1'b1;
+    end
+  end
+
+  // Advance and capture point of each pass
+  always_ff @(posedge clk) begin
     if (state_q == GEN_CFG_DATA) begin
-      cfg_q <= cfg_rd_data;
+      adv_q <= req_q.advance;
+      sw_sample_q <= (SampleInBlockW + 1)'(SamplesPerBlock);
+      stop_q <= req_q.advance;
+      capture_en_q <= 1'b1;
+      last_group_q <= switch_now ? GroupIdxW'(to_wrap_now >> GroupPosW) :
+          GroupIdxW'(WindowGroups - 1);
+    end else if (adv_done) begin
+      if (adv_found) begin
+        adv_q  <= adv_value;
+        stop_q <= adv_value;
+      end
+      sw_sample_q <= adv_sample;
+    end else if (state_q == GEN_PASS_END) begin
+      stop_q <= adv_q - wrap_off_q;
+      capture_en_q <= (adv_q >= wrap_off_q);
+      last_group_q <= GroupIdxW'((WinOffW'(WindowChips - 1) - wrap_off_q) >> GroupPosW);
+    end
+  end
+
+  if (Switch) begin : g_switch
+    lfg_code_gen_advance u_advance (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .start     (adv_start),
+        .code_frac (req_q.code_frac),
+        .code_fw   (req_q.code_fw),
+        .sw_code_fw(req_q.sw_code_fw),
+        .wrap_off  (WinOffW'(to_wrap_now)),
+        .done      (adv_done),
+        .found     (adv_found),
+        .sample    (adv_sample),
+        .advance   (adv_value)
+    );
+
+    lfg_code_gen_tail u_tail (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .start(tail_start),
+        .cfg  (cfg_rd_data),
+        .done (tail_done),
+        .chip (tail_chip)
+    );
+  end else begin : g_no_switch
+    assign adv_done   = 1'b0;
+    assign adv_found  = 1'b0;
+    assign adv_sample = '0;
+    assign adv_value  = '0;
+    assign tail_done  = 1'b0;
+    assign tail_chip  = 1'b0;
+    logic unused_switch;
+    assign unused_switch = ^{req_q.sw_code_fw, req_q.code_frac, req_q.code_fw, tail_start, adv_start};
+  end
+
+  // New bank entry, read while the old pass runs
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cfg_new_pend_q  <= 1'b0;
+      cfg_new_gnt_q   <= 1'b0;
+      cfg_new_valid_q <= 1'b0;
+    end else begin
+      cfg_new_gnt_q <= cfg_new_pend_q && cfg_rd_gnt;
+      if (state_q == GEN_CFG_DATA) begin
+        cfg_new_pend_q  <= switch_now;
+        cfg_new_valid_q <= 1'b0;
+      end else if (cfg_new_pend_q && cfg_rd_gnt) begin
+        cfg_new_pend_q <= 1'b0;
+      end
+      if (cfg_new_gnt_q) begin
+        cfg_new_valid_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cfg_new_gnt_q) begin
+      cfg_new_q <= cfg_rd_data;
+    end
+  end
+
+  // The new code's last chip: a power loop for an LFSR code, a RAM bit otherwise
+  assign tail_start = cfg_new_gnt_q && !cfg_rd_data.memory;
+
+  always_ff @(posedge clk) begin
+    if (state_q == GEN_CFG_DATA) begin
+      tail_done_q <= 1'b0;
+    end else if (cfg_new_gnt_q && cfg_rd_data.memory) begin
+      tail_done_q <= 1'b1;
+    end else if (tail_done) begin
+      tail_done_q <= 1'b1;
     end
   end
 
   // The first read is asked for in the acceptance cycle
-  assign cfg_rd_req = (state_q == GEN_CFG_REQ) || (chip.req_valid && chip.req_ready);
-  assign cfg_rd_addr = (state_q == GEN_CFG_REQ) ? {req_q.chan[ChanIdxW-1:0], req_q.bank} :
+  assign cfg_rd_req = (state_q == GEN_CFG_REQ) || (chip.req_valid && chip.req_ready) ||
+      cfg_new_pend_q;
+  assign cfg_rd_addr = cfg_new_pend_q ? {req_q.chan[ChanIdxW-1:0], req_q.sw.bank} :
+      (state_q == GEN_CFG_REQ) ? {req_q.chan[ChanIdxW-1:0], req_q.bank} :
       {chip.req.chan[ChanIdxW-1:0], chip.req.bank};
   assign powers_last = powers_busy_a && (power_a == GroupPosW'(GroupChips - PowerSteps));
-  assign powers_start = (state_q == GEN_CFG_DATA) && !cfg_rd_data.memory;
+  assign powers_start = pass_start && !pass_cfg.memory;
+
+  // Start state of a pass: the window base, or chip 0 of the target period
+  always_comb begin
+    pass_base = req_q.base;
+    if (pass_b_q) begin
+      pass_base.chip    = '0;
+      pass_base.lfsr_a  = cfg_q.lfsr_a.seed;
+      pass_base.lfsr_b  = cfg_q.lfsr_b.seed;
+      pass_base.count_a = '0;
+      pass_base.count_b = '0;
+    end
+  end
 
   // Period boundary and next base
   always_comb begin
@@ -291,14 +509,14 @@ module lfg_code_gen_window
     sec_after  = (req_q.base.sec + 1'b1 == cfg_q.sec_len) ? '0 : req_q.base.sec + 1'b1;
     to_wrap    = CodeSpanW'(cfg_q.code_len) - CodeSpanW'(req_q.base.chip);
     wrap_clamp = (to_wrap < CodeSpanW'(WinOffMax)) ? WinOffW'(to_wrap) : WinOffW'(WinOffMax);
-    next_sum   = CodeSpanW'(req_q.base.chip) + CodeSpanW'(req_q.advance);
+    next_sum   = CodeSpanW'(req_q.base.chip) + CodeSpanW'(adv_q);
     for (int offset = 0; offset < WindowChips; offset++) begin
       before_wrap[offset] = (WinOffW'(offset) < wrap_clamp);
     end
   end
 
   always_ff @(posedge clk) begin
-    if ((state_q == GEN_POWERS) || (state_q == GEN_MEM_READ)) begin
+    if (((state_q == GEN_POWERS) || (state_q == GEN_MEM_READ)) && !pass_b_q) begin
       before_wrap_q <= before_wrap;
       sec_bit0_q    <= Secondary && sec_ext[req_q.base.sec];
       sec_bit1_q    <= Secondary && sec_ext[sec_after];
@@ -321,9 +539,9 @@ module lfg_code_gen_window
       .clk      (clk),
       .rst_n    (rst_n),
       .start    (powers_start),
-      .feedback (cfg_rd_data.lfsr_a.feedback),
-      .galois   (cfg_rd_data.galois_a),
-      .seed     (cfg_rd_data.lfsr_a.seed),
+      .feedback (pass_cfg.lfsr_a.feedback),
+      .galois   (pass_cfg.galois_a),
+      .seed     (pass_cfg.lfsr_a.seed),
       .busy     (powers_busy_a),
       .power    (power_a),
       .even_cols(even_cols_a),
@@ -337,9 +555,9 @@ module lfg_code_gen_window
       .clk      (clk),
       .rst_n    (rst_n),
       .start    (powers_start),
-      .feedback (cfg_rd_data.lfsr_b.feedback),
-      .galois   (cfg_rd_data.galois_b),
-      .seed     (cfg_rd_data.lfsr_b.seed),
+      .feedback (pass_cfg.lfsr_b.feedback),
+      .galois   (pass_cfg.galois_b),
+      .seed     (pass_cfg.lfsr_b.seed),
       .busy     (powers_busy_b),
       .power    (power_b),
       .even_cols(even_cols_b),
@@ -360,10 +578,10 @@ module lfg_code_gen_window
       seed_states_a_q[power_a+1] <= odd_seed_a;
       seed_outs_a_q[power_a] <= ^(even_seed_a & cfg_q.lfsr_a.out_mask);
       seed_outs_a_q[power_a+1] <= ^(odd_seed_a & cfg_q.lfsr_a.out_mask);
-      if (req_q.advance[GroupPosW-1:0] == power_a) begin
+      if (stop_q[GroupPosW-1:0] == power_a) begin
         partial_a_q <= even_cols_a;
       end
-      if (req_q.advance[GroupPosW-1:0] == power_a + 1'b1) begin
+      if (stop_q[GroupPosW-1:0] == power_a + 1'b1) begin
         partial_a_q <= odd_cols_a;
       end
     end
@@ -376,10 +594,10 @@ module lfg_code_gen_window
       seed_states_b_q[power_b+1] <= odd_seed_b;
       seed_outs_b_q[power_b] <= ^(even_seed_b & cfg_q.lfsr_b.out_mask);
       seed_outs_b_q[power_b+1] <= ^(odd_seed_b & cfg_q.lfsr_b.out_mask);
-      if (req_q.advance[GroupPosW-1:0] == power_b) begin
+      if (stop_q[GroupPosW-1:0] == power_b) begin
         partial_b_q <= even_cols_b;
       end
-      if (req_q.advance[GroupPosW-1:0] == power_b + 1'b1) begin
+      if (stop_q[GroupPosW-1:0] == power_b + 1'b1) begin
         partial_b_q <= odd_cols_b;
       end
     end
@@ -396,27 +614,27 @@ module lfg_code_gen_window
     to_reset_a_next = next_to_reset(to_reset_a_q, reset_less_group_a_q, reloads_a);
     to_reset_b_next = next_to_reset(to_reset_b_q, reset_less_group_b_q, reloads_b);
     run_group(lfsr_a_q, count_a_q, reloads_a, rows_a_q, seed_states_a_q, seed_outs_a_q, jump_a,
-              partial_a_q, req_q.advance[GroupPosW-1:0], chips_a, lfsr_a_next, count_a_next,
+              partial_a_q, stop_q[GroupPosW-1:0], chips_a, lfsr_a_next, count_a_next,
               lfsr_a_at_advance, count_a_at_advance);
     run_group(lfsr_b_q, count_b_q, reloads_b, rows_b_q, seed_states_b_q, seed_outs_b_q, jump_b,
-              partial_b_q, req_q.advance[GroupPosW-1:0], chips_b, lfsr_b_next, count_b_next,
+              partial_b_q, stop_q[GroupPosW-1:0], chips_b, lfsr_b_next, count_b_next,
               lfsr_b_at_advance, count_b_at_advance);
-    group_chips  = chips_a ^ (cfg_q.combine ? chips_b : '0);
-    capture_next = (state_q == GEN_GROUPS) && (WinOffW'(group_q) == (req_q.advance >> GroupPosW));
+    group_chips = chips_a ^ (cfg_q.combine ? chips_b : '0);
+    capture_next = (state_q == GEN_GROUPS) && capture_en_q &&
+        (WinOffW'(group_q) == (stop_q >> GroupPosW));
   end
 
   always_ff @(posedge clk) begin
     if (state_q == GEN_POWERS) begin
       group_q              <= '0;
-      group_chip_q         <= req_q.base.chip;
-      count_a_q            <= req_q.base.count_a;
-      count_b_q            <= req_q.base.count_b;
-      lfsr_a_q             <= req_q.base.lfsr_a;
-      lfsr_b_q             <= req_q.base.lfsr_b;
-      to_period_end_q      <= CodeSpanW'(cfg_q.code_len) - CodeSpanW'(req_q.base.chip) - 1'b1;
+      count_a_q            <= pass_base.count_a;
+      count_b_q            <= pass_base.count_b;
+      lfsr_a_q             <= pass_base.lfsr_a;
+      lfsr_b_q             <= pass_base.lfsr_b;
+      to_period_end_q      <= CodeSpanW'(cfg_q.code_len) - CodeSpanW'(pass_base.chip) - 1'b1;
       len_less_group_q     <= CodeSpanW'(cfg_q.code_len) - CodeSpanW'(GroupChips);
-      to_reset_a_q         <= cfg_q.lfsr_a.reset_len - req_q.base.count_a - 1'b1;
-      to_reset_b_q         <= cfg_q.lfsr_b.reset_len - req_q.base.count_b - 1'b1;
+      to_reset_a_q         <= cfg_q.lfsr_a.reset_len - pass_base.count_a - 1'b1;
+      to_reset_b_q         <= cfg_q.lfsr_b.reset_len - pass_base.count_b - 1'b1;
       reset_less_group_a_q <= cfg_q.lfsr_a.reset_len - ChipW'(GroupChips);
       reset_less_group_b_q <= cfg_q.lfsr_b.reset_len - ChipW'(GroupChips);
     end else if (state_q == GEN_GROUPS) begin
@@ -425,8 +643,6 @@ module lfg_code_gen_window
       to_reset_a_q <= to_reset_a_next;
       to_reset_b_q <= to_reset_b_next;
       group_q <= group_q + 1'b1;
-      group_chip_q <= period_ends ? ChipW'(GroupChips - 1) - ChipW'(period_end_pos) :
-          group_chip_q + ChipW'(GroupChips);
       count_a_q <= count_a_next;
       count_b_q <= count_b_next;
       lfsr_a_q <= lfsr_a_next;
@@ -435,7 +651,7 @@ module lfg_code_gen_window
   end
 
   always_ff @(posedge clk) begin
-    if (state_q == GEN_MEM_READ) begin
+    if ((state_q == GEN_MEM_READ) && capture_en_q) begin
       next_lfsr_a_q  <= '0;
       next_lfsr_b_q  <= '0;
       next_count_a_q <= '0;
@@ -449,14 +665,16 @@ module lfg_code_gen_window
   end
 
   // Memory code words: the base chip's word, the one after it and the code's first
-  assign mem_first_addr = cfg_q.mem_base + CodeRamAddrW'(req_q.base.chip >> ChipInWordW);
+  assign mem_first_addr = cfg_q.mem_base + CodeRamAddrW'(pass_base.chip >> ChipInWordW);
+  assign tail_pos = ChipInWordW'(cfg_q.code_len - 1'b1);
+  assign tail_addr = cfg_q.mem_base + CodeRamAddrW'((cfg_q.code_len - 1'b1) >> ChipInWordW);
   assign code_rd_req = (state_q == GEN_MEM_READ) && (mem_issued_q != MemIdxW'(MemWordsPerWindow));
 
   always_comb begin
     case (mem_issued_q)
       MemIdxW'(0): code_rd_addr = mem_first_addr;
       MemIdxW'(1): code_rd_addr = mem_first_addr + 1'b1;
-      default:     code_rd_addr = cfg_q.mem_base;
+      default:     code_rd_addr = pass_b_q ? tail_addr : cfg_q.mem_base;
     endcase
   end
 
@@ -479,42 +697,67 @@ module lfg_code_gen_window
       case (mem_received_q)
         MemIdxW'(0): mem_word0_q <= code_rd_data;
         MemIdxW'(1): mem_word1_q <= code_rd_data;
-        default:     mem_head_q <= code_rd_data[WindowChips-1:0];
+        default: begin
+          if (pass_b_q) begin
+            tail_mem_q <= code_rd_data[tail_pos];
+          end else begin
+            mem_head_q <= code_rd_data[WindowChips-1:0];
+          end
+        end
       endcase
     end
   end
 
-  assign mem_tail    = WindowChips'({mem_word1_q, mem_word0_q} >> req_q.base.chip[ChipInWordW-1:0]);
+  assign mem_tail    = WindowChips'({mem_word1_q, mem_word0_q} >> pass_base.chip[ChipInWordW-1:0]);
   assign mem_wrapped = mem_head_q << wrap_off_q;
 
   // Window
   always_ff @(posedge clk) begin
     if (state_q == GEN_GROUPS) begin
-      window_q <= {group_chips, window_q[WindowChips-1:GroupChips]};
+      window_q[GroupChips*group_q+:GroupChips] <= group_chips;
+    end else if ((state_q == GEN_MEM_SHIFT) && pass_b_q) begin
+      window_q <= mem_tail;
     end else if (state_q == GEN_MEM_SHIFT) begin
       window_q <= (mem_tail & before_wrap_q) | (mem_wrapped & ~before_wrap_q);
     end
   end
 
-  // Response
+  // Old chips with their secondary bits, kept while the new pass runs. The
+  // chip at W is the old code's continuation.
+  assign sec_prev_idx = (req_q.sw.sec == '0) ? cfg_q.sec_len - 1'b1 : req_q.sw.sec - 1'b1;
+
+  always_ff @(posedge clk) begin
+    if (state_q == GEN_PASS_END) begin
+      old_chips_q <= old_chips;
+      old_next_q  <= old_chips[wrap_off_q];
+    end
+  end
+
+  // Response. The configuration is the new bank's once the new pass has run.
+  assign sec_new = Secondary && sec_ext[req_q.sw.sec];
+  assign sec_prev = Secondary && sec_ext[sec_prev_idx];
+  assign old_chips = window_q ^ (before_wrap_q & {WindowChips{sec_bit0_q}}) ^
+      (~before_wrap_q & {WindowChips{sec_bit1_q}});
+  assign new_chips = (window_q ^ {WindowChips{sec_new}}) << wrap_off_q;
+
   always_ff @(posedge clk) begin
     if (state_q == GEN_RESPOND) begin
-      rsp_q.chips <= window_q ^ (before_wrap_q & {WindowChips{sec_bit0_q}}) ^
-          (~before_wrap_q & {WindowChips{sec_bit1_q}});
+      rsp_q.chips <= switched_q ? ((old_chips_q & before_wrap_q) | (new_chips & ~before_wrap_q)) :
+          old_chips;
       rsp_q.wrap <= wrap_q;
       rsp_q.wrap_off <= wrap_q ? wrap_off_q : '0;
       rsp_q.next.period <= next_period_q;
       rsp_q.next.chip <= next_chip_q;
-      rsp_q.next.sec <= next_sec_q;
+      rsp_q.next.sec <= (switched_q && (adv_q >= wrap_off_q)) ? req_q.sw.sec : next_sec_q;
       rsp_q.next.lfsr_a <= next_lfsr_a_q;
       rsp_q.next.lfsr_b <= next_lfsr_b_q;
       rsp_q.next.count_a <= next_count_a_q;
       rsp_q.next.count_b <= next_count_b_q;
-      rsp_q.switched <= 1'b0;
-      rsp_q.old_next <= 1'b0;
-      rsp_q.new_prev <= 1'b0;
-      rsp_q.advance <= req_q.advance;
-      rsp_q.sw_sample <= (SampleInBlockW + 1)'(SamplesPerBlock);
+      rsp_q.switched <= switched_q;
+      rsp_q.old_next <= switched_q && old_next_q;
+      rsp_q.new_prev <= switched_q && ((cfg_q.memory ? tail_mem_q : tail_chip) ^ sec_prev);
+      rsp_q.advance <= adv_q;
+      rsp_q.sw_sample <= sw_sample_q;
     end
   end
 

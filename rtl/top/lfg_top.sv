@@ -140,6 +140,11 @@ module lfg_top #(
   );
 
   // Code generator
+  lfg_code_query_if code_query ();
+  assign code_query.req  = 1'b0;
+  assign code_query.chan = '0;
+  assign code_query.bank = 1'b0;
+
   lfg_code_gen u_code_gen (
       .clk    (clk),
       .rst_n  (core_rst_n),
@@ -148,7 +153,8 @@ module lfg_top #(
       .seek   (seek),
       .fill   (fill),
       .bank   (bank),
-      .reg_bus(code_reg)
+      .reg_bus(code_reg),
+      .query  (code_query)
   );
 
   // Correlator engines

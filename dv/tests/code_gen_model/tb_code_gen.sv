@@ -137,6 +137,7 @@ module tb_code_gen;
           chip_req_t req;
           while (outstanding >= 2) @(posedge clk);
           repeat ($urandom_range(0, 3)) @(posedge clk);
+          req = '0;
           req.chan = port_cases[port][k].chan;
           req.bank = port_cases[port][k].bank;
           req.base = port_cases[port][k].base;

@@ -1,6 +1,7 @@
 -f rtl/common/common.f
 rtl/pkg/lfg_pkg.sv
 rtl/if/lfg_bank_if.sv
+rtl/if/lfg_code_query_if.sv
 rtl/if/lfg_chip_if.sv
 rtl/if/lfg_reg_if.sv
 rtl/if/lfg_seek_if.sv

@@ -75,8 +75,11 @@ module lfg_tb_code_gen_regs;
     bank.active[chan] <= ~bank.active[chan];
     bank.flip_valid <= 1'b1;
     bank.flip_chan <= ChanW'(chan);
+    bank.copy_valid <= 1'b1;
+    bank.copy_chan <= ChanW'(chan);
     @(posedge clk);
     bank.flip_valid <= 1'b0;
+    bank.copy_valid <= 1'b0;
   endtask
 
   // One window on the active bank, checked against the reference

@@ -94,8 +94,11 @@ module lfg_tb_code_gen_window;
     bank.active[chan] <= ~bank.active[chan];
     bank.flip_valid <= 1'b1;
     bank.flip_chan <= ChanW'(chan);
+    bank.copy_valid <= 1'b1;
+    bank.copy_chan <= ChanW'(chan);
     @(posedge clk);
     bank.flip_valid <= 1'b0;
+    bank.copy_valid <= 1'b0;
   endtask
 
   // Codes under test
@@ -281,6 +284,7 @@ module lfg_tb_code_gen_window;
     item.chan = chan;
     item.base = base;
     item.advance = advance;
+    request = '0;
     request.chan = ChanW'(chan);
     request.bank = use_bank;
     request.base = ref_pack(base);

@@ -2,6 +2,7 @@
 -f rtl/macros/macros.f
 rtl/pkg/lfg_pkg.sv
 rtl/if/lfg_bank_if.sv
+rtl/if/lfg_code_query_if.sv
 rtl/if/lfg_burst_if.sv
 rtl/if/lfg_chip_if.sv
 rtl/if/lfg_evt_if.sv

@@ -298,6 +298,7 @@ module tb_engine;
       chip_req_t req;
       int waited = 0;
       while (desc_queue.size() >= 2) @(posedge clk);
+      req = '0;
       req.chan = bursts[index].desc.chan;
       req.bank = bursts[index].desc.bank;
       req.base = bursts[index].desc.st.code;

@@ -82,6 +82,7 @@ module lfg_code_gen_window
   logic                           sec_prev;
   logic                           tail_mem_q;
   logic                           tail_done_q;
+  logic                           adv_done_q;
   logic        [SampleInBlockW:0] sw_sample_q;
   logic        [   CodeSpanW-1:0] to_wrap_now;
   logic                           switch_now;
@@ -269,7 +270,7 @@ module lfg_code_gen_window
     if (switched_q && !pass_b_q) begin
       return GEN_PASS_END;
     end
-    if (switched_q && !tail_done_q) begin
+    if (switched_q && !(tail_done_q && adv_done_q)) begin
       return GEN_TAIL_WAIT;
     end
     return GEN_RESPOND;
@@ -318,7 +319,7 @@ module lfg_code_gen_window
           state_q <= GEN_PASS_START;
         end
         GEN_TAIL_WAIT: begin
-          if (tail_done_q) begin
+          if (tail_done_q && adv_done_q) begin
             state_q <= GEN_RESPOND;
           end
         end
@@ -369,7 +370,7 @@ module lfg_code_gen_window
   assign to_wrap_now = CodeSpanW'(cfg_rd_data.code_len) - CodeSpanW'(req_q.base.chip);
   assign switch_now = sw_hit_q && (to_wrap_now != '0) && (to_wrap_now < CodeSpanW'(WinOffMax));
   assign defer_now = switch_now && (req_q.sw_rate != RATE_SAME);
-  assign adv_start = (state_q == GEN_CFG_DATA) && defer_now;
+  assign adv_start = (state_q == GEN_CFG_DATA) && switch_now;
 
   assign pass_start = ((state_q == GEN_CFG_DATA) && !defer_now) ||
       ((state_q == GEN_PASS_START) && (!pass_b_q || cfg_new_valid_q));
@@ -391,17 +392,15 @@ module lfg_code_gen_window
   always_ff @(posedge clk) begin
     if (state_q == GEN_CFG_DATA) begin
       adv_q <= req_q.advance;
-      sw_sample_q <= (SampleInBlockW + 1)'(SamplesPerBlock);
       stop_q <= req_q.advance;
       capture_en_q <= 1'b1;
       last_group_q <= switch_now ? GroupIdxW'(to_wrap_now >> GroupPosW) :
           GroupIdxW'(WindowGroups - 1);
-    end else if (adv_done) begin
+    end else if ((state_q == GEN_ADVANCE) && adv_done) begin
       if (adv_found) begin
         adv_q  <= adv_value;
         stop_q <= adv_value;
       end
-      sw_sample_q <= adv_sample;
     end else if (state_q == GEN_PASS_END) begin
       stop_q <= adv_q - wrap_off_q;
       capture_en_q <= (adv_q >= wrap_off_q);
@@ -441,6 +440,18 @@ module lfg_code_gen_window
     assign tail_chip  = 1'b0;
     logic unused_switch;
     assign unused_switch = ^{req_q.sw_code_fw, req_q.code_frac, req_q.code_fw, tail_start, adv_start};
+  end
+
+  // The switch sample is found for every switched window, since the engine
+  // picks each sample's bank by it
+  always_ff @(posedge clk) begin
+    if (state_q == GEN_CFG_DATA) begin
+      sw_sample_q <= (SampleInBlockW + 1)'(SamplesPerBlock);
+      adv_done_q  <= 1'b0;
+    end else if (adv_done) begin
+      sw_sample_q <= adv_sample;
+      adv_done_q  <= 1'b1;
+    end
   end
 
   // New bank entry, read while the old pass runs

@@ -79,6 +79,18 @@ module lfg_corr_engine
     incoming.wrap = burst.desc.window.wrap;
     incoming.wrap_off = burst.desc.window.wrap_off;
     incoming.next_code = burst.desc.window.next;
+    incoming.switched = burst.desc.window.switched;
+    incoming.old_next = burst.desc.window.old_next;
+    incoming.new_prev = burst.desc.window.new_prev;
+    incoming.sw_bank = burst.desc.sw.bank;
+    incoming.sw_spacing = burst.desc.sw_spacing;
+    incoming.sw_boc = burst.desc.sw_boc;
+    incoming.sw_code_fw = burst.desc.sw_code_fw;
+    incoming.sw_rate = burst.desc.window.switched ? burst.desc.sw_rate : RATE_SAME;
+    incoming.rate_sw = burst.desc.window.switched && (burst.desc.sw_rate != RATE_SAME) &&
+        !burst.desc.window.sw_sample[SampleInBlockW];
+    incoming.sw_sample = burst.desc.window.switched ? burst.desc.window.sw_sample :
+        (SampleInBlockW + 1)'(SamplesPerBlock);
   end
 
   always_ff @(posedge clk) begin
@@ -163,6 +175,9 @@ module lfg_corr_engine
       .latch_lane(slot_q[setup_tag_q].latch_off[LaneW-1:0]),
       .wrap      (slot_q[setup_tag_q].wrap),
       .wrap_off  (slot_q[setup_tag_q].wrap_off),
+      .sw_code_fw(slot_q[setup_tag_q].sw_code_fw),
+      .sw_spacing(slot_q[setup_tag_q].sw_spacing),
+      .sw_lane   (slot_q[setup_tag_q].sw_sample[LaneW-1:0]),
       .out_valid (setup_valid),
       .out_tag   (setup_tag),
       .out_const (setup_const)
@@ -195,17 +210,18 @@ module lfg_corr_engine
   assign burst.busy = run_q;
 
   // Datapath
-  logic                                            s5_valid;
-  logic                                            s5_first;
-  logic                                            s5_last;
-  logic                                            s5_tag;
-  logic        [     GroupBitsW-1:0]               s5_samples;
-  logic        [SamplesPerCycle-1:0][WipeIdxW-1:0] s5_wipe;
-  logic        [SamplesPerCycle-1:0][ NumTaps-1:0] s5_replica;
-  logic        [SamplesPerCycle-1:0]               s5_dump_side;
-  logic                                            s5_latch;
-  logic        [          LaneW-1:0]               s5_lane;
-  latch_part_t [       NumSlots-1:0]               latch_parts;
+  logic                                             s5_valid;
+  logic                                             s5_first;
+  logic                                             s5_last;
+  logic                                             s5_tag;
+  logic        [     GroupBitsW-1:0]                s5_samples;
+  logic        [SamplesPerCycle-1:0][ WipeIdxW-1:0] s5_wipe;
+  logic        [SamplesPerCycle-1:0][  NumTaps-1:0] s5_replica;
+  logic        [SamplesPerCycle-1:0]                s5_dump_side;
+  logic                                             s5_latch;
+  logic        [          LaneW-1:0]                s5_lane;
+  latch_part_t [       NumSlots-1:0]                latch_parts;
+  logic        [       NumSlots-1:0][CodeFracW-1:0] run_end_frac;
 
   lfg_corr_front u_front (
       .clk         (clk),
@@ -230,7 +246,8 @@ module lfg_corr_engine
       .s5_dump_side(s5_dump_side),
       .s5_latch    (s5_latch),
       .s5_lane     (s5_lane),
-      .latch_parts (latch_parts)
+      .latch_parts (latch_parts),
+      .run_end_frac(run_end_frac)
   );
 
   logic                         s7_valid;
@@ -274,6 +291,7 @@ module lfg_corr_engine
       .slots         (slot_q),
       .consts        (const_q),
       .latch_parts   (latch_parts),
+      .run_end_frac  (run_end_frac),
       .s7_valid      (s7_valid),
       .s7_first      (s7_first),
       .s7_last       (s7_last),

@@ -3,7 +3,9 @@
 // Events leave one per cycle in sample order. When the dump and the latch
 // fall in one group, the second waits a cycle in a hold register. The
 // write-back is built from the last group and pulses three cycles later, so
-// it always follows the burst's last event.
+// it always follows the burst's last event. In a burst that switches bank
+// the dump is the switch dump and keeps the old bank, while a latch on a
+// sample of the new period carries the new bank and code word.
 module lfg_corr_events
   import lfg_pkg::*;
   import lfg_corr_pkg::*;
@@ -11,9 +13,10 @@ module lfg_corr_events
     input logic clk,
     input logic rst_n,
 
-    input slot_t        [NumSlots-1:0] slots,
-    input burst_const_t [NumSlots-1:0] consts,
-    input latch_part_t  [NumSlots-1:0] latch_parts,
+    input slot_t        [NumSlots-1:0]                slots,
+    input burst_const_t [NumSlots-1:0]                consts,
+    input latch_part_t  [NumSlots-1:0]                latch_parts,
+    input logic         [NumSlots-1:0][CodeFracW-1:0] run_end_frac,
 
     // Group in the seventh stage
     input logic                         s7_valid,
@@ -39,10 +42,13 @@ module lfg_corr_events
   localparam int unsigned WbDelay = 2;
 
   latch_part_t part7;
+  logic        latch_new;
   evt_t        dump_evt;
   evt_t        latch_evt;
 
   assign part7 = latch_parts[s7_tag];
+  assign latch_new = slots[s7_tag].switched &&
+      ({1'b0, slots[s7_tag].latch_off} >= slots[s7_tag].sw_sample);
 
   always_comb begin
     dump_evt = '0;
@@ -52,11 +58,13 @@ module lfg_corr_events
     dump_evt.p.dump.period = slots[s7_tag].period;
     dump_evt.p.dump.partial = slots[s7_tag].partial;
     dump_evt.p.dump.sums = s7_dump_sums;
+    dump_evt.p.dump.sw = slots[s7_tag].switched;
+    dump_evt.p.dump.rate = slots[s7_tag].sw_rate;
 
     latch_evt = '0;
     latch_evt.kind = EVT_LATCH;
     latch_evt.chan = slots[s7_tag].chan;
-    latch_evt.bank = slots[s7_tag].bank;
+    latch_evt.bank = latch_new ? slots[s7_tag].sw_bank : slots[s7_tag].bank;
     latch_evt.p.latch.core.epoch = slots[s7_tag].next_epoch;
     latch_evt.p.latch.core.car_cycles = part7.car_cycles;
     latch_evt.p.latch.core.car_phase = part7.car_phase;
@@ -64,7 +72,8 @@ module lfg_corr_events
     latch_evt.p.latch.core.chip = part7.chip;
     latch_evt.p.latch.core.code_frac = part7.code_frac;
     latch_evt.p.latch.core.car_fw = slots[s7_tag].words.car_fw;
-    latch_evt.p.latch.core.code_fw = slots[s7_tag].words.code_fw;
+    latch_evt.p.latch.core.code_fw = latch_new ? slots[s7_tag].sw_code_fw :
+        slots[s7_tag].words.code_fw;
   end
 
   // Output register and hold
@@ -136,13 +145,13 @@ module lfg_corr_events
       wb_q.chan <= slots[s7_tag].chan;
       wb_q.st.car_cycles <= consts[s7_tag].end_cycles;
       wb_q.st.car_phase <= consts[s7_tag].end_phase;
-      wb_q.st.code_frac <= consts[s7_tag].end_frac;
+      wb_q.st.code_frac <= slots[s7_tag].rate_sw ? run_end_frac[s7_tag] : consts[s7_tag].end_frac;
       wb_q.st.code <= slots[s7_tag].next_code;
       wb_q.st.acc <= s7_acc_next;
       wb_q.st.next_epoch <= consts[s7_tag].epoch_next;
       wb_q.st.partial <= slots[s7_tag].partial && !dumped;
       wb_q.events <= {1'b0, dumped} + {1'b0, latched};
-      wb_q.sw_dump <= 1'b0;
+      wb_q.sw_dump <= slots[s7_tag].switched && dumped;
     end
   end
 

@@ -8,6 +8,12 @@
 // adds the tap offsets and the fourth picks the chips from the window. We
 // gather the latch state on the way, adding the 32-bit cycle count only in
 // the fifth stage.
+//
+// In a burst that switches bank, samples from the switch sample on take the
+// new bank's spacing and BOC flag, and the two boundary chips of the window
+// replace the window chips that taps reach across the switch. At a chip-rate
+// change the group step and the lane offsets change to the second code word
+// after the switch sample, so the prompt runs on from P(n_d) at the new rate.
 module lfg_corr_front
   import lfg_pkg::*;
   import lfg_corr_pkg::*;
@@ -41,31 +47,66 @@ module lfg_corr_front
     output logic                                     s5_latch,
     output logic [          LaneW-1:0]               s5_lane,
 
-    // Latch state per slot
-    output latch_part_t [NumSlots-1:0] latch_parts
+    // Latch state per slot, and the code fraction after the last sample
+    output latch_part_t [NumSlots-1:0] latch_parts,
+    output logic [NumSlots-1:0][CodeFracW-1:0] run_end_frac
 );
 
   localparam int unsigned NcoW = 32;
   localparam int unsigned WindowSpan = 2 ** PosIntW;
 
   // Stage 1: group bases
-  logic [       NcoW-1:0] car_phase_q;
-  logic                   car_carry_q;
-  logic [CycleDeltaW-1:0] cycle_delta_q;
-  logic [       NcoW-1:0] code_frac_q;
-  logic                   code_carry_q;
-  logic [    PosIntW-1:0] code_int_q;
-  logic [       NcoW-1:0] car_fw1;
-  logic [       MulHiW:0] car_step_hi;
-  logic [       NcoW-1:0] code_fw1;
-  logic [SampleBitsW-1:0] samples1;
+  logic      [       NcoW-1:0] car_phase_q;
+  logic                        car_carry_q;
+  logic      [CycleDeltaW-1:0] cycle_delta_q;
+  logic      [       NcoW-1:0] code_frac_q;
+  logic                        code_carry_q;
+  logic      [    PosIntW-1:0] code_int_q;
+  logic      [       NcoW-1:0] car_fw1;
+  logic      [       MulHiW:0] car_step_hi;
+  logic      [       NcoW-1:0] code_fw1;
+  logic      [SampleBitsW-1:0] samples1;
+
+  // Chip-rate change
+  logic                        rate1;
+  logic      [     GroupW-1:0] switch_group1;
+  logic      [       NcoW-1:0] rate_fw1;
+  logic      [       NcoW-1:0] join_lo1;
+  logic      [     MulHiW-1:0] join_hi1;
+  logic                        join_carry1;
+  logic      [       NcoW-1:0] code_step;
+  logic      [     MulHiW-1:0] code_step_hi;
+  logic      [     MulHiW-1:0] code_step_hi_q;
+  lane_set_e                   lane_set1;
 
   // The burst's words are copied at its start, so the slot select and its
   // fan-out stay ahead of the 32-bit group adds
   always_ff @(posedge clk) begin
     if (start) begin
-      car_fw1  <= slots[start_tag].words.car_fw;
-      code_fw1 <= slots[start_tag].words.code_fw;
+      car_fw1       <= slots[start_tag].words.car_fw;
+      code_fw1      <= slots[start_tag].words.code_fw;
+      rate1         <= slots[start_tag].rate_sw;
+      switch_group1 <= GroupW'(slots[start_tag].sw_sample >> LaneW);
+      rate_fw1      <= slots[start_tag].sw_code_fw;
+      join_lo1      <= consts[start_tag].join_lo;
+      join_hi1      <= consts[start_tag].join_hi;
+      join_carry1   <= consts[start_tag].join_carry;
+    end
+  end
+
+  // Step out of the group in stage 1, and the lane offsets it uses
+  always_comb begin
+    code_step    = code_fw1 << 3;
+    code_step_hi = code_fw1[NcoW-1-:MulHiW];
+    lane_set1    = LANES_OLD;
+    if (rate1 && (s1_group == switch_group1)) begin
+      code_step    = join_lo1;
+      code_step_hi = join_hi1 + MulHiW'(join_carry1);
+      lane_set1    = LANES_MIX;
+    end else if (rate1 && (s1_group > switch_group1)) begin
+      code_step    = rate_fw1 << 3;
+      code_step_hi = rate_fw1[NcoW-1-:MulHiW];
+      lane_set1    = LANES_NEW;
     end
   end
 
@@ -79,8 +120,31 @@ module lfg_corr_front
       code_frac_q  <= slots[start_tag].code_frac;
       code_carry_q <= 1'b0;
     end else if (s1_valid) begin
-      {car_carry_q, car_phase_q}  <= {1'b0, car_phase_q} + {1'b0, car_fw1 << 3};
-      {code_carry_q, code_frac_q} <= {1'b0, code_frac_q} + {1'b0, code_fw1 << 3};
+      {car_carry_q, car_phase_q} <= {1'b0, car_phase_q} + {1'b0, car_fw1 << 3};
+      {code_carry_q, code_frac_q} <= {1'b0, code_frac_q} + {1'b0, code_step};
+      code_step_hi_q <= code_step_hi;
+    end
+  end
+
+  // Code fraction after the last sample, which is the end fraction of a
+  // burst with a chip-rate change
+  logic last1_q;
+  logic last_tag1_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      last1_q <= 1'b0;
+    end else begin
+      last1_q <= s1_valid && s1_last;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s1_valid && s1_last) begin
+      last_tag1_q <= s1_tag;
+    end
+    if (last1_q) begin
+      run_end_frac[last_tag1_q] <= code_frac_q;
     end
   end
 
@@ -93,19 +157,20 @@ module lfg_corr_front
       end else begin
         cycle_delta_q <= cycle_delta_q
             + {{(CycleDeltaW - MulHiW - 1) {car_step_hi[MulHiW]}}, car_step_hi};
-        code_int_q <= code_int_q + PosIntW'(code_fw1[NcoW-1-:MulHiW]) + PosIntW'(code_carry_q);
+        code_int_q <= code_int_q + PosIntW'(code_step_hi_q) + PosIntW'(code_carry_q);
       end
     end
   end
 
-  logic                  s2_valid_q;
-  logic                  s2_first_q;
-  logic                  s2_last_q;
-  logic                  s2_tag_q;
-  logic [    GroupW-1:0] s2_group_q;
-  logic [      NcoW-1:0] s2_phase_q;
-  logic [      NcoW-1:0] s2_frac_q;
-  logic [GroupBitsW-1:0] s2_samples_q;
+  logic                       s2_valid_q;
+  logic                       s2_first_q;
+  logic                       s2_last_q;
+  logic                       s2_tag_q;
+  logic      [    GroupW-1:0] s2_group_q;
+  logic      [      NcoW-1:0] s2_phase_q;
+  logic      [      NcoW-1:0] s2_frac_q;
+  logic      [GroupBitsW-1:0] s2_samples_q;
+  lane_set_e                  s2_lane_set_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -124,6 +189,7 @@ module lfg_corr_front
       s2_phase_q <= car_phase_q;
       s2_frac_q <= code_frac_q;
       s2_samples_q <= samples1[GroupBitsW*s1_group+:GroupBitsW];
+      s2_lane_set_q <= lane_set1;
     end
   end
 
@@ -140,12 +206,31 @@ module lfg_corr_front
   logic [          LaneW-1:0]               lane2;
   logic [           NcoW-1:0]               latch_phase2;
   logic                                     latch_carry2;
+  logic [SamplesPerCycle-1:0][    NcoW-1:0] lane_lo2;
+  logic [SamplesPerCycle-1:0][    MulHiW:0] lane_hi2;
+  logic [SamplesPerCycle-1:0]               new2;
 
   always_comb begin
     for (int lane = 0; lane < SamplesPerCycle; lane++) begin
+      case (s2_lane_set_q)
+        LANES_MIX: begin
+          lane_lo2[lane] = consts[s2_tag_q].mix_lo[lane];
+          lane_hi2[lane] = {1'b0, consts[s2_tag_q].mix_hi[lane]}
+              + (MulHiW + 1)'(consts[s2_tag_q].mix_carry[lane]);
+        end
+        LANES_NEW: begin
+          lane_lo2[lane] = consts[s2_tag_q].rate_lo[lane];
+          lane_hi2[lane] = (MulHiW + 1)'(consts[s2_tag_q].rate_hi[lane]);
+        end
+        default: begin
+          lane_lo2[lane] = consts[s2_tag_q].code_lo[lane];
+          lane_hi2[lane] = (MulHiW + 1)'(consts[s2_tag_q].code_hi[lane]);
+        end
+      endcase
       wipe2[lane] = wipe_index(s2_phase_q, consts[s2_tag_q].car_lo[lane]);
-      {code_sample_carry[lane], code_sample[lane]} =
-          {1'b0, s2_frac_q} + {1'b0, consts[s2_tag_q].code_lo[lane]};
+      {code_sample_carry[lane], code_sample[lane]} = {1'b0, s2_frac_q} + {1'b0, lane_lo2[lane]};
+      new2[lane] = slots[s2_tag_q].switched &&
+          ({1'b0, s2_group_q, LaneW'(lane)} >= slots[s2_tag_q].sw_sample);
     end
     latch2 = slots[s2_tag_q].latch
         && (s2_group_q == slots[s2_tag_q].latch_off[SampleInBlockW-1:LaneW]);
@@ -167,6 +252,8 @@ module lfg_corr_front
   logic [           NcoW-1:0]               s3_latch_phase_q;
   logic                                     s3_latch_carry_q;
   logic [    CycleDeltaW-1:0]               s3_latch_delta_q;
+  logic [SamplesPerCycle-1:0][    MulHiW:0] s3_lane_hi_q;
+  logic [SamplesPerCycle-1:0]               s3_new_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -191,6 +278,8 @@ module lfg_corr_front
       s3_latch_phase_q <= latch_phase2;
       s3_latch_carry_q <= latch_carry2;
       s3_latch_delta_q <= cycle_delta_q;
+      s3_lane_hi_q <= lane_hi2;
+      s3_new_q <= new2;
     end
   end
 
@@ -199,17 +288,17 @@ module lfg_corr_front
   logic [SamplesPerCycle-1:0][NumOffsets-1:0] tap_carry3;
   logic [SamplesPerCycle-1:0][   NumTaps-1:0] half3;
   logic [           NcoW-1:0]                 tap_frac;
+  logic [           NcoW-1:0]                 tap_lo3;
   logic [    CycleDeltaW-1:0]                 latch_delta3;
   logic [         MulHiW-1:0]                 latch_hi3;
   logic [           MulHiW:0]                 latch_step3;
 
   always_comb begin
     for (int lane = 0; lane < SamplesPerCycle; lane++) begin
-      prompt3[lane] = s3_int_q + PosIntW'(consts[s3_tag_q].code_hi[lane])
-          + PosIntW'(s3_code_carry_q[lane]);
+      prompt3[lane] = s3_int_q + PosIntW'(s3_lane_hi_q[lane]) + PosIntW'(s3_code_carry_q[lane]);
       for (int off = 0; off < NumOffsets; off++) begin
-        {tap_carry3[lane][off], tap_frac} =
-            {1'b0, s3_code_q[lane]} + {1'b0, consts[s3_tag_q].tap_lo[off]};
+        tap_lo3 = s3_new_q[lane] ? consts[s3_tag_q].sw_tap_lo[off] : consts[s3_tag_q].tap_lo[off];
+        {tap_carry3[lane][off], tap_frac} = {1'b0, s3_code_q[lane]} + {1'b0, tap_lo3};
         half3[lane][(off<int'(TAP_P))?off : off+1] = tap_frac[NcoW-1];
       end
       half3[lane][TAP_P] = s3_code_q[lane][NcoW-1];
@@ -232,6 +321,7 @@ module lfg_corr_front
   logic                                       s4_latch_q;
   logic [          LaneW-1:0]                 s4_lane_q;
   logic [    CycleDeltaW-1:0]                 s4_latch_delta_q;
+  logic [SamplesPerCycle-1:0]                 s4_new_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -254,12 +344,16 @@ module lfg_corr_front
       s4_latch_q <= s3_latch_q;
       s4_lane_q <= s3_lane_q;
       s4_latch_delta_q <= latch_delta3;
+      s4_new_q <= s3_new_q;
     end
   end
 
   // Stage 4: tap chip indices, replica values, period start
   logic [     WindowSpan-1:0]              chips4;
   logic                                    boc4;
+  logic                                    sw_boc4;
+  logic                                    chip4;
+  logic [        PosIntW-1:0]              tap_hi4;
   logic                                    wrap4;
   logic [        WinOffW-1:0]              wrap_off4;
   logic [SamplesPerCycle-1:0][NumTaps-1:0] replica4;
@@ -275,6 +369,7 @@ module lfg_corr_front
   // specification's limit can reach them.
   assign chips4 = {{(WindowSpan - WindowChips) {1'b0}}, slots[s4_tag_q].chips};
   assign boc4 = slots[s4_tag_q].boc;
+  assign sw_boc4 = slots[s4_tag_q].sw_boc;
   assign wrap4 = slots[s4_tag_q].wrap;
   assign wrap_off4 = slots[s4_tag_q].wrap_off;
 
@@ -284,11 +379,23 @@ module lfg_corr_front
         if (tap == int'(TAP_P)) begin
           tap_index = s4_prompt_q[lane];
         end else begin
-          tap_index = s4_prompt_q[lane]
-              + consts[s4_tag_q].tap_hi[(tap < int'(TAP_P)) ? tap : tap-1]
+          tap_hi4 = s4_new_q[lane] ? consts[s4_tag_q].sw_tap_hi[(tap < int'(TAP_P)) ? tap : tap-1] :
+              consts[s4_tag_q].tap_hi[(tap < int'(TAP_P)) ? tap : tap-1];
+          tap_index = s4_prompt_q[lane] + tap_hi4
               + PosIntW'(s4_tap_carry_q[lane][(tap < int'(TAP_P)) ? tap : tap-1]);
         end
-        replica4[lane][tap] = chips4[tap_index] ^ (boc4 & s4_half_q[lane][tap]);
+
+        // Taps that reach across the switch use the boundary chips
+        chip4 = chips4[tap_index];
+        if (slots[s4_tag_q].switched && (tap < int'(TAP_P)) && !s4_new_q[lane]
+            && (tap_index == PosIntW'(wrap_off4))) begin
+          chip4 = slots[s4_tag_q].old_next;
+        end
+        if (slots[s4_tag_q].switched && (tap > int'(TAP_P)) && s4_new_q[lane]
+            && (tap_index == PosIntW'(wrap_off4) - 1'b1)) begin
+          chip4 = slots[s4_tag_q].new_prev;
+        end
+        replica4[lane][tap] = chip4 ^ ((s4_new_q[lane] ? sw_boc4 : boc4) & s4_half_q[lane][tap]);
       end
       past_wrap4[lane] = wrap4 && (s4_prompt_q[lane] >= wrap_off4);
     end

@@ -52,6 +52,16 @@ package lfg_corr_pkg;
     logic                         wrap;
     logic [WinOffW-1:0]           wrap_off;
     code_state_t                  next_code;
+    logic                         switched;
+    logic                         old_next;
+    logic                         new_prev;
+    logic                         sw_bank;
+    logic [SpacingW-1:0]          sw_spacing;
+    logic                         sw_boc;
+    logic [FreqW-1:0]             sw_code_fw;
+    rate_change_e                 sw_rate;
+    logic                         rate_sw;
+    logic [SampleInBlockW:0]      sw_sample;
   } slot_t;
 
   // Per-burst constants made by the setup stages
@@ -69,6 +79,19 @@ package lfg_corr_pkg;
     logic [PeriodW-1:0]                        period_next;
     logic [EpochW-1:0]                         epoch_next;
     logic                                      dump_armed;
+    // Taps of the new bank's samples
+    logic [NumOffsets-1:0][CodeFracW-1:0]      sw_tap_lo;
+    logic [NumOffsets-1:0][PosIntW-1:0]        sw_tap_hi;
+    // Chip-rate change: lane offsets after the switch sample and in its
+    // group, and the step from the switch group to the next
+    logic [SamplesPerCycle-1:0][CodeFracW-1:0] rate_lo;
+    logic [SamplesPerCycle-1:0][MulHiW-1:0]    rate_hi;
+    logic [SamplesPerCycle-1:0][CodeFracW-1:0] mix_lo;
+    logic [SamplesPerCycle-1:0][MulHiW-1:0]    mix_hi;
+    logic [SamplesPerCycle-1:0]                mix_carry;
+    logic [CodeFracW-1:0]                      join_lo;
+    logic [MulHiW-1:0]                         join_hi;
+    logic                                      join_carry;
   } burst_const_t;
 
   // Latch state collected as the latch group passes
@@ -79,6 +102,44 @@ package lfg_corr_pkg;
     logic [ChipW-1:0]     chip;
     logic [CodeFracW-1:0] code_frac;
   } latch_part_t;
+
+  // Which lane offsets a group uses at a chip-rate change
+  typedef enum logic [1:0] {
+    LANES_OLD = 2'd0,
+    LANES_MIX = 2'd1,
+    LANES_NEW = 2'd2
+  } lane_set_e;
+
+  // Multiples j * word for j = 0 to 7 from the word, 3 * word, 5 * word and
+  // 7 * word with their carries, as 32-bit low words and short high parts
+  function automatic void word_multiples(input logic [FreqW-1:0] word, input logic [FreqW-1:0] x3,
+                                         input logic [FreqW-1:0] x5, input logic [FreqW-1:0] x7,
+                                         input logic [2:0] carry,
+                                         output logic [SamplesPerCycle-1:0][CodeFracW-1:0] lo,
+                                         output logic [SamplesPerCycle-1:0][MulHiW-1:0] hi);
+    logic [MulHiW-1:0] hi2;
+    logic [MulHiW-1:0] hi3;
+    logic [MulHiW-1:0] hi4;
+    hi2   = MulHiW'(word[FreqW-1]);
+    hi4   = MulHiW'(word[FreqW-1-:2]);
+    hi3   = hi2 + MulHiW'(carry[0]);
+    lo[0] = '0;
+    lo[1] = word;
+    lo[2] = word << 1;
+    lo[3] = x3;
+    lo[4] = word << 2;
+    lo[5] = x5;
+    lo[6] = x3 << 1;
+    lo[7] = x7;
+    hi[0] = '0;
+    hi[1] = '0;
+    hi[2] = hi2;
+    hi[3] = hi3;
+    hi[4] = hi4;
+    hi[5] = hi4 + MulHiW'(carry[1]);
+    hi[6] = {hi3[MulHiW-2:0], x3[FreqW-1]};
+    hi[7] = word[FreqW-1-:MulHiW] + {MulHiW{1'b1}} + MulHiW'(carry[2]);
+  endfunction
 
   // Wiped sample for one carrier phase eighth, both parts in {-3, -1, 1, 3}
   function automatic logic [1:0][ProdW-1:0] wipe(input logic sign_i, input logic sign_q,

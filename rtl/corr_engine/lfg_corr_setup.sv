@@ -6,7 +6,10 @@
 // plus a short high part, and the high part is added in the second stage from
 // the first stage's carry. We also work out whether a flagged period start
 // lies beyond the prompt of the sample before the block, since only then may
-// the burst dump it.
+// the burst dump it. A burst that switches bank gets the taps of the new
+// spacing, and at a chip-rate change the multiples of the second code word,
+// the lane offsets of the group that holds the switch sample and the step
+// out of that group.
 module lfg_corr_setup
   import lfg_pkg::*;
   import lfg_corr_pkg::*;
@@ -29,6 +32,9 @@ module lfg_corr_setup
     input logic [    LaneW-1:0] latch_lane,
     input logic                 wrap,
     input logic [  WinOffW-1:0] wrap_off,
+    input logic [    FreqW-1:0] sw_code_fw,
+    input logic [ SpacingW-1:0] sw_spacing,
+    input logic [    LaneW-1:0] sw_lane,
 
     // Constants for that slot, one cycle after the first stage
     output logic         out_valid,
@@ -41,6 +47,14 @@ module lfg_corr_setup
   localparam int unsigned EndHighW = BurstShift;
 
   // First stage
+  logic [  NcoW-1:0] rate_x3;
+  logic [  NcoW-1:0] rate_x5;
+  logic [  NcoW-1:0] rate_x7;
+  logic              rate_c3;
+  logic              rate_c5;
+  logic              rate_b7;
+  logic [  NcoW-1:0] sw_neg_one;
+  logic [  NcoW-1:0] sw_neg_two;
   logic [  NcoW-1:0] car_x3;
   logic [  NcoW-1:0] car_x5;
   logic [  NcoW-1:0] car_x7;
@@ -83,6 +97,12 @@ module lfg_corr_setup
 
     // P(-1) lies in window chip 1 instead of 2 when the fraction is below the code word
     frac_below_word = (code_frac < code_fw);
+
+    {rate_c3, rate_x3} = {1'b0, sw_code_fw << 1} + {1'b0, sw_code_fw};
+    {rate_c5, rate_x5} = {1'b0, sw_code_fw << 2} + {1'b0, sw_code_fw};
+    {rate_b7, rate_x7} = {1'b0, sw_code_fw << 3} - {1'b0, sw_code_fw};
+    sw_neg_one = NcoW'(0) - {sw_spacing, 16'b0};
+    sw_neg_two = NcoW'(0) - {sw_spacing[SpacingW-2:0], 17'b0};
   end
 
   logic                 s1_valid_q;
@@ -110,6 +130,15 @@ module lfg_corr_setup
   logic                 s1_wrap_q;
   logic [  WinOffW-1:0] s1_wrap_off_q;
   logic                 s1_frac_below_q;
+  logic [     NcoW-1:0] s1_rate_fw_q;
+  logic [     NcoW-1:0] s1_rate_x3_q;
+  logic [     NcoW-1:0] s1_rate_x5_q;
+  logic [     NcoW-1:0] s1_rate_x7_q;
+  logic [          2:0] s1_rate_carry_q;
+  logic [ SpacingW-1:0] s1_sw_spacing_q;
+  logic [     NcoW-1:0] s1_sw_neg_one_q;
+  logic [     NcoW-1:0] s1_sw_neg_two_q;
+  logic [    LaneW-1:0] s1_sw_lane_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -145,6 +174,15 @@ module lfg_corr_setup
       s1_wrap_q <= wrap;
       s1_wrap_off_q <= wrap_off;
       s1_frac_below_q <= frac_below_word;
+      s1_rate_fw_q <= sw_code_fw;
+      s1_rate_x3_q <= rate_x3;
+      s1_rate_x5_q <= rate_x5;
+      s1_rate_x7_q <= rate_x7;
+      s1_rate_carry_q <= {!rate_b7, rate_c5, rate_c3};
+      s1_sw_spacing_q <= sw_spacing;
+      s1_sw_neg_one_q <= sw_neg_one;
+      s1_sw_neg_two_q <= sw_neg_two;
+      s1_sw_lane_q <= sw_lane;
     end
   end
 
@@ -159,6 +197,9 @@ module lfg_corr_setup
   logic [         MulHiW-1:0]             code_hi3;
   logic [SamplesPerCycle-1:0][MulHiW-1:0] car_hi;
   logic                                   spacing_top;
+  logic                                   sw_spacing_top;
+  logic [           NcoW-1:0]             join_rate_lo;
+  logic [         MulHiW-1:0]             join_rate_hi;
   logic [        PosIntW-1:0]             prior_int;
 
   always_comb begin
@@ -226,6 +267,47 @@ module lfg_corr_setup
     out_const.end_frac = s1_end_frac_q;
     out_const.period_next = s1_period_next_q;
     out_const.epoch_next = s1_epoch_next_q;
+
+    // New bank's taps
+    sw_spacing_top = s1_sw_spacing_q[SpacingW-1];
+    out_const.sw_tap_lo[OffVeryEarly] = {s1_sw_spacing_q[SpacingW-2:0], 17'b0};
+    out_const.sw_tap_lo[OffEarly] = {s1_sw_spacing_q, 16'b0};
+    out_const.sw_tap_lo[OffLate] = s1_sw_neg_one_q;
+    out_const.sw_tap_lo[OffVeryLate] = s1_sw_neg_two_q;
+    out_const.sw_tap_hi[OffVeryEarly] = PosIntW'(sw_spacing_top);
+    out_const.sw_tap_hi[OffEarly] = '0;
+    out_const.sw_tap_hi[OffLate] = (s1_sw_spacing_q == '0) ? '0 : '1;
+    out_const.sw_tap_hi[OffVeryLate] = ~PosIntW'(sw_spacing_top)
+        + PosIntW'(s1_sw_spacing_q[SpacingW-2:0] == '0);
+
+    // Chip-rate change. Lanes after the switch lane l of its group sit at
+    // l * V + (lane - l) * V2 from the group base, and the next group base
+    // is l * V + (8 - l) * V2 further on.
+    word_multiples(s1_rate_fw_q, s1_rate_x3_q, s1_rate_x5_q, s1_rate_x7_q, s1_rate_carry_q,
+                   out_const.rate_lo, out_const.rate_hi);
+    for (int lane = 0; lane < SamplesPerCycle; lane++) begin
+      if (LaneW'(lane) <= s1_sw_lane_q) begin
+        out_const.mix_lo[lane] = out_const.code_lo[lane];
+        out_const.mix_hi[lane] = out_const.code_hi[lane];
+        out_const.mix_carry[lane] = 1'b0;
+      end else begin
+        {out_const.mix_carry[lane], out_const.mix_lo[lane]} =
+            {1'b0, out_const.code_lo[s1_sw_lane_q]}
+            + {1'b0, out_const.rate_lo[LaneW'(lane) - s1_sw_lane_q]};
+        out_const.mix_hi[lane] = out_const.code_hi[s1_sw_lane_q]
+            + out_const.rate_hi[LaneW'(lane) - s1_sw_lane_q];
+      end
+    end
+    if (s1_sw_lane_q == '0) begin
+      join_rate_lo = s1_rate_fw_q << LaneW;
+      join_rate_hi = s1_rate_fw_q[NcoW-1-:MulHiW];
+    end else begin
+      join_rate_lo = out_const.rate_lo[LaneW'(0)-s1_sw_lane_q];
+      join_rate_hi = out_const.rate_hi[LaneW'(0)-s1_sw_lane_q];
+    end
+    {out_const.join_carry, out_const.join_lo} = {1'b0, out_const.code_lo[s1_sw_lane_q]}
+        + {1'b0, join_rate_lo};
+    out_const.join_hi = out_const.code_hi[s1_sw_lane_q] + join_rate_hi;
 
     // Chip index of P(-1), and a start at or behind it was dumped by the previous burst
     prior_int = PromptStart - PosIntW'(s1_frac_below_q);

@@ -1,4 +1,4 @@
-// Smoke test of one correlator engine against a per-sample reference
+// Smoke test of one correlator engine against a per-sample reference, with bank switches under +switch
 module lfg_tb_corr_engine_smoke;
   import lfg_pkg::*;
 
@@ -85,9 +85,26 @@ module lfg_tb_corr_engine_smoke;
     return table_sin[index];
   endfunction
 
+  // First sample whose prompt, at the burst's own code word, reaches a switch at window offset W
+  function automatic int switch_sample(input burst_desc_t d);
+    logic [63:0] prompt;
+    for (int n = 0; n < SamplesPerBlock; n++) begin
+      prompt = (64'(WindowLead) << FracShift) + 64'(d.st.code_frac) + 64'(n) * 64'(d.words.code_fw);
+      if ((prompt >> FracShift) >= 64'(d.window.wrap_off)) return n;
+    end
+    return SamplesPerBlock;
+  endfunction
+
   // Straight per-sample loop over the burst, in the order the specification gives
   function automatic void model(input job_t job, output evt_exp_t evts[$], output wb_exp_t w);
     burst_desc_t d;
+    int switch_at;
+    bit rate;
+    bit fresh;
+    bit [WindowChips-1:0] chips;
+    int tap_chip;
+    logic [63:0] switch_prompt;
+    logic [63:0] new_spacing_step;
     logic [63:0] carrier;
     logic [63:0] car_step;
     logic [63:0] prompt;
@@ -110,6 +127,11 @@ module lfg_tb_corr_engine_smoke;
     d = job.desc;
     car_step = {{32{d.words.car_fw[31]}}, d.words.car_fw};
     spacing_step = 64'(d.spacing) << 16;
+    new_spacing_step = 64'(d.sw_spacing) << 16;
+    switch_at = d.window.switched ? switch_sample(d) : SamplesPerBlock;
+    rate = d.window.switched && (d.sw_rate != RATE_SAME) && (switch_at < SamplesPerBlock);
+    switch_prompt = (64'(WindowLead) << FracShift) + 64'(d.st.code_frac)
+        + 64'(switch_at) * 64'(d.words.code_fw);
     for (int k = 0; k < NumSums; k++) sums[k] = d.st.acc[k];
     dumped = 0;
     events = 0;
@@ -118,9 +140,16 @@ module lfg_tb_corr_engine_smoke;
 
     for (int n = 0; n < SamplesPerBlock; n++) begin
       carrier = {d.st.car_cycles, d.st.car_phase} + 64'(n) * car_step;
-      prompt = (64'(WindowLead) << FracShift) + 64'(d.st.code_frac) + 64'(n) * 64'(d.words.code_fw);
-      previous = prompt - 64'(d.words.code_fw);
+      if (rate && n > switch_at) begin
+        prompt   = switch_prompt + 64'(n - switch_at) * 64'(d.sw_code_fw);
+        previous = prompt - 64'(d.sw_code_fw);
+      end else begin
+        prompt = (64'(WindowLead) << FracShift) + 64'(d.st.code_frac)
+            + 64'(n) * 64'(d.words.code_fw);
+        previous = prompt - 64'(d.words.code_fw);
+      end
       prompt_chip = 8'(prompt >> FracShift);
+      fresh = d.window.switched && (prompt_chip >= d.window.wrap_off);
 
       // Dump where the prompt crosses the period start, P(-1) being P(0) - code_fw
       if (d.window.wrap && ((previous >> FracShift) < 64'(d.window.wrap_off))
@@ -131,6 +160,8 @@ module lfg_tb_corr_engine_smoke;
         e.evt.bank = d.bank;
         e.evt.p.dump.period = d.st.code.period;
         e.evt.p.dump.partial = d.st.partial;
+        e.evt.p.dump.sw = d.window.switched;
+        e.evt.p.dump.rate = d.window.switched ? d.sw_rate : RATE_SAME;
         for (int k = 0; k < NumSums; k++) e.evt.p.dump.sums[k] = sums[k];
         e.sample = n;
         e.second = (n / SamplesPerCycle == last_group);
@@ -146,7 +177,7 @@ module lfg_tb_corr_engine_smoke;
         e.evt = '0;
         e.evt.kind = EVT_LATCH;
         e.evt.chan = d.chan;
-        e.evt.bank = d.bank;
+        e.evt.bank = fresh ? d.sw.bank : d.bank;
         e.evt.p.latch.core.epoch = d.st.next_epoch;
         e.evt.p.latch.core.car_cycles = carrier[63:32];
         e.evt.p.latch.core.car_phase = carrier[31:0];
@@ -159,7 +190,7 @@ module lfg_tb_corr_engine_smoke;
         end
         e.evt.p.latch.core.code_frac = prompt[31:0];
         e.evt.p.latch.core.car_fw = d.words.car_fw;
-        e.evt.p.latch.core.code_fw = d.words.code_fw;
+        e.evt.p.latch.core.code_fw = fresh ? d.sw_code_fw : d.words.code_fw;
         e.sample = n;
         e.second = (n / SamplesPerCycle == last_group);
         e.name = $sformatf("%s latch at sample %0d", job.name, n);
@@ -173,9 +204,19 @@ module lfg_tb_corr_engine_smoke;
       index   = int'(carrier[31:29]);
       wiped_i = i_value * wipe_cos(index) + q_value * wipe_sin(index);
       wiped_q = q_value * wipe_cos(index) - i_value * wipe_sin(index);
+      chips   = d.window.chips;
       for (int tap = 0; tap < NumTaps; tap++) begin
-        tap_pos = prompt + 64'(2 - tap) * spacing_step;
-        replica = d.window.chips[tap_pos>>FracShift] ^ (d.boc & tap_pos[31]) ? -1 : 1;
+        tap_pos  = prompt + 64'(2 - tap) * (fresh ? new_spacing_step : spacing_step);
+        tap_chip = int'(tap_pos >> FracShift);
+        if (d.window.switched && !fresh && tap < 2 && tap_chip == int'(d.window.wrap_off)) begin
+          replica = d.window.old_next;
+        end else if (d.window.switched && fresh && tap > 2
+                     && tap_chip == int'(d.window.wrap_off) - 1) begin
+          replica = d.window.new_prev;
+        end else begin
+          replica = chips[tap_chip];
+        end
+        replica = replica ^ ((fresh ? d.sw_boc : d.boc) & tap_pos[31]) ? -1 : 1;
         sums[2*tap] += 24'(wiped_i * replica);
         sums[2*tap+1] += 24'(wiped_q * replica);
       end
@@ -185,7 +226,13 @@ module lfg_tb_corr_engine_smoke;
     w.wb.chan = d.chan;
     w.wb.st.car_cycles = carrier[63:32];
     w.wb.st.car_phase = carrier[31:0];
-    w.wb.st.code_frac = d.st.code_frac + 32'(SamplesPerBlock) * d.words.code_fw;
+    if (rate) begin
+      w.wb.st.code_frac = d.st.code_frac + 32'(switch_at) * d.words.code_fw
+          + 32'(SamplesPerBlock - switch_at) * d.sw_code_fw;
+    end else begin
+      w.wb.st.code_frac = d.st.code_frac + 32'(SamplesPerBlock) * d.words.code_fw;
+    end
+    w.wb.sw_dump = d.window.switched && dumped;
     w.wb.st.code = d.window.next;
     for (int k = 0; k < NumSums; k++) w.wb.st.acc[k] = sums[k];
     w.wb.st.next_epoch = d.st.next_epoch + EpochW'(d.latch);
@@ -532,6 +579,155 @@ module lfg_tb_corr_engine_smoke;
     jobs.push_back(job);
   endfunction
 
+  // Bank switches. The tests fill in the switch sample and advance as the
+  // code generator would, from their own search.
+  localparam logic [FreqW-1:0] SlowWord = 32'h0666_6666;
+  localparam logic [FreqW-1:0] FastWord = 32'h3fff_fffc;
+  localparam logic [FreqW-1:0] DownFactor = 32'h1999_999a;
+  localparam int unsigned LastSamples = 80;
+
+  function automatic logic [FreqW-1:0] rate_up(input logic [FreqW-1:0] word);
+    logic [35:0] scaled;
+    scaled = 36'(word) * 36'd10;
+    return (scaled > 36'(CodeWordMax)) ? CodeWordMax : scaled[31:0];
+  endfunction
+
+  function automatic logic [FreqW-1:0] rate_down(input logic [FreqW-1:0] word);
+    logic [63:0] scaled;
+    scaled = 64'(word) * 64'(DownFactor);
+    return scaled[63:32];
+  endfunction
+
+  function automatic void make_switch(inout burst_desc_t d, input rate_change_e rate);
+    logic [63:0] total;
+    int n_d;
+    d.window.wrap = 1'b1;
+    d.window.switched = 1'b1;
+    d.window.old_next = 1'($urandom);
+    d.window.new_prev = 1'($urandom);
+    d.sw.valid = 1'b1;
+    d.sw.bank = !d.bank;
+    d.sw.period = d.st.code.period + 1;
+    d.sw.sec = SecIdxW'($urandom);
+    d.sw_rate = rate;
+    case (rate)
+      RATE_UP:   d.sw_code_fw = rate_up(d.words.code_fw);
+      RATE_DOWN: d.sw_code_fw = rate_down(d.words.code_fw);
+      default:   d.sw_code_fw = d.words.code_fw;
+    endcase
+    n_d = switch_sample(d);
+    d.window.sw_sample = (SampleInBlockW + 1)'(n_d);
+    if (rate != RATE_SAME && n_d < SamplesPerBlock) begin
+      total = 64'(d.st.code_frac) + 64'(n_d) * 64'(d.words.code_fw)
+          + 64'(SamplesPerBlock - n_d) * 64'(d.sw_code_fw);
+    end else begin
+      total = 64'(d.st.code_frac) + 64'(SamplesPerBlock) * 64'(d.words.code_fw);
+    end
+    d.window.advance = WinOffW'(total >> FracShift);
+  endfunction
+
+  function automatic job_t switch_job(input string name, input rate_change_e rate,
+                                      input logic [FreqW-1:0] word, input int dump_at,
+                                      input int latch_at);
+    job_t job;
+    job = new_job(name);
+    job.desc.words.code_fw = word;
+    job.desc.sw_spacing = SpacingW'($urandom_range(SpacingMin, SpacingMax));
+    job.desc.sw_boc = !job.desc.boc;
+    if (dump_at >= 0) place_dump(job.desc, dump_at);
+    make_switch(job.desc, rate);
+    job.desc.latch = (latch_at >= 0);
+    job.desc.latch_off = SampleInBlockW'((latch_at >= 0) ? latch_at : 0);
+    job.want_dump = dump_at;
+    return job;
+  endfunction
+
+  function automatic void switch_jobs();
+    job_t job;
+    int dump_at;
+    rate_change_e rate;
+
+    jobs.push_back(switch_job("switch spacing and boc", RATE_SAME, SlowWord, 8 * 20 + 3, 8 * 30));
+    jobs.push_back(switch_job(
+                   "switch latch on the switch dump", RATE_SAME, SlowWord, 8 * 9 + 6, 8 * 9 + 6));
+    jobs.push_back(switch_job(
+                   "switch widest to narrowest", RATE_SAME, FastWord, 8 * 30 + 1, 8 * 30 + 2));
+    jobs[$].desc.spacing = SpacingMax;
+    jobs[$].desc.sw_spacing = SpacingMin;
+    jobs.push_back(switch_job("switch dump at sample 0", RATE_SAME, SlowWord, 0, 0));
+    jobs.push_back(switch_job(
+                   "switch in the last samples",
+                   RATE_SAME,
+                   SlowWord,
+                   $urandom_range(
+                       SamplesPerBlock - LastSamples, SamplesPerBlock - 1
+                   ),
+                   -1
+                   ));
+    jobs[$].desc.latch = 1;
+    jobs[$].desc.latch_off = SampleInBlockW'(jobs[$].want_dump);
+    jobs.push_back(switch_job(
+                   "rate up, latch on the switch dump", RATE_UP, SlowWord, 8 * 12 + 5, 8 * 12 + 5));
+    jobs.push_back(switch_job(
+                   "rate up, latch after the switch dump", RATE_UP, SlowWord, 8 * 12 + 5, 8 * 12 + 6
+                   ));
+    jobs.push_back(switch_job(
+                   "rate down, latch after the switch dump", RATE_DOWN, FastWord, 8 * 50 + 7, 8 * 51
+                   ));
+    jobs.push_back(switch_job("rate up, dump at sample 0", RATE_UP, SlowWord, 0, 200));
+    jobs.push_back(switch_job("rate down, dump at sample 0", RATE_DOWN, FastWord, 0, 3));
+    jobs.push_back(switch_job("rate up in the last group", RATE_UP, SlowWord, 507, 511));
+    jobs.push_back(switch_job(
+                   "rate down in the last samples",
+                   RATE_DOWN,
+                   FastWord,
+                   $urandom_range(
+                       SamplesPerBlock - LastSamples, SamplesPerBlock - 1
+                   ),
+                   SamplesPerBlock - 1
+                   ));
+
+    // A start the prompt passed before the burst: every sample is new, no dump
+    job = switch_job("switch passed before the burst", RATE_SAME, SlowWord, -1, 40);
+    job.desc.window.wrap_off = 1;
+    make_switch(job.desc, RATE_SAME);
+    job.want_dump = -1;
+    jobs.push_back(job);
+
+    // A switch beyond the block's last prompt: only the boundary chip for early taps
+    job = switch_job("switch out of reach", RATE_UP, SlowWord, -1, 300);
+    job.desc.window.wrap_off = 40;
+    make_switch(job.desc, RATE_UP);
+    job.want_dump = -1;
+    jobs.push_back(job);
+
+    for (int b = 0; b < 48; b++) begin
+      rate = rate_change_e'($urandom_range(0, 2));
+      dump_at = ($urandom_range(0, 3) == 0) ?
+          $urandom_range(SamplesPerBlock - LastSamples, SamplesPerBlock - 1) :
+          $urandom_range(0, SamplesPerBlock - 1);
+      job = switch_job(
+          $sformatf(
+              "switch random %0d", b
+          ),
+          rate,
+          (rate == RATE_DOWN) ? $urandom_range(
+              32'h3c00_0000, CodeWordMax
+          ) : (rate == RATE_UP) ? $urandom_range(
+              32'h0600_0000, 32'h06c0_0000
+          ) : $urandom_range(
+              32'h0600_0000, CodeWordMax
+          ),
+          dump_at,
+          ($urandom_range(
+              0, 2
+          ) == 0) ? dump_at : $urandom_range(
+              0, SamplesPerBlock - 1)
+      );
+      jobs.push_back(job);
+    end
+  endfunction
+
   // Driver, on the falling edge. Every task that hands over to it ends on one.
 
   bit gaps_enabled;
@@ -718,6 +914,7 @@ module lfg_tb_corr_engine_smoke;
     // Directed bursts back to back
     directed_jobs();
     near_start_jobs();
+    if ($test$plusargs("switch")) switch_jobs();
     run_jobs();
     drain();
     $display("directed: %0d bursts, %0d dumps, %0d latches checked, longest idle run %0d",

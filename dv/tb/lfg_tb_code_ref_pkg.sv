@@ -163,6 +163,89 @@ package lfg_tb_code_ref_pkg;
     end
   endfunction
 
+  // Window whose base lies in the period before a commit's target period. Chips
+  // before the target period's start W come from the old configuration and
+  // chips from W on are chips 0, 1, 2 of the new one with secondary index
+  // sw_sec. At a chip-rate change the advance comes from the switch sample.
+  typedef struct {
+    bit [RefWindowChips-1:0] chips;
+    bit                      wrap;
+    int unsigned             wrap_off;
+    ref_state_t              next;
+    bit                      switched;
+    bit                      old_next;
+    bit                      new_prev;
+    int unsigned             advance;
+    int unsigned             sw_sample;
+  } ref_switch_t;
+
+  function automatic ref_switch_t ref_switch_window(
+      input ref_cfg_t old_cfg, input ref_cfg_t new_cfg, input ref_state_t base,
+      input int unsigned advance, input int unsigned sw_sec, input bit rate_change,
+      input longint unsigned code_frac, input longint unsigned code_fw,
+      input longint unsigned sw_code_fw);
+    ref_switch_t result;
+    ref_state_t state;
+    ref_state_t old_start;
+    longint unsigned total;
+    int unsigned sw_sample;
+    int unsigned prev_sec;
+    state = base;
+    result.wrap = 0;
+    result.wrap_off = 0;
+    for (int unsigned offset = 1; offset < RefWindowChips; offset++) begin
+      state = ref_next(old_cfg, state);
+      if (!result.wrap && (state.chip == 0)) begin
+        result.wrap = 1;
+        result.wrap_off = offset;
+      end
+    end
+    result.switched  = result.wrap;
+    result.advance   = advance;
+    result.sw_sample = 512;
+    if (!result.switched) begin
+      ref_window(old_cfg, base, advance, result.chips, result.wrap, result.wrap_off, result.next);
+      result.old_next = 0;
+      result.new_prev = 0;
+      return result;
+    end
+
+    // Switch sample, first sample whose prompt reaches W
+    for (int unsigned n = 0; n < 512; n++) begin
+      if (((64'd2 << 32) + code_frac + longint'(n) * code_fw) >> 32 >= result.wrap_off) begin
+        result.sw_sample = n;
+        break;
+      end
+    end
+    if (rate_change && result.sw_sample < 512) begin
+      total = code_frac + longint'(result.sw_sample) * code_fw
+          + longint'(512 - result.sw_sample) * sw_code_fw;
+      result.advance = int'(total >> 32);
+    end
+
+    // Chips and the state at the next base
+    state = base;
+    for (int unsigned offset = 0; offset < RefWindowChips; offset++) begin
+      if (offset == result.wrap_off) begin
+        state = ref_period_start(new_cfg, base.period + 1, sw_sec);
+      end
+      if (offset == result.advance) begin
+        result.next = state;
+      end
+      result.chips[offset] = ref_value((offset < result.wrap_off) ? old_cfg : new_cfg, state);
+      state = ref_next((offset < result.wrap_off) ? old_cfg : new_cfg, state);
+    end
+
+    // Boundary chips
+    old_start = ref_period_start(old_cfg, base.period + 1,
+                                 (base.sec + 1 == old_cfg.sec_len) ? 0 : base.sec + 1);
+    result.old_next = ref_value(old_cfg, old_start);
+    prev_sec = (sw_sec == 0) ? new_cfg.sec_len - 1 : sw_sec - 1;
+    result.new_prev =
+        ref_value(new_cfg, ref_state_at(new_cfg, base.period, new_cfg.code_len - 1, prev_sec));
+    return result;
+  endfunction
+
   // Base two chips behind the prompt that sits `advance` chips after (chip, sec, period)
   function automatic ref_state_t ref_seek(input ref_cfg_t cfg, input int unsigned chip,
                                           input int unsigned sec, input int unsigned period,

@@ -120,16 +120,18 @@ module lfg_code_gen_advance
   always_ff @(posedge clk) begin
     case (state_q)
       ADV_IDLE: begin
-        word_q     <= code_fw;
-        sw_word_q  <= sw_code_fw;
-        target_q   <= wrap_off - PromptLead;
-        near_q     <= (wrap_off <= PromptLead);
-        below_q    <= '0;
-        sum_high_q <= '0;
-        sum_low_q  <= code_frac;
-        carry_q    <= 1'b0;
-        bit_q      <= (wrap_off <= PromptLead) ? BitW'(CountW) : BitW'(SampleInBlockW - 1);
-        count_q    <= CountW'(SamplesPerBlock);
+        if (start) begin
+          word_q     <= code_fw;
+          sw_word_q  <= sw_code_fw;
+          target_q   <= wrap_off - PromptLead;
+          near_q     <= (wrap_off <= PromptLead);
+          below_q    <= '0;
+          sum_high_q <= '0;
+          sum_low_q  <= code_frac;
+          carry_q    <= 1'b0;
+          bit_q      <= (wrap_off <= PromptLead) ? BitW'(CountW) : BitW'(SampleInBlockW - 1);
+          count_q    <= CountW'(SamplesPerBlock);
+        end
       end
       ADV_TRY_LOW: begin
         {try_carry_q, try_low_q} <= {1'b0, sum_low_q} + {1'b0, word_shifted[NcoW-1:0]};

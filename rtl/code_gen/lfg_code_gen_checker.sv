@@ -3,42 +3,81 @@ module lfg_code_gen_checker
   import lfg_pkg::*;
   import lfg_code_gen_pkg::*;
 (
-    input logic                     clk,
-    input logic                     rst_n,
-    input logic                     chip0_req_valid,
-    input logic                     chip0_req_ready,
-    input chip_req_t                chip0_req,
-    input logic                     chip0_rsp_valid,
-    input logic                     chip1_req_valid,
-    input logic                     chip1_req_ready,
-    input chip_req_t                chip1_req,
-    input logic                     chip1_rsp_valid,
-    input logic                     seek_req_valid,
-    input logic                     seek_req_ready,
-    input logic                     seek_rsp_valid,
-    input logic                     reg_req,
-    input logic                     reg_ack,
-    input logic      [         3:0] cfg_req,
-    input logic      [         3:0] cfg_gnt,
-    input logic                     cfg_wr_en,
-    input logic      [CfgAddrW-1:0] cfg_wr_addr,
-    input logic      [         2:0] code_req,
-    input logic      [         2:0] code_gnt,
-    input logic                     code_ram_ready
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic                        chip0_req_valid,
+    input logic                        chip0_req_ready,
+    input chip_req_t                   chip0_req,
+    input logic                        chip0_rsp_valid,
+    input chip_window_t                chip0_rsp,
+    input logic                        chip1_req_valid,
+    input logic                        chip1_req_ready,
+    input chip_req_t                   chip1_req,
+    input logic                        chip1_rsp_valid,
+    input chip_window_t                chip1_rsp,
+    input logic                        seek_req_valid,
+    input logic                        seek_req_ready,
+    input logic                        seek_rsp_valid,
+    input logic                        reg_req,
+    input logic                        reg_ack,
+    input logic                        query_req,
+    input logic                        query_ack,
+    input logic         [         6:0] cfg_req,
+    input logic         [         6:0] cfg_gnt,
+    input logic                        cfg_wr_en,
+    input logic         [CfgAddrW-1:0] cfg_wr_addr,
+    input logic         [         2:0] code_req,
+    input logic         [         2:0] code_gnt,
+    input logic                        code_ram_ready
 );
 
   localparam int unsigned ResponseLimit = 32;
+  localparam int unsigned SwitchLimit = 48;
+  localparam int unsigned RateLimit = 80;
+  localparam int unsigned QueryLimit = 64;
   localparam int unsigned AckLimit = 64;
   localparam int unsigned SeekLimit = 2400;
   localparam int unsigned CountW = 32;
 
-  logic [CountW-1:0] accepted0_q;
-  logic [CountW-1:0] answered0_q;
-  logic [CountW-1:0] accepted1_q;
-  logic [CountW-1:0] answered1_q;
-  logic [CountW-1:0] seek_age_q;
-  logic              seek_open_q;
-  logic [CountW-1:0] reg_age_q;
+  logic      [CountW-1:0] accepted0_q;
+  logic      [CountW-1:0] answered0_q;
+  logic      [CountW-1:0] accepted1_q;
+  logic      [CountW-1:0] answered1_q;
+  logic      [CountW-1:0] seek_age_q;
+  logic                   seek_open_q;
+  logic      [CountW-1:0] reg_age_q;
+  logic      [CountW-1:0] query_age_q;
+
+  // Open window request of each port, its age and its limit
+  chip_req_t              open0_q;
+  chip_req_t              open1_q;
+  logic      [CountW-1:0] age0_q;
+  logic      [CountW-1:0] age1_q;
+  logic      [CountW-1:0] limit0_q;
+  logic      [CountW-1:0] limit1_q;
+
+  function automatic logic may_switch(input chip_req_t req);
+    return req.sw.valid && (req.base.period + 1'b1 == req.sw.period);
+  endfunction
+
+  function automatic logic [CountW-1:0] response_limit(input chip_req_t req);
+    if (!may_switch(req)) begin
+      return CountW'(ResponseLimit);
+    end
+    return (req.sw_rate == RATE_SAME) ? CountW'(SwitchLimit) : CountW'(RateLimit);
+  endfunction
+
+  // What a response may hold for its request
+  function automatic logic window_fits(input chip_req_t req, input chip_window_t rsp);
+    logic fits;
+    fits = !rsp.switched || (may_switch(req) && rsp.wrap && (rsp.wrap_off != '0));
+    fits &= rsp.switched || (rsp.sw_sample == (SampleInBlockW + 1)'(SamplesPerBlock));
+    fits &= (rsp.switched && (req.sw_rate != RATE_SAME)) || (rsp.advance == req.advance);
+    fits &= !rsp.switched || (rsp.advance < rsp.wrap_off) ||
+        ((rsp.next.period == req.sw.period) && (rsp.next.sec == req.sw.sec) &&
+         (rsp.next.chip == ChipW'(rsp.advance - rsp.wrap_off)));
+    return fits;
+  endfunction
 
   // Request and response counts
   always_ff @(posedge clk) begin
@@ -50,6 +89,7 @@ module lfg_code_gen_checker
       seek_open_q <= 1'b0;
       seek_age_q  <= '0;
       reg_age_q   <= '0;
+      query_age_q <= '0;
     end else begin
       accepted0_q <= accepted0_q + CountW'(chip0_req_valid && chip0_req_ready);
       answered0_q <= answered0_q + CountW'(chip0_rsp_valid);
@@ -63,17 +103,43 @@ module lfg_code_gen_checker
       end else if (seek_open_q) begin
         seek_age_q <= seek_age_q + 1'b1;
       end
-      reg_age_q <= (reg_req && !reg_ack) ? reg_age_q + 1'b1 : '0;
+      reg_age_q   <= (reg_req && !reg_ack) ? reg_age_q + 1'b1 : '0;
+      query_age_q <= (query_req && !query_ack) ? query_age_q + 1'b1 : '0;
     end
   end
 
-  // Engine ports
+  always_ff @(posedge clk) begin
+    if (chip0_req_valid && chip0_req_ready) begin
+      open0_q  <= chip0_req;
+      limit0_q <= response_limit(chip0_req);
+      age0_q   <= '0;
+    end else begin
+      age0_q <= age0_q + 1'b1;
+    end
+    if (chip1_req_valid && chip1_req_ready) begin
+      open1_q  <= chip1_req;
+      limit1_q <= response_limit(chip1_req);
+      age1_q   <= '0;
+    end else begin
+      age1_q <= age1_q + 1'b1;
+    end
+  end
+
+  // Engine ports. A window that may switch bank has a longer bound.
   a_chip0_response_bound :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-      chip0_req_valid && chip0_req_ready |-> ##[1:ResponseLimit] chip0_rsp_valid);
+      (accepted0_q != answered0_q) |-> (age0_q < limit0_q));
   a_chip1_response_bound :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-      chip1_req_valid && chip1_req_ready |-> ##[1:ResponseLimit] chip1_rsp_valid);
+      (accepted1_q != answered1_q) |-> (age1_q < limit1_q));
+  a_chip0_switch_fields :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) chip0_rsp_valid |-> window_fits(
+      open0_q, chip0_rsp
+  ));
+  a_chip1_switch_fields :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) chip1_rsp_valid |-> window_fits(
+      open1_q, chip1_rsp
+  ));
   a_chip0_one_response :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       chip0_rsp_valid |-> (accepted0_q != answered0_q));
@@ -118,6 +184,14 @@ module lfg_code_gen_checker
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1) reg_ack |=> !reg_ack);
   a_reg_ack_bound :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1) reg_age_q < AckLimit);
+
+  // Code length query
+  a_query_ack_with_req :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) query_ack |-> query_req);
+  a_query_ack_pulse :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) query_ack |=> !query_ack);
+  a_query_bound :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) query_age_q < QueryLimit);
 
   // Shared RAM ports
   a_cfg_one_reader :

@@ -101,18 +101,20 @@ module lfg_code_gen_tail
   always_ff @(posedge clk) begin
     case (state_q)
       TAIL_IDLE: begin
-        step_q    <= StepW'(ReduceSteps - 1);
-        combine_q <= cfg.combine;
-        out_a_q   <= cfg.lfsr_a.out_mask;
-        out_b_q   <= cfg.lfsr_b.out_mask;
-        reset_a_q <= cfg.lfsr_a.reset_len;
-        reset_b_q <= cfg.lfsr_b.reset_len;
-        rem_a_q   <= cfg.code_len - 1'b1;
-        rem_b_q   <= cfg.code_len - 1'b1;
-        power_a_q <= step_matrix(cfg.lfsr_a.feedback, cfg.galois_a);
-        power_b_q <= step_matrix(cfg.lfsr_b.feedback, cfg.galois_b);
-        state_a_q <= cfg.lfsr_a.seed;
-        state_b_q <= cfg.lfsr_b.seed;
+        if (start) begin
+          step_q    <= StepW'(ReduceSteps - 1);
+          combine_q <= cfg.combine;
+          out_a_q   <= cfg.lfsr_a.out_mask;
+          out_b_q   <= cfg.lfsr_b.out_mask;
+          reset_a_q <= cfg.lfsr_a.reset_len;
+          reset_b_q <= cfg.lfsr_b.reset_len;
+          rem_a_q   <= cfg.code_len - 1'b1;
+          rem_b_q   <= cfg.code_len - 1'b1;
+          power_a_q <= step_matrix(cfg.lfsr_a.feedback, cfg.galois_a);
+          power_b_q <= step_matrix(cfg.lfsr_b.feedback, cfg.galois_b);
+          state_a_q <= cfg.lfsr_a.seed;
+          state_b_q <= cfg.lfsr_b.seed;
+        end
       end
       TAIL_REDUCE: begin
         if (ReduceW'(rem_a_q) >= shifted_a) begin

@@ -360,7 +360,7 @@ module lfg_code_gen_window
       sw_hit_q <= Switch && chip.req.sw.valid &&
           (chip.req.base.period + 1'b1 == chip.req.sw.period);
     end
-    if (pass_start) begin
+    if ((state_q == GEN_CFG_DATA) || pass_start) begin
       cfg_q <= pass_cfg;
     end
   end

@@ -55,6 +55,34 @@ module lfg_corr_engine_checker
     end
   endfunction
 
+  // First sample whose prompt reaches a switch at the window offset, at the burst's own code word
+  function automatic logic [SampleInBlockW:0] switch_sample(input burst_desc_t d);
+    logic [63:0] position;
+    switch_sample = (SampleInBlockW + 1)'(SamplesPerBlock);
+    for (int n = SamplesPerBlock - 1; n >= 0; n--) begin
+      position = (64'(WindowLead) << FracShift) + 64'(d.st.code_frac)
+          + 64'(n) * 64'(d.words.code_fw);
+      if ((position >> FracShift) >= 64'(d.window.wrap_off)) begin
+        switch_sample = (SampleInBlockW + 1)'(n);
+      end
+    end
+  endfunction
+
+  // Chips the prompt moves in the burst, with the second code word from the
+  // switch sample on at a chip-rate change
+  function automatic logic [WinOffW-1:0] burst_advance(input burst_desc_t d);
+    logic [63:0] total;
+    logic [SampleInBlockW:0] at;
+    at = switch_sample(d);
+    if (d.window.switched && (d.sw_rate != RATE_SAME) && !at[SampleInBlockW]) begin
+      total = 64'(d.st.code_frac) + 64'(at) * 64'(d.words.code_fw)
+          + 64'(SamplesPerBlock - int'(at)) * 64'(d.sw_code_fw);
+    end else begin
+      total = 64'(d.st.code_frac) + 64'(SamplesPerBlock) * 64'(d.words.code_fw);
+    end
+    return WinOffW'(total >> FracShift);
+  endfunction
+
   logic accept;
   assign accept = desc_valid && desc_ready;
 
@@ -68,6 +96,7 @@ module lfg_corr_engine_checker
   logic [       Depth-1:0][SampleInBlockW-1:0] latch_at_q;
   logic [       Depth-1:0]                     seen_dump_q;
   logic [       Depth-1:0]                     seen_latch_q;
+  logic [       Depth-1:0]                     switched_q;
   logic [       Depth-1:0][          AgeW-1:0] age_q;
   logic                                        head_q;
   logic                                        tail_q;
@@ -132,6 +161,7 @@ module lfg_corr_engine_checker
         want_dump_q[tail_q] <= incoming_dump < (SampleInBlockW + 1)'(SamplesPerBlock);
         dump_at_q[tail_q] <= incoming_dump;
         want_latch_q[tail_q] <= desc.latch;
+        switched_q[tail_q] <= desc.window.switched;
         latch_at_q[tail_q] <= desc.latch_off;
         seen_dump_q[tail_q] <= 1'b0;
         seen_latch_q[tail_q] <= 1'b0;
@@ -166,6 +196,41 @@ module lfg_corr_engine_checker
       accept |-> !(used_q[head_q] && chan_q[head_q] == desc.chan)
               && !(used_q[second] && chan_q[second] == desc.chan))
   else $error("engine %0d: channel %0d issued while in flight", EngineId, desc.chan);
+
+  // Bank switch. A switched window has its period start inside, the switch
+  // sample the generator found, and the window moved by what the engine moves.
+  a_switch_window :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      accept && desc.window.switched |-> desc.window.wrap && (desc.window.wrap_off != '0)
+          && (desc.window.sw_sample == switch_sample(
+      desc
+  )))
+  else $error("engine %0d: switched window without its period start or switch sample", EngineId);
+
+  a_window_advance :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      accept |-> desc.window.advance == burst_advance(
+      desc
+  ))
+  else
+    $error(
+        "engine %0d: window advance %0d differs from the burst's %0d",
+        EngineId,
+        desc.window.advance,
+        burst_advance(
+            desc
+        )
+    );
+
+  a_switch_dump_mark :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      wb_valid |-> wb.sw_dump == (switched_q[head_q] && want_dump_q[head_q]))
+  else $error("engine %0d: switch dump mark of channel %0d wrong", EngineId, wb.chan);
+
+  a_switch_dump_event :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      evt_valid && owned && evt.kind == EVT_DUMP |-> evt.p.dump.sw == switched_q[owner])
+  else $error("engine %0d: dump switch flag wrong", EngineId);
 
   // Write-back, exactly one per descriptor and after its events
   a_wb_owner :

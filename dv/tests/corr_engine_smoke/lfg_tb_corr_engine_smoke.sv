@@ -737,6 +737,11 @@ module lfg_tb_corr_engine_smoke;
     int gap;
     gap = gaps_enabled ? (($urandom_range(0, 3) == 0) ? $urandom_range(1, 90) : 0) : 0;
     repeat (gap) @(negedge clk);
+    if (!job.desc.window.switched) begin
+      job.desc.window.advance = WinOffW'((64'(job.desc.st.code_frac)
+                                          + 64'(SamplesPerBlock) * 64'(job.desc.words.code_fw))
+                                         >> FracShift);
+    end
     burst.desc_valid = 1'b1;
     burst.desc = job.desc;
     burst.samples = job.samples;

@@ -340,6 +340,14 @@ any window offset from 1 to 159 is flagged (a period is longer than the
 window, so there is at most one). A start at offset 0 is not flagged, since
 the base chip is then chip 0 of its period.
 
+While a commit of the channel is armed, the request also names the new bank,
+the target period and its secondary index. When the window's period start at
+W begins the target period, the window switches: chips from W on come from
+the new bank, two boundary chips serve the taps that reach across W, and the
+response gives the first sample of the burst whose prompt reaches W (the
+switch sample n_d). At a chip-rate change the generator also works out how far
+the base moves. The code generator section gives the fields.
+
 Correlator arithmetic
 ---------------------
 
@@ -351,12 +359,21 @@ A burst processes block b of one channel, samples n = 0 to 511 at ticks
   signed, in cycles per sample times 2^32.
 * Code: the prompt position ``P(n) = 2 * 2^32 + code_frac + n * code_fw``
   relative to the window base, in chips times 2^32 (40 bits). The code word is
-  unsigned, in chips per sample times 2^32, and at most ``0x4400_0000``.
+  unsigned, in chips per sample times 2^32, and at most ``0x4400_0000``. In a
+  burst whose window switches bank with a chip-rate change, samples after the
+  switch sample n_d move at the second code word V2 instead,
+  ``P(n) = P(n_d) + (n - n_d) * V2``.
 
 Taps sit at ``P(n) + k * d * 2^16`` for k = +2, +1, 0, -1, -2 (very early,
 early, prompt, late, very late), where d is the 16-bit spacing in units of
 2^-16 chip (3,277 to 32,768, that is 0.05 to 0.5 chip). A tap at position x uses
 chip ``window[x >> 32]``; in BOC(1,1) mode its value is XORed with bit 31 of x.
+
+In a switched window, a sample from n_d on belongs to the new bank and takes
+the new bank's spacing and BOC flag, and a sample before n_d takes the old
+bank's. An early or very-early tap of an old sample that lands on chip W
+uses the window's ``old_next`` instead of ``window[W]``, and a late or
+very-late tap of a new sample that lands on chip W - 1 uses ``new_prev``.
 
 The wipe index is the top three bits of the carrier phase at sample n. The
 wipe table gives the rotation by the phase at the middle of each eighth of a
@@ -411,7 +428,9 @@ one beyond ``P(511)`` is dumped by the next. Samples
 before it add into the ending period's sums, and the dump sample and those
 after it start the new period from zero. The dump event carries the ten sums,
 the number of the period that ended (the base period), the channel, the bank
-and the partial flag. The partial flag is set in a context by a start or
+and the partial flag. In a switched window the only period start is W, so a
+dump there is the switch dump: it keeps the old bank, sets ``sw`` and carries
+the commit's rate change in ``rate``, and it sums old samples only. The partial flag is set in a context by a start or
 restore and cleared by the next dump, which carries it.
 
 Latch
@@ -420,7 +439,8 @@ Latch
 When the scheduler places an epoch tick at offset L of the block, the latch
 event records the state applied to sample L: carrier cycles and phase, the
 prompt's period number, chip index within the period and code fraction, and
-the carrier and code words. The prompt's chip is ``base.chip + (P(L) >> 32)``
+the carrier and code words. A latch on a new sample of a switched burst
+carries the new bank and the code word V2. The prompt's chip is ``base.chip + (P(L) >> 32)``
 in the base period, or ``(P(L) >> 32) - W`` in the next period when a period
 start at W has been passed. When the dump sample and the latch sample are the
 same, the dump event comes first. The same rule applies when the period
@@ -433,7 +453,11 @@ End of burst
 After the burst the carrier value is advanced by 512 times the carrier word,
 the code fraction is the low 32 bits of ``code_frac + 512 * code_fw``, and the
 base moves by ``(code_frac + 512 * code_fw) >> 32`` chips, which is the number
-the scheduler gave the window generator. The next epoch index increments when
+the scheduler gave the window generator. In a switched burst with a chip-rate
+change whose prompt reaches W, the sum is
+``E = code_frac + n_d * code_fw + (512 - n_d) * V2`` instead, and the base
+moves by the window's ``advance``, ``E >> 32``. The carrier never changes at
+a switch. The next epoch index increments when
 a latch was made. The engine writes this state back.
 
 .. include:: interface/corr_engine.rst

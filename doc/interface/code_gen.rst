@@ -58,12 +58,16 @@ near the RAM end is best written as CODE_LEN, then MEM_BASE, then CODE_CFG. A
 reset length below 8 is refused because the generator makes eight chips a
 cycle and allows one reload per register in each group of eight.
 
-When a channel's bank flips, the unit copies the new active entry into the
-shadow. Until that copy is written (a few cycles, longer if many channels flip
-together), shadow writes of the channel answer PSLVERR, and a shadow read
-returns the old shadow entry. A write that is in progress when its channel
-flips also answers PSLVERR and has no effect. Reads never answer PSLVERR inside
-the part.
+When the reconfiguration unit requests a copy of a channel (``copy_valid``
+of the bank interface, which a start pulses together with its bank flip), the
+unit copies the channel's active entry into the shadow. Until that copy is
+written (a few cycles, longer if many channels are copied together), shadow
+writes of the channel answer PSLVERR, and a shadow read returns the old shadow
+entry. A bank flip alone copies nothing. Shadow writes also answer PSLVERR
+while the channel's ``lock`` bit is set, that is while a commit is pending or
+a guard window is open. A write that is in progress when its channel flips,
+is marked for a copy or is locked also answers PSLVERR and has no effect.
+Reads never answer PSLVERR inside the part.
 
 A core reset returns every register of both banks to its reset value. The code
 RAM keeps its contents.
@@ -131,13 +135,85 @@ window. The chips after a period start carry the next secondary bit, and those
 before it the base period's bit.
 
 Each engine has its own window generator. Its ``req_ready`` is high only while
-it holds no request, so it takes one request at a time. A response comes at
-most 28 cycles after acceptance for an LFSR code and in about half that for a
+it holds no request, so it takes one request at a time. A response to a window
+that does not switch bank comes at most 28 cycles after acceptance for an LFSR code and in about half that for a
 memory code, inside the interface's 32. The configuration entry is read
 from the bank named in the request in the first cycle or two after acceptance.
 An LFSR request spends four cycles finding the register's eight-chip matrix
 and then makes eight chips a cycle for 20 cycles. A memory request reads three
 RAM words (the base chip's word, the one after it and the code's first word).
+
+Bank switch in a window
+^^^^^^^^^^^^^^^^^^^^^^^
+
+While a commit of the channel is armed and not complete, the request carries
+``sw`` with the new bank, the target period p_t and its secondary index. The
+window switches only when ``base.period + 1`` equals ``sw.period`` and a
+period starts inside the window, at offset W. Such a window is made in two
+passes. The first runs the request's bank from the base to offset W, and the
+second runs the new bank from chip 0 of p_t. The response then carries:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Value in a switched window
+   * - ``chips[j]``
+     - For j below W, the old bank's chip as in an ordinary window. From W on,
+       chip j - W of the new bank's code in p_t, with secondary bit
+       ``sw.sec``
+   * - ``wrap``, ``wrap_off``
+     - 1 and W
+   * - ``switched``
+     - 1
+   * - ``old_next``
+     - The old code's chip at W: its chip 0 with secondary index
+       ``(base.sec + 1) mod SEC_LEN_old``
+   * - ``new_prev``
+     - The new code's chip L_new - 1 with secondary index
+       ``(sw.sec - 1) mod SEC_LEN_new``
+   * - ``advance``
+     - The advance used, see below
+   * - ``sw_sample``
+     - The first sample n from 0 to 511 with
+       ``(2 * 2^32 + code_frac + n * code_fw) >> 32 >= W``, or 512 when no
+       sample reaches W
+   * - ``next``
+     - The state at base + ``advance``. It lies in the new bank, in period
+       p_t with chip ``advance - W`` and secondary index ``sw.sec``, once
+       ``advance`` is W or more
+
+In any other window ``switched``, ``old_next`` and ``new_prev`` are 0,
+``sw_sample`` is 512 and ``advance`` is the request's. The switch sample is
+found for every switched window, because the engine picks each sample's bank
+by it. When the chip rate changes (``sw_rate`` is not ``RATE_SAME``) and a
+sample reaches W, the base moves by ``E >> 32`` with
+``E = code_frac + n_d * code_fw + (512 - n_d) * sw_code_fw`` and n_d the
+switch sample. Otherwise it moves by the request's ``advance``.
+
+We find n_d by a binary search over the sample index, two cycles a bit
+because the prompt is 42 bits wide, and form E by shift and add. The new
+code's last chip comes from a third code RAM read for a memory code, and for
+an LFSR code from a loop that reduces L_new - 1 by each register's reset
+length and raises the step matrix to that count by squaring. All of this runs
+beside the two passes, except that a chip-rate change must know the advance
+before the passes start, since the capture of ``next`` depends on it. A
+switched window is therefore answered within 48 cycles, and within 80 with a
+chip-rate change (the code_gen_switch test of ``make test`` measures 35 and
+66). Only the window of a commit's switch pays this, once per commit. The
+acquisition fill's window generator never switches.
+
+Code length query
+^^^^^^^^^^^^^^^^^
+
+The ``query`` port (``lfg_code_query_if.generator``) gives the reconfiguration
+unit the code length and secondary length of one bank of a channel at the
+arming of a commit. The requester holds ``req``, ``chan`` and ``bank`` until
+``ack``. The unit reads the bank entry on the configuration RAM's read port
+at the lowest priority, and ``ack`` pulses two cycles after the read is
+granted, with ``code_len`` and ``sec_len`` valid in that cycle and held until
+the next query. A query therefore never delays a window, and waits at most a
+few cycles behind them.
 
 Seek
 ^^^^
@@ -186,8 +262,9 @@ on, and a request presented in the first cycle after reset is accepted one
 cycle later. A window or seek accepted before a reset gets no response.
 
 The two window generators, the seek path, the fill path's window, the fill
-path and the register window share one read port of the configuration RAM, in
-that order of priority. The window generators, the fill path's window and the
+path, the register window and the code length query share one read port of
+the configuration RAM, in that order of priority. A switched window reads it
+twice, once for each bank. The window generators, the fill path's window and the
 register window share the code RAM port the same way. A fill accepted before a
 reset gets no further beats. A
 register access therefore waits a few cycles at most and always answers

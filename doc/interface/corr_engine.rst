@@ -116,15 +116,18 @@ exactly the sums the first burst wrote back.
      - ``EVT_LATCH``
    * - ``chan``, ``bank``
      - From the descriptor
-     - From the descriptor
+     - From the descriptor, and ``sw.bank`` for a new sample of a switched
+       burst
    * - Payload
      - ``period`` = base period of the descriptor, ``partial`` = the
        descriptor's partial flag, ``sums`` = the ten sums of the ending
        period (index 2 x tap + 0 for I, + 1 for Q, taps very early to very
-       late)
+       late), ``sw`` = 1 when the window is switched, ``rate`` = the
+       descriptor's ``sw_rate`` then and ``RATE_SAME`` otherwise
      - ``epoch`` = the descriptor's next epoch index, carrier cycles and
        phase at sample L, prompt period, chip and fraction at L, carrier and
-       code words of the burst; ``pad`` is zero
+       code words of the burst (``sw_code_fw`` for a new sample of a switched
+       burst); ``pad`` is zero
 
 Write-back
 ~~~~~~~~~~
@@ -140,7 +143,8 @@ engine-owned context at the end of the block.
    * - ``car_cycles``, ``car_phase``
      - ``{cycles, phase} + 512 * car_fw`` (sign-extended, modulo 2^64)
    * - ``code_frac``
-     - Low 32 bits of ``code_frac + 512 * code_fw``
+     - Low 32 bits of ``code_frac + 512 * code_fw``, or of E at a chip-rate
+       change (see `End of burst`_)
    * - ``code``
      - ``window.next``, the code state at the next window base
    * - ``acc``
@@ -151,6 +155,28 @@ engine-owned context at the end of the block.
      - Cleared when the burst dumped, otherwise as given
    * - ``events``
      - Number of events the burst emitted (0 to 2)
+   * - ``sw_dump``
+     - 1 when the burst made the switch dump
+
+Bank switch
+~~~~~~~~~~~
+
+A descriptor whose window is switched brings the new bank's spacing, BOC flag
+and code word (``sw_spacing``, ``sw_boc``, ``sw_code_fw``) besides the old
+ones. The engine takes sample n as new when n is at or after the window's
+``sw_sample``, which the generator found as the first sample whose prompt
+reaches W. Because the prompt only grows, this is the same as
+``P(n) >> 32 >= W``, and it lets every stage know a sample's bank from its
+index alone. The switch changes no timing of the table above.
+
+At a chip-rate change the lanes after the switch sample, and the groups after
+its group, step at V2. The setup stages form j x V2, the lane offsets of the
+switch group (``l * code_fw + (j - l) * V2`` for lanes j after the switch lane
+l) and the step out of that group (``l * code_fw + (8 - l) * V2``), each one
+32-bit add. The first stage then steps the group base by 8 x ``code_fw``, by
+that step or by 8 x V2, and the code fraction after the last group is the
+low word of E, which the write-back takes. We check in simulation that the
+window's ``advance`` is the number of chips the burst moves.
 
 Pipeline
 ~~~~~~~~
@@ -172,19 +198,23 @@ is added one stage after its low word, from the registered carry. The full
        add, the same for the latch lane, tap offsets +2d, +d, -d, -2d,
        end-of-burst carrier and code fraction, base period + 1, next epoch +
        latch, ``code_frac - code_fw`` for ``P(-1)`` and from it whether the
-       burst may dump
+       burst may dump, tap offsets of the new spacing, j x V2, the switch
+       group's lane offsets and the step out of it
    * - 1
-     - Group issue, carrier phase and code fraction step by 8 x word, cycle
-       offset and chip index follow from the carry
+     - Group issue, carrier phase and code fraction step by 8 x word (or the
+       switch step or 8 x V2), cycle offset and chip index follow from the
+       carry
    * - 2
      - Eight sample carrier phases (wipe index is the top three bits) and
        code fractions, latch carrier phase
    * - 3
-     - Sample chip indices, 32 tap fractions, latch cycle offset
+     - Sample chip indices, 32 tap fractions with each sample's bank's
+       offsets, latch cycle offset
    * - 4
-     - Tap chip indices, window chip select, BOC half-chip, period-start
-       compare (for the dump split only when the burst may dump), latch
-       cycle count, chip and period
+     - Tap chip indices, window chip select with the boundary chips, BOC
+       half-chip of each sample's bank, period-start compare (for the dump
+       split only when the burst may dump), latch cycle count, chip and
+       period
    * - 5
      - Wipe, 80 products, split at the dump sample, first adder level
    * - 6
@@ -210,4 +240,9 @@ full engine, that the code word is at most ``0x4400_0000``, exactly one
 write-back per descriptor within 160 cycles and only after all its events,
 events in burst order with the dump and latch counts that the descriptor
 implies and in sample order, ``busy`` high for exactly 64 cycles per burst,
-and at most four idle cycles while a taken descriptor waits.
+and at most four idle cycles while a taken descriptor waits. For the bank
+switch it asserts that a switched window has its period start inside and the
+switch sample worked out from the descriptor, that the window's ``advance``
+equals the chips the burst moves, that a dump carries ``sw`` exactly in a
+switched burst, and that ``sw_dump`` is set exactly when a switched burst
+dumped (so at most one switch dump per burst).

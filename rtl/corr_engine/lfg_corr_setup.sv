@@ -198,6 +198,10 @@ module lfg_corr_setup
   logic [SamplesPerCycle-1:0][MulHiW-1:0] car_hi;
   logic                                   spacing_top;
   logic                                   sw_spacing_top;
+  logic [SamplesPerCycle-1:0][  NcoW-1:0] code_lo_tab;
+  logic [SamplesPerCycle-1:0][MulHiW-1:0] code_hi_tab;
+  logic [SamplesPerCycle-1:0][  NcoW-1:0] rate_lo_tab;
+  logic [SamplesPerCycle-1:0][MulHiW-1:0] rate_hi_tab;
   logic [           NcoW-1:0]             join_rate_lo;
   logic [         MulHiW-1:0]             join_rate_hi;
   logic [        PosIntW-1:0]             prior_int;
@@ -283,31 +287,34 @@ module lfg_corr_setup
     // Chip-rate change. Lanes after the switch lane l of its group sit at
     // l * V + (lane - l) * V2 from the group base, and the next group base
     // is l * V + (8 - l) * V2 further on.
+    word_multiples(s1_code_fw_q, s1_code_x3_q, s1_code_x5_q, s1_code_x7_q, s1_code_carry_q,
+                   code_lo_tab, code_hi_tab);
     word_multiples(s1_rate_fw_q, s1_rate_x3_q, s1_rate_x5_q, s1_rate_x7_q, s1_rate_carry_q,
-                   out_const.rate_lo, out_const.rate_hi);
+                   rate_lo_tab, rate_hi_tab);
+    out_const.rate_lo = rate_lo_tab;
+    out_const.rate_hi = rate_hi_tab;
     for (int lane = 0; lane < SamplesPerCycle; lane++) begin
       if (LaneW'(lane) <= s1_sw_lane_q) begin
-        out_const.mix_lo[lane] = out_const.code_lo[lane];
-        out_const.mix_hi[lane] = out_const.code_hi[lane];
+        out_const.mix_lo[lane] = code_lo_tab[lane];
+        out_const.mix_hi[lane] = code_hi_tab[lane];
         out_const.mix_carry[lane] = 1'b0;
       end else begin
         {out_const.mix_carry[lane], out_const.mix_lo[lane]} =
-            {1'b0, out_const.code_lo[s1_sw_lane_q]}
-            + {1'b0, out_const.rate_lo[LaneW'(lane) - s1_sw_lane_q]};
-        out_const.mix_hi[lane] = out_const.code_hi[s1_sw_lane_q]
-            + out_const.rate_hi[LaneW'(lane) - s1_sw_lane_q];
+            {1'b0, code_lo_tab[s1_sw_lane_q]}
+            + {1'b0, rate_lo_tab[LaneW'(lane) - s1_sw_lane_q]};
+        out_const.mix_hi[lane] = code_hi_tab[s1_sw_lane_q] + rate_hi_tab[LaneW'(lane)-s1_sw_lane_q];
       end
     end
     if (s1_sw_lane_q == '0) begin
       join_rate_lo = s1_rate_fw_q << LaneW;
       join_rate_hi = s1_rate_fw_q[NcoW-1-:MulHiW];
     end else begin
-      join_rate_lo = out_const.rate_lo[LaneW'(0)-s1_sw_lane_q];
-      join_rate_hi = out_const.rate_hi[LaneW'(0)-s1_sw_lane_q];
+      join_rate_lo = rate_lo_tab[LaneW'(0)-s1_sw_lane_q];
+      join_rate_hi = rate_hi_tab[LaneW'(0)-s1_sw_lane_q];
     end
-    {out_const.join_carry, out_const.join_lo} = {1'b0, out_const.code_lo[s1_sw_lane_q]}
+    {out_const.join_carry, out_const.join_lo} = {1'b0, code_lo_tab[s1_sw_lane_q]}
         + {1'b0, join_rate_lo};
-    out_const.join_hi = out_const.code_hi[s1_sw_lane_q] + join_rate_hi;
+    out_const.join_hi = code_hi_tab[s1_sw_lane_q] + join_rate_hi;
 
     // Chip index of P(-1), and a start at or behind it was dumped by the previous burst
     prior_int = PromptStart - PosIntW'(s1_frac_below_q);

@@ -139,6 +139,11 @@ module lfg_top #(
       .tap_words(tap_words)
   );
 
+  // Bank copies follow every flip, and no banked register is locked
+  assign bank.copy_valid = bank.flip_valid;
+  assign bank.copy_chan  = bank.flip_chan;
+  assign bank.lock       = '0;
+
   // Code generator
   lfg_code_query_if code_query ();
   assign code_query.req  = 1'b0;

@@ -144,7 +144,17 @@ module lfg_top #(
       .tap_words(tap_words)
   );
 
+  // Bank copies follow every flip, and no banked register is locked
+  assign bank.copy_valid = bank.flip_valid;
+  assign bank.copy_chan  = bank.flip_chan;
+  assign bank.lock       = '0;
+
   // Code generator
+  lfg_code_query_if code_query ();
+  assign code_query.req  = 1'b0;
+  assign code_query.chan = '0;
+  assign code_query.bank = 1'b0;
+
   lfg_code_gen u_code_gen (
       .clk    (clk),
       .rst_n  (core_rst_n),
@@ -153,7 +163,8 @@ module lfg_top #(
       .seek   (seek),
       .fill   (fill),
       .bank   (bank),
-      .reg_bus(code_reg)
+      .reg_bus(code_reg),
+      .query  (code_query)
   );
 
   // Correlator engines

@@ -1,28 +1,31 @@
 // Loop configuration banks: APB access to the shadow bank and copy-forward
 //
 // Each bank entry is split over two RAMs, one read when an event issues and
-// one read just before the filters. A small sequencer serves the register bus
-// and the copy-forward that follows a bank flip, borrowing a read port only
-// in a cycle the pipeline leaves free. Entries never written since reset read
-// as the reset values, so the RAMs need no clearing.
+// one read just before the filters. A small sequencer serves the register bus,
+// the copy-forward and the integration query of a commit, borrowing a read
+// port only in a cycle the pipeline leaves free. Entries never written since
+// reset read as the reset values, so the RAMs need no clearing.
 module lfg_loop_cfg
   import lfg_pkg::*;
   import lfg_loop_pkg::*;
 (
-    input  logic                              clk,
-    input  logic                              rst_n,
-           lfg_reg_if.unit                    reg_bus,
-           lfg_bank_if.unit                   bank,
-    input  logic            [NumChannels-1:0] chan_active,
-    input  logic                              pipe_a_req,
-    input  logic                              pipe_a_bank,
-    input  logic            [   ChanIdxW-1:0] pipe_a_chan,
-    output cfg_a_t                            cfg_a,
-    output logic                              a_port_busy,
-    input  logic                              pipe_b_req,
-    input  logic                              pipe_b_bank,
-    input  logic            [   ChanIdxW-1:0] pipe_b_chan,
-    output cfg_b_t                            cfg_b
+    input  logic                               clk,
+    input  logic                               rst_n,
+           lfg_reg_if.unit                     reg_bus,
+           lfg_bank_if.unit                    bank,
+    input  logic             [NumChannels-1:0] chan_active,
+    input  logic                               pipe_a_req,
+    input  logic                               pipe_a_bank,
+    input  logic             [   ChanIdxW-1:0] pipe_a_chan,
+    output cfg_a_t                             cfg_a,
+    output logic                               a_port_busy,
+    input  logic                               pipe_b_req,
+    input  logic                               pipe_b_bank,
+    input  logic             [   ChanIdxW-1:0] pipe_b_chan,
+    output cfg_b_t                             cfg_b,
+           lfg_integ_if.loop                   integ,
+    input  logic                               integ_bs_found,
+    input  logic             [            4:0] integ_bs_phase
 );
 
   localparam int unsigned Entries = 2 * NumChannels;
@@ -48,15 +51,28 @@ module lfg_loop_cfg
     REG_BS_THR     = 5'd15
   } reg_idx_e;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     CFG_IDLE,
     CFG_COPY_READ,
     CFG_COPY_WRITE,
     CFG_ACCESS_READ,
     CFG_ACCESS_DONE,
     CFG_ACK_ERROR,
-    CFG_GAP
+    CFG_GAP,
+    CFG_INTEG_ACTIVE,
+    CFG_INTEG_SHADOW,
+    CFG_INTEG_DONE
   } cfg_state_e;
+
+  function automatic logic chan_bit(input logic [NumChannels-1:0] flags,
+                                    input logic [ChanW-1:0] chan);
+    logic result;
+    result = 1'b0;
+    for (int c = 0; c < NumChannels; c++) begin
+      if (chan == ChanW'(c)) result = flags[c];
+    end
+    return result;
+  endfunction
 
   function automatic logic [EntryW-1:0] entry(input logic which, input logic [ChanIdxW-1:0] chan);
     return which ? EntryW'(chan) + EntryW'(NumChannels) : EntryW'(chan);
@@ -142,38 +158,41 @@ module lfg_loop_cfg
   end
 
   // Sequencer
-  cfg_state_e                   state_q;
-  logic       [      ChanW-1:0] chan_q;
-  reg_idx_e                     idx_q;
-  logic                         shadow_q;
-  logic       [NumChannels-1:0] pending_q;
-  logic       [    Entries-1:0] valid_a_q;
-  logic       [    Entries-1:0] valid_b_q;
-  logic                         read_valid_a_q;
-  logic                         read_valid_b_q;
-  logic                         ack_q;
-  logic                         err_q;
-  logic       [       RegW-1:0] rdata_q;
+  cfg_state_e                                    state_q;
+  logic       [      ChanW-1:0]                  chan_q;
+  reg_idx_e                                      idx_q;
+  logic                                          shadow_q;
+  logic       [NumChannels-1:0]                  pending_q;
+  logic       [            1:0][NumChannels-1:0] valid_a_q;
+  logic       [            1:0][NumChannels-1:0] valid_b_q;
+  logic                                          seq_bank;
+  logic                                          copy_bank_q;
+  logic                                          wr_bank;
+  logic                                          read_valid_a_q;
+  logic                                          read_valid_b_q;
+  logic                                          ack_q;
+  logic                                          err_q;
+  logic       [       RegW-1:0]                  rdata_q;
 
-  logic       [NumChannels-1:0] copy_ready;
-  logic       [      ChanW-1:0] copy_chan;
-  logic                         copy_found;
+  logic       [NumChannels-1:0]                  copy_ready;
+  logic       [      ChanW-1:0]                  copy_chan;
+  logic                                          copy_found;
 
-  logic                         a_rd_en;
-  logic       [     EntryW-1:0] a_rd_addr;
-  logic                         a_wr_en;
-  logic       [     EntryW-1:0] a_wr_addr;
-  cfg_a_t                       a_wr_data;
-  cfg_a_t                       a_rd_data;
-  logic                         b_rd_en;
-  logic       [     EntryW-1:0] b_rd_addr;
-  logic                         b_wr_en;
-  logic       [     EntryW-1:0] b_wr_addr;
-  cfg_b_t                       b_wr_data;
-  cfg_b_t                       b_rd_data;
-  logic                         seq_a_read;
-  logic                         seq_b_read;
-  logic       [     EntryW-1:0] seq_addr;
+  logic                                          a_rd_en;
+  logic       [     EntryW-1:0]                  a_rd_addr;
+  logic                                          a_wr_en;
+  logic       [     EntryW-1:0]                  a_wr_addr;
+  cfg_a_t                                        a_wr_data;
+  cfg_a_t                                        a_rd_data;
+  logic                                          b_rd_en;
+  logic       [     EntryW-1:0]                  b_rd_addr;
+  logic                                          b_wr_en;
+  logic       [     EntryW-1:0]                  b_wr_addr;
+  cfg_b_t                                        b_wr_data;
+  cfg_b_t                                        b_rd_data;
+  logic                                          seq_a_read;
+  logic                                          seq_b_read;
+  logic       [     EntryW-1:0]                  seq_addr;
 
   assign copy_ready = pending_q & ~chan_active;
 
@@ -193,12 +212,20 @@ module lfg_loop_cfg
   always_comb begin
     seq_a_read = 1'b0;
     seq_b_read = 1'b0;
-    seq_addr   = entry(shadow_q, ChanIdxW'(chan_q));
+    seq_bank   = shadow_q;
     case (state_q)
       CFG_COPY_READ: begin
         seq_a_read = !pipe_b_req;
         seq_b_read = !pipe_b_req;
-        seq_addr   = entry(bank.active[ChanIdxW'(chan_q)], ChanIdxW'(chan_q));
+        seq_bank   = chan_bit(bank.active, chan_q);
+      end
+      CFG_INTEG_ACTIVE: begin
+        seq_a_read = 1'b1;
+        seq_bank   = chan_bit(bank.active, chan_q);
+      end
+      CFG_INTEG_SHADOW: begin
+        seq_a_read = 1'b1;
+        seq_bank   = !chan_bit(bank.active, chan_q);
       end
       CFG_ACCESS_READ: begin
         seq_a_read = in_a(idx_q);
@@ -206,6 +233,10 @@ module lfg_loop_cfg
       end
       default: ;
     endcase
+    seq_addr = entry(seq_bank, ChanIdxW'(chan_q));
+  end
+
+  always_comb begin
     a_port_busy = seq_a_read;
     a_rd_en = seq_a_read || pipe_a_req;
     a_rd_addr = seq_a_read ? seq_addr : entry(pipe_a_bank, pipe_a_chan);
@@ -217,8 +248,10 @@ module lfg_loop_cfg
   assign cfg_b = read_valid_b_q ? b_rd_data : CfgBReset;
 
   always_ff @(posedge clk) begin
-    if (a_rd_en) read_valid_a_q <= valid_a_q[a_rd_addr];
-    if (b_rd_en) read_valid_b_q <= valid_b_q[b_rd_addr];
+    if (seq_a_read) read_valid_a_q <= chan_bit(valid_a_q[seq_bank], chan_q);
+    else if (pipe_a_req) read_valid_a_q <= chan_bit(valid_a_q[pipe_a_bank], ChanW'(pipe_a_chan));
+    if (seq_b_read) read_valid_b_q <= chan_bit(valid_b_q[seq_bank], chan_q);
+    else if (pipe_b_req) read_valid_b_q <= chan_bit(valid_b_q[pipe_b_bank], ChanW'(pipe_b_chan));
   end
 
   // Access result
@@ -236,8 +269,10 @@ module lfg_loop_cfg
     end
     current_word = read_reg(idx_q, cfg_a, cfg_b);
     merged_word = (current_word & ~strobe_mask) | (reg_bus.wdata & strobe_mask);
-    write_blocked = pending_q[ChanIdxW'(chan_q)] || (bank.flip_valid && (bank.flip_chan == chan_q))
-        || (bank.active[ChanIdxW'(chan_q)] == shadow_q);
+    write_blocked = chan_bit(pending_q, chan_q) || chan_bit(bank.lock, chan_q) ||
+        (bank.copy_valid && (bank.copy_chan == chan_q)) ||
+        (bank.flip_valid && (bank.flip_chan == chan_q)) ||
+        (chan_bit(bank.active, chan_q) == shadow_q);
     write_ok = reg_bus.write && !write_blocked && legal(idx_q, merged_word);
 
     new_a = cfg_a;
@@ -282,21 +317,21 @@ module lfg_loop_cfg
 
     a_wr_en   = 1'b0;
     b_wr_en   = 1'b0;
-    a_wr_addr = entry(shadow_q, ChanIdxW'(chan_q));
-    b_wr_addr = entry(shadow_q, ChanIdxW'(chan_q));
+    wr_bank   = shadow_q;
     a_wr_data = new_a;
     b_wr_data = new_b;
     if (state_q == CFG_COPY_WRITE) begin
       a_wr_en   = 1'b1;
       b_wr_en   = 1'b1;
-      a_wr_addr = entry(!bank.active[ChanIdxW'(chan_q)], ChanIdxW'(chan_q));
-      b_wr_addr = a_wr_addr;
+      wr_bank   = copy_bank_q;
       a_wr_data = a_rd_data;
       b_wr_data = b_rd_data;
     end else if (state_q == CFG_ACCESS_DONE && write_ok) begin
       a_wr_en = in_a(idx_q);
       b_wr_en = !in_a(idx_q);
     end
+    a_wr_addr = entry(wr_bank, ChanIdxW'(chan_q));
+    b_wr_addr = a_wr_addr;
   end
 
   always_ff @(posedge clk) begin
@@ -306,6 +341,7 @@ module lfg_loop_cfg
       idx_q <= REG_LOOP_CFG;
       shadow_q <= 1'b0;
       pending_q <= '0;
+      copy_bank_q <= 1'b0;
       valid_a_q <= '0;
       valid_b_q <= '0;
       ack_q <= 1'b0;
@@ -320,19 +356,23 @@ module lfg_loop_cfg
           if (copy_found) begin
             chan_q  <= copy_chan;
             state_q <= CFG_COPY_READ;
+          end else if (integ.req) begin
+            chan_q  <= integ.chan;
+            state_q <= (32'(integ.chan) < NumChannels) ? CFG_INTEG_ACTIVE : CFG_INTEG_DONE;
           end else if (reg_bus.req) begin
             chan_q <= req_chan;
             idx_q <= req_idx;
-            shadow_q <= !bank.active[ChanIdxW'(req_chan)];
+            shadow_q <= !chan_bit(bank.active, req_chan);
             state_q <= req_bad ? CFG_ACK_ERROR : CFG_ACCESS_READ;
           end
         end
         CFG_COPY_READ: begin
+          copy_bank_q <= !chan_bit(bank.active, chan_q);
           if (seq_a_read) state_q <= CFG_COPY_WRITE;
         end
         CFG_COPY_WRITE: begin
-          valid_a_q[a_wr_addr] <= read_valid_a_q;
-          valid_b_q[b_wr_addr] <= read_valid_b_q;
+          valid_a_q[wr_bank][ChanIdxW'(chan_q)] <= read_valid_a_q;
+          valid_b_q[wr_bank][ChanIdxW'(chan_q)] <= read_valid_b_q;
           state_q <= CFG_IDLE;
         end
         CFG_ACCESS_READ: begin
@@ -342,10 +382,13 @@ module lfg_loop_cfg
           ack_q   <= 1'b1;
           err_q   <= reg_bus.write && !write_ok;
           rdata_q <= reg_bus.write ? '0 : current_word;
-          if (a_wr_en) valid_a_q[a_wr_addr] <= 1'b1;
-          if (b_wr_en) valid_b_q[b_wr_addr] <= 1'b1;
+          if (a_wr_en) valid_a_q[wr_bank][ChanIdxW'(chan_q)] <= 1'b1;
+          if (b_wr_en) valid_b_q[wr_bank][ChanIdxW'(chan_q)] <= 1'b1;
           state_q <= CFG_GAP;
         end
+        CFG_INTEG_ACTIVE: state_q <= CFG_INTEG_SHADOW;
+        CFG_INTEG_SHADOW: state_q <= CFG_INTEG_DONE;
+        CFG_INTEG_DONE: state_q <= CFG_GAP;
         CFG_ACK_ERROR: begin
           ack_q   <= 1'b1;
           err_q   <= 1'b1;
@@ -354,13 +397,50 @@ module lfg_loop_cfg
         default: state_q <= CFG_IDLE;
       endcase
 
-      // Flips set a copy; the copy write clears it
+      // A copy request sets a copy; the copy write clears it
       if (state_q == CFG_COPY_WRITE) begin
         pending_q[ChanIdxW'(chan_q)] <= 1'b0;
       end
-      if (bank.flip_valid && (32'(bank.flip_chan) < NumChannels)) begin
-        pending_q[ChanIdxW'(bank.flip_chan)] <= 1'b1;
+      if (bank.copy_valid && (32'(bank.copy_chan) < NumChannels)) begin
+        pending_q[ChanIdxW'(bank.copy_chan)] <= 1'b1;
       end
+    end
+  end
+
+  // Integration query: the active entry is read first and held
+  bit_src_e                integ_src_q;
+  logic     [LenCodeW-1:0] integ_len_q;
+  logic     [        31:0] integ_start_q;
+  logic                    integ_found;
+  logic                    active_sync;
+  logic                    shadow_sync;
+
+  always_ff @(posedge clk) begin
+    if (state_q == CFG_INTEG_SHADOW) begin
+      integ_src_q   <= cfg_a.loop.bit_src;
+      integ_len_q   <= cfg_a.loop.int_len;
+      integ_start_q <= cfg_a.bit_start;
+    end
+  end
+
+  assign integ_found = integ_bs_found && (32'(chan_q) < NumChannels);
+  assign active_sync = (integ_src_q == BIT_SYNC) && !integ_found;
+  assign shadow_sync = (cfg_a.loop.bit_src == BIT_SYNC) && !integ_found;
+
+  always_comb begin
+    integ.ack = (state_q == CFG_INTEG_DONE);
+    integ.bit_start = '0;
+    integ.len_old = active_sync ? IntegLenW'(1) : IntegLenW'(len_periods(integ_len_q));
+    integ.len_new = shadow_sync ? IntegLenW'(1) : IntegLenW'(len_periods(cfg_a.loop.int_len));
+    case (integ_src_q)
+      BIT_SOFTWARE: integ.bit_start = integ_start_q;
+      BIT_SYNC: integ.bit_start = integ_found ? PeriodW'(integ_bs_phase) : '0;
+      default: ;
+    endcase
+    if (32'(chan_q) >= NumChannels) begin
+      integ.bit_start = '0;
+      integ.len_old   = IntegLenW'(1);
+      integ.len_new   = IntegLenW'(1);
     end
   end
 

@@ -25,3 +25,10 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/if/*.sv"
 // from earlier ones; Verilator cannot order the fields separately, but there
 // is no combinational loop (the synthesis elaboration finds none)
 lint_off -rule UNOPTFLAT -file "*rtl/corr_engine/lfg_corr_engine.sv" -match "*setup_const*"
+
+// The measurement unit's loop image port has the name of the signal it
+// carries, as the top level connects it by that name
+lint_off -rule VARHIDDEN -file "*rtl/if/lfg_loop_image_if.sv" -match "*image*"
+
+// The scheduler does not drive the channel status of a context read yet
+lint_off -rule UNDRIVEN -file "*rtl/if/lfg_ctx_if.sv" -match "*rd_status*"

@@ -1,11 +1,10 @@
-// Measurement unit: epoch grid, epoch slots and the start and restore sequencer
+// Measurement unit: epoch grid, epoch slots and the snapshot and restore sequencer
 //
 // The grid fixes each epoch tick one period ahead and tells the scheduler
 // through the epoch table. Latch records gather in the epoch slots, and
 // every complete epoch goes to the observable ring as one unit. The
-// sequencer places a started or restored channel on its stamped block with
-// propagated phases. Snapshot records are not built yet, so the snapshot
-// ring port never offers a unit.
+// sequencer serves starts, restores, handovers, snapshots and rollbacks from
+// its queue, keeps the eight guard slots and writes snapshot records.
 module lfg_meas
   import lfg_pkg::*;
   import lfg_meas_pkg::*;
@@ -19,6 +18,9 @@ module lfg_meas
     lfg_ctx_if.seq         ctx,
     lfg_seek_if.seq        seek,
     lfg_loop_init_if.seq   init,
+    lfg_loop_image_if.seq  image,
+    lfg_rcfg_seq_if.seq    rcfg,
+    lfg_handover_if.seq    handover,
     lfg_bank_if.unit       bank,
     lfg_rec_if.producer    obs_rec,
     lfg_rec_if.producer    snap_rec,
@@ -36,42 +38,55 @@ module lfg_meas
   localparam int unsigned RamDepth = EpochSlots * NumChannels;
   localparam int unsigned RamAddrW = $clog2(RamDepth);
 
-  logic                         enable;
-  logic        [PeriodIntW-1:0] period_int;
-  logic        [     FracW-1:0] period_frac;
-  logic        [     TickW-1:0] first_tick;
-  logic                         enable_clear;
-  logic                         arm_refused;
-  logic                         lost_stop;
-  logic                         step_pend;
-  logic        [     StepW-1:0] step_ticks;
-  logic                         step_taken;
-  logic                         reach;
-  logic        [    EpochW-1:0] reach_index;
-  logic        [     TickW-1:0] reach_tick;
-  logic                         pend_valid;
-  logic        [    EpochW-1:0] pend_index;
-  logic        [     TickW-1:0] pend_tick;
-  logic        [    EpochW-1:0] next_index;
-  logic        [SlotCountW-1:0] slots_used;
-  logic        [          31:0] published;
-  logic        [          31:0] dropped;
-  logic                         publish_pulse;
-  logic                         drop_pulse;
-  logic                         cmd_valid;
-  logic        [     ChanW-1:0] cmd_chan;
-  logic                         cmd_restore;
-  image_t                       image;
-  logic                         seq_busy;
-  seq_result_t                  seq_result;
-  logic                         seq_done;
-  logic                         seq_fail;
-  logic                         ram_req;
-  logic                         ram_we;
-  logic        [  RamAddrW-1:0] ram_addr;
-  logic        [   RecordW-1:0] ram_wdata;
-  logic        [   RecordW-1:0] ram_rdata;
-  logic                         ram_ready;
+  logic                                enable;
+  logic            [   PeriodIntW-1:0] period_int;
+  logic            [        FracW-1:0] period_frac;
+  logic            [        TickW-1:0] first_tick;
+  logic                                enable_clear;
+  logic                                arm_refused;
+  logic                                lost_stop;
+  logic                                step_pend;
+  logic            [        StepW-1:0] step_ticks;
+  logic                                step_taken;
+  logic                                reach;
+  logic            [       EpochW-1:0] reach_index;
+  logic            [        TickW-1:0] reach_tick;
+  logic                                pend_valid;
+  logic            [       EpochW-1:0] pend_index;
+  logic            [        TickW-1:0] pend_tick;
+  logic            [       EpochW-1:0] next_index;
+  logic            [   SlotCountW-1:0] slots_used;
+  logic            [             31:0] published;
+  logic            [             31:0] dropped;
+  logic                                publish_pulse;
+  logic                                drop_pulse;
+  logic                                cmd_valid;
+  logic            [        ChanW-1:0] cmd_chan;
+  logic                                cmd_restore;
+  image_t                              slot_image;
+  logic                                cmd_busy;
+  logic                                cmd_finish;
+  logic                                head_valid;
+  seq_req_t                            head;
+  logic                                take;
+  handover_image_t                     ho_image_in;
+  handover_image_t                     ho_image;
+  logic                                ho_done;
+  logic                                guard_req;
+  logic                                guard_we;
+  logic            [GuardRamAddrW-1:0] guard_addr;
+  logic            [     AxiDataW-1:0] guard_wdata;
+  logic            [     AxiDataW-1:0] guard_rdata;
+  logic                                guard_ready;
+  seq_result_t                         seq_result;
+  logic                                seq_done;
+  logic                                seq_fail;
+  logic                                ram_req;
+  logic                                ram_we;
+  logic            [     RamAddrW-1:0] ram_addr;
+  logic            [      RecordW-1:0] ram_wdata;
+  logic            [      RecordW-1:0] ram_rdata;
+  logic                                ram_ready;
 
   lfg_meas_regs u_regs (
       .clk         (clk),
@@ -96,8 +111,8 @@ module lfg_meas
       .cmd_valid   (cmd_valid),
       .cmd_chan    (cmd_chan),
       .cmd_restore (cmd_restore),
-      .image       (image),
-      .seq_busy    (seq_busy),
+      .image       (slot_image),
+      .seq_busy    (cmd_busy),
       .seq_result  (seq_result)
   );
 
@@ -181,26 +196,105 @@ module lfg_meas
       .ready(ram_ready)
   );
 
+  assign ho_image_in = '{
+          src_tick: handover.src_tick,
+          chip: handover.chip,
+          code_frac: handover.code_frac,
+          period: handover.period,
+          words: handover.words
+      };
+
+  lfg_meas_queue u_queue (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .cmd_valid   (cmd_valid),
+      .cmd_chan    (cmd_chan),
+      .cmd_restore (cmd_restore),
+      .rcfg_req    (rcfg.req),
+      .rcfg_kind   (rcfg.kind),
+      .rcfg_chan   (rcfg.chan),
+      .rcfg_slot   (rcfg.slot),
+      .rcfg_to_ring(rcfg.to_ring),
+      .rcfg_block  (rcfg.block),
+      .rcfg_bank   (rcfg.bank),
+      .rcfg_ack    (rcfg.ack),
+      .cancel      (rcfg.cancel),
+      .cancel_chan (rcfg.cancel_chan),
+      .ho_req      (handover.req),
+      .ho_chan     (handover.chan),
+      .ho_image_in (ho_image_in),
+      .ho_ack      (handover.ack),
+      .ho_image    (ho_image),
+      .ho_finish   (ho_done),
+      .head_valid  (head_valid),
+      .head        (head),
+      .take        (take),
+      .cmd_finish  (cmd_finish),
+      .cmd_busy    (cmd_busy)
+  );
+
   lfg_meas_seq u_seq (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .cmd_valid  (cmd_valid),
-      .cmd_chan   (cmd_chan),
-      .cmd_restore(cmd_restore),
-      .image      (image),
-      .pend_valid (pend_valid),
-      .pend_index (pend_index),
-      .pend_tick  (pend_tick),
-      .next_index (next_index),
-      .time_lost  (status.time_lost),
-      .bank_active(bank.active),
-      .ctx        (ctx),
-      .seek       (seek),
-      .init       (init),
-      .busy       (seq_busy),
-      .result     (seq_result),
-      .done_pulse (seq_done),
-      .fail_pulse (seq_fail)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .head_valid    (head_valid),
+      .head          (head),
+      .take          (take),
+      .slot_image    (slot_image),
+      .ho_image      (ho_image),
+      .pend_valid    (pend_valid),
+      .pend_index    (pend_index),
+      .pend_tick     (pend_tick),
+      .next_index    (next_index),
+      .time_lost     (status.time_lost),
+      .bank_active   (bank.active),
+      .ctx           (ctx),
+      .seek          (seek),
+      .init          (init),
+      .loop_image    (image),
+      .ram_req       (guard_req),
+      .ram_we        (guard_we),
+      .ram_addr      (guard_addr),
+      .ram_wdata     (guard_wdata),
+      .ram_rdata     (guard_rdata),
+      .ram_ready     (guard_ready),
+      .unit_valid    (snap_rec.unit_valid),
+      .unit_beats    (snap_rec.unit_beats),
+      .unit_ready    (snap_rec.unit_ready),
+      .unit_accept   (snap_rec.unit_accept),
+      .beat_valid    (snap_rec.beat_valid),
+      .beat_ready    (snap_rec.beat_ready),
+      .beat_data     (snap_rec.beat_data),
+      .beat_last     (snap_rec.beat_last),
+      .result        (seq_result),
+      .done_pulse    (seq_done),
+      .fail_pulse    (seq_fail),
+      .cmd_finish    (cmd_finish),
+      .ho_done       (ho_done),
+      .ho_err        (handover.err),
+      .ho_cause      (handover.cause),
+      .rcfg_done     (rcfg.done),
+      .rcfg_done_kind(rcfg.done_kind),
+      .rcfg_done_chan(rcfg.done_chan),
+      .rcfg_done_err (rcfg.done_err)
+  );
+
+  assign handover.done = ho_done;
+
+  // Guard slots, one image of eight beats each
+  lfg_ram_sp #(
+      .DEPTH     (GuardRamDepth),
+      .WIDTH     (AxiDataW),
+      .WRITE_MASK(1'b0)
+  ) u_guard_ram (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .req  (guard_req),
+      .we   (guard_we),
+      .addr (guard_addr),
+      .wdata(guard_wdata),
+      .wmask('1),
+      .rdata(guard_rdata),
+      .ready(guard_ready)
   );
 
   // Class status bits
@@ -212,12 +306,5 @@ module lfg_meas
     snap_irq_set[3]  = seq_done;
     snap_irq_set[4]  = seq_fail;
   end
-
-  // No snapshot records in this build
-  assign snap_rec.unit_valid = 1'b0;
-  assign snap_rec.unit_beats = '0;
-  assign snap_rec.beat_valid = 1'b0;
-  assign snap_rec.beat_data  = '0;
-  assign snap_rec.beat_last  = 1'b0;
 
 endmodule

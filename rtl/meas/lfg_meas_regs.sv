@@ -106,6 +106,7 @@ module lfg_meas_regs
   assign slot_index = ImageIdxW'(offset[OffsetW-1:2]);
   assign slot_word  = (page == SlotPage) && (offset[OffsetW-1:2] < (OffsetW - 2)'(ImageWords));
 
+
   always_comb begin
     for (int index = 0; index < RegW / ByteW; index++) begin
       strobe_bits[index*ByteW+:ByteW] = {ByteW{reg_bus.wstrb[index]}};
@@ -118,6 +119,7 @@ module lfg_meas_regs
       ImageIdxW'(ImgTsrcHi): image_mask = RegW'({TickHighW{1'b1}});
       ImageIdxW'(ImgChip):   image_mask = RegW'({ChipW{1'b1}});
       ImageIdxW'(ImgSec):    image_mask = RegW'({SecIdxW{1'b1}});
+      ImageIdxW'(ImgFlags):  image_mask = RegW'(1);
       default:               image_mask = '1;
     endcase
   end

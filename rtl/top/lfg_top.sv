@@ -79,6 +79,8 @@ module lfg_top #(
   lfg_fill_if fill ();
   lfg_handover_if handover ();
   lfg_loop_init_if loop_init ();
+  lfg_loop_image_if loop_image ();
+  lfg_rcfg_seq_if rcfg_seq ();
   lfg_bank_if bank ();
   lfg_rec_if rec_obs ();
   lfg_rec_if rec_snap ();
@@ -115,7 +117,6 @@ module lfg_top #(
   logic                              tap_valid;
   logic [   NumBands-1:0][WordW-1:0] tap_words;
   logic [           31:0]            acq_irq_set;
-  logic                              handover_done_q;
 
   // Sample input and rings
   lfg_sample_in #(
@@ -216,6 +217,9 @@ module lfg_top #(
       .ctx            (ctx),
       .seek           (seek),
       .init           (loop_init),
+      .image          (loop_image),
+      .rcfg           (rcfg_seq),
+      .handover       (handover),
       .bank           (bank),
       .obs_rec        (rec_obs),
       .snap_rec       (rec_snap),
@@ -258,22 +262,19 @@ module lfg_top #(
       .irq_set  (acq_irq_set)
   );
 
-  // The sequencer takes no handover in this build, so every request is
-  // acknowledged and then fails with the refusal cause.
-  localparam logic [2:0] HandoverRefused = 3'd1;
-
-  always_ff @(posedge clk) begin
-    if (!core_rst_n) begin
-      handover_done_q <= 1'b0;
-    end else begin
-      handover_done_q <= handover.req;
-    end
-  end
-
-  assign handover.ack   = handover.req;
-  assign handover.done  = handover_done_q;
-  assign handover.err   = handover_done_q;
-  assign handover.cause = handover_done_q ? HandoverRefused : '0;
+  // No reconfiguration unit in this build, and the loop processor gives no
+  // state image, so snapshot records carry a zero loop image
+  assign rcfg_seq.req         = 1'b0;
+  assign rcfg_seq.kind        = RSEQ_GUARD_SNAP;
+  assign rcfg_seq.chan        = '0;
+  assign rcfg_seq.slot        = '0;
+  assign rcfg_seq.to_ring     = 1'b0;
+  assign rcfg_seq.block       = '0;
+  assign rcfg_seq.bank        = 1'b0;
+  assign rcfg_seq.cancel      = 1'b0;
+  assign rcfg_seq.cancel_chan = '0;
+  assign loop_image.valid     = loop_image.req;
+  assign loop_image.image     = '0;
 
   // DMA
   lfg_dma u_dma (

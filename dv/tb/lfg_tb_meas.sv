@@ -13,6 +13,7 @@ module lfg_tb_meas;
   localparam int unsigned SlotPage = 32'h800;
   localparam int unsigned Period1k = 40_920;
   localparam int unsigned TicksPerMs = 40_920;
+  localparam int unsigned AdvanceBits = 40;
 
   logic clk;
   logic rst_n;
@@ -26,6 +27,9 @@ module lfg_tb_meas;
   lfg_bank_if bank ();
   lfg_rec_if obs_rec ();
   lfg_rec_if snap_rec ();
+  lfg_loop_image_if loop_image ();
+  lfg_rcfg_seq_if rcfg ();
+  lfg_handover_if handover ();
   lfg_reg_if reg_bus ();
   logic [31:0] epoch_irq_set;
   logic [31:0] snap_irq_set;
@@ -39,6 +43,9 @@ module lfg_tb_meas;
       .ctx            (ctx),
       .seek           (seek),
       .init           (init),
+      .image          (loop_image),
+      .rcfg           (rcfg),
+      .handover       (handover),
       .bank           (bank),
       .obs_rec        (obs_rec),
       .snap_rec       (snap_rec),
@@ -331,22 +338,54 @@ module lfg_tb_meas;
     halt_queue.push_back(chan);
   endtask
 
-  // Context, seek and loop init models
-  logic        [ BlockW-1:0] stamp_block_q;
-  eng_state_t                written_state;
-  loop_words_t               written_words;
-  logic                      written_start;
-  int unsigned               writes;
-  int unsigned               releases;
-  logic                      stamp_refuse;
-  code_state_t               seek_answer;
-  logic        [       39:0] seek_advance;
-  logic        [  ChipW-1:0] seek_chip;
-  logic        [SecIdxW-1:0] seek_sec;
-  logic        [PeriodW-1:0] seek_period;
-  logic                      seek_bank;
-  loop_words_t               init_words;
-  int unsigned               inits;
+  // Context, seek, loop and request models
+  localparam int unsigned ModelCodeLen = 10_230;
+  localparam int unsigned ModelSecLen = 100;
+
+  typedef struct {
+    logic [AdvanceBits-1:0] advance;
+    logic [ChipW-1:0]       chip;
+    logic [SecIdxW-1:0]     sec;
+    logic [PeriodW-1:0]     period;
+    logic                   bank;
+    code_state_t            answer;
+  } seek_log_t;
+
+  typedef struct {
+    rseq_kind_e  kind;
+    int unsigned chan;
+    logic        err;
+  } done_log_t;
+
+  logic            [     BlockW-1:0] stamp_block_q;
+  eng_state_t                        written_state;
+  loop_words_t                       written_words;
+  logic                              written_start;
+  int unsigned                       writes;
+  int unsigned                       releases;
+  longint unsigned                   release_cycle;
+  logic                              stamp_refuse;
+  code_state_t                       seek_answer;
+  logic            [AdvanceBits-1:0] seek_advance;
+  logic            [      ChipW-1:0] seek_chip;
+  logic            [    SecIdxW-1:0] seek_sec;
+  logic            [    PeriodW-1:0] seek_period;
+  logic                              seek_bank;
+  seek_log_t                         seek_log      [          $];
+  loop_words_t                       init_words;
+  logic                              init_full;
+  loop_image_t                       init_image;
+  int unsigned                       inits;
+  eng_state_t                        ctx_state     [NumChannels];
+  loop_words_t                       ctx_words     [NumChannels];
+  chan_status_t                      ctx_status    [NumChannels];
+  loop_image_t                       loop_img      [NumChannels];
+  logic                              read_hold;
+  int unsigned                       read_log      [          $];
+  done_log_t                         done_log      [          $];
+  int unsigned                       ho_dones;
+  logic                              ho_err_seen;
+  logic            [            2:0] ho_cause_seen;
 
   initial begin
     ctx.stamp_ack = 1'b0;
@@ -355,50 +394,105 @@ module lfg_tb_meas;
     ctx.rd_valid = 1'b0;
     ctx.rd_state = '0;
     ctx.rd_words = '0;
+    ctx.rd_status = '0;
     ctx.wr_ack = 1'b0;
     seek.req_ready = 1'b0;
     seek.rsp_valid = 1'b0;
     seek.rsp_err = 1'b0;
     seek.rsp_base = '0;
     init.ack = 1'b0;
+    loop_image.valid = 1'b0;
+    loop_image.image = '0;
+    rcfg.req = 1'b0;
+    rcfg.cancel = 1'b0;
+    rcfg.cancel_chan = '0;
+    handover.req = 1'b0;
   end
 
   always @(posedge clk) begin
-    ctx.stamp_ack <= 1'b0;
-    ctx.rd_valid  <= 1'b0;
-    ctx.wr_ack    <= 1'b0;
-    init.ack      <= 1'b0;
+    ctx.stamp_ack    <= 1'b0;
+    ctx.rd_valid     <= 1'b0;
+    ctx.wr_ack       <= 1'b0;
+    init.ack         <= 1'b0;
+    loop_image.valid <= 1'b0;
     if (rst_n && ctx.stamp_req && !ctx.stamp_ack && $urandom_range(3, 0) == 0) begin
       ctx.stamp_ack <= 1'b1;
       ctx.stamp_err <= stamp_refuse || (ctx.stamp_kind == STAMP_START && tracking[ctx.stamp_chan]);
       ctx.stamp_block <= BlockW'(wr_tick >> SampleInBlockW) + 1'b1;
       stamp_block_q <= BlockW'(wr_tick >> SampleInBlockW) + 1'b1;
     end
-    if (rst_n && ctx.rd_req && !ctx.rd_valid && $urandom_range(7, 0) == 0) begin
+    if (rst_n && ctx.rd_req && !ctx.rd_valid && !read_hold && $urandom_range(7, 0) == 0) begin
       ctx.rd_valid            <= 1'b1;
-      ctx.rd_state            <= '0;
+      ctx.rd_state            <= ctx_state[ctx.rd_chan];
       ctx.rd_state.next_epoch <= chan_next[ctx.rd_chan];
+      ctx.rd_words            <= ctx_words[ctx.rd_chan];
+      ctx.rd_status           <= ctx_status[ctx.rd_chan];
+      read_log.push_back(ctx.rd_chan);
     end
     if (rst_n && ctx.wr_req && !ctx.wr_ack && $urandom_range(3, 0) == 0) begin
       ctx.wr_ack <= 1'b1;
       written_state = ctx.wr_state;
       written_words = ctx.wr_words;
       written_start = ctx.wr_start;
+      ctx_state[ctx.wr_chan] = ctx.wr_state;
+      ctx_words[ctx.wr_chan] = ctx.wr_words;
       writes++;
       if (ctx.wr_start && !stamp_refuse) begin
-        tracking[ctx.wr_chan]     = 1'b1;
-        first_sample[ctx.wr_chan] = {stamp_block_q, 9'h0};
-        chan_next[ctx.wr_chan]    = ctx.wr_state.next_epoch;
-        due_cycle[ctx.wr_chan]    = -1;
+        tracking[ctx.wr_chan]         = 1'b1;
+        first_sample[ctx.wr_chan]     = {stamp_block_q, 9'h0};
+        chan_next[ctx.wr_chan]        = ctx.wr_state.next_epoch;
+        due_cycle[ctx.wr_chan]        = -1;
+        ctx_status[ctx.wr_chan].state = 2'd1;
+        ctx_status[ctx.wr_chan].bank  = !ctx_status[ctx.wr_chan].bank;
       end
     end
-    if (rst_n && ctx.release_req) releases++;
+    if (rst_n && ctx.release_req) begin
+      releases++;
+      release_cycle = cycle;
+    end
     if (rst_n && init.req && !init.ack && $urandom_range(5, 0) == 0) begin
       init.ack <= 1'b1;
       init_words = init.words;
+      init_full  = init.full;
+      init_image = init.image;
       inits++;
     end
+    if (rst_n && loop_image.req && !loop_image.valid && $urandom_range(4, 0) == 0) begin
+      loop_image.valid <= 1'b1;
+      loop_image.image <= loop_img[loop_image.chan];
+    end
+    if (rst_n && rcfg.done) begin
+      done_log.push_back('{rcfg.done_kind, int'(rcfg.done_chan), rcfg.done_err});
+    end
+    if (rst_n && handover.done) begin
+      ho_dones++;
+      ho_err_seen   = handover.err;
+      ho_cause_seen = handover.cause;
+    end
   end
+
+  // The code generator's seek: the base two chips behind the prompt that
+  // moves the given advance on, with one code and secondary length for all
+  function automatic code_state_t model_seek(
+      input logic [ChipW-1:0] chip, input logic [SecIdxW-1:0] sec, input logic [PeriodW-1:0] period,
+      input logic [AdvanceBits-1:0] advance);
+    longint unsigned total, periods, prompt;
+    code_state_t base;
+    total   = longint'(chip) + longint'(advance);
+    periods = total / ModelCodeLen;
+    prompt  = total % ModelCodeLen;
+    base    = {$urandom, $urandom, $urandom, $urandom};
+    if (prompt >= 2) begin
+      base.chip   = ChipW'(prompt - 2);
+      base.period = period + PeriodW'(periods);
+      base.sec    = SecIdxW'((longint'(sec) + periods) % ModelSecLen);
+    end else begin
+      base.chip   = ChipW'(prompt + ModelCodeLen - 2);
+      base.period = period + PeriodW'(periods) - 1;
+      base.sec    = SecIdxW'((longint'(sec) + periods + ModelSecLen - 1) % ModelSecLen);
+    end
+    return base;
+  endfunction
 
   // One seek at a time, answered after up to 300 cycles
   initial begin
@@ -417,13 +511,63 @@ module lfg_tb_meas;
       seek_sec     = seek.sec;
       seek_period  = seek.period;
       seek_bank    = seek.bank;
-      seek_answer  = {$urandom, $urandom, $urandom, $urandom};
+      seek_answer  = model_seek(seek.chip, seek.sec, seek.period, seek.advance);
+      seek_log.push_back('{seek.advance, seek.chip, seek.sec, seek.period, seek.bank, seek_answer});
       repeat ($urandom_range(300, 1)) @(posedge clk);
       seek.rsp_valid <= 1'b1;
       seek.rsp_base  <= seek_answer;
       seek.rsp_err   <= 1'b0;
       @(posedge clk);
       seek.rsp_valid <= 1'b0;
+    end
+  end
+
+  // Snapshot ring: the answer comes five cycles after the offer, and every
+  // beat is taken as it comes
+  logic                    snap_refuse;
+  int unsigned             snap_drops;
+  int unsigned             snap_offer_age;
+  longint unsigned         snap_offer_cycle;
+  logic            [127:0] snap_beats_q     [$];
+  logic            [127:0] snap_records     [$] [$];
+  logic                    snap_in_unit;
+
+  assign snap_rec.beat_ready = 1'b1;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      snap_rec.unit_ready  <= 1'b0;
+      snap_rec.unit_accept <= 1'b0;
+      snap_offer_age = 0;
+      snap_in_unit   = 1'b0;
+      snap_beats_q.delete();
+    end else begin
+      snap_rec.unit_ready  <= 1'b0;
+      snap_rec.unit_accept <= 1'b0;
+      if (snap_rec.unit_valid && !snap_rec.unit_ready) begin
+        if (snap_offer_age == 0) snap_offer_cycle = cycle;
+        if (snap_rec.unit_beats != 10'd9)
+          fail($sformatf("snapshot unit of %0d beats", snap_rec.unit_beats));
+        if (snap_in_unit) fail("snapshot offer inside a unit");
+        snap_offer_age++;
+        if (snap_offer_age == 5) begin
+          snap_rec.unit_ready  <= 1'b1;
+          snap_rec.unit_accept <= !snap_refuse;
+          if (snap_refuse) snap_drops++;
+          else snap_in_unit = 1'b1;
+          snap_offer_age = 0;
+        end
+      end
+      if (snap_rec.beat_valid) begin
+        if (!snap_in_unit) fail("snapshot beat outside an accepted unit");
+        snap_beats_q.push_back(snap_rec.beat_data);
+        if (snap_rec.beat_last != (snap_beats_q.size() == 9)) fail("snapshot beat_last misplaced");
+        if (snap_rec.beat_last) begin
+          snap_records.push_back(snap_beats_q);
+          snap_beats_q.delete();
+          snap_in_unit = 1'b0;
+        end
+      end
     end
   end
 
@@ -941,6 +1085,465 @@ module lfg_tb_meas;
     drain_and_count();
   endtask
 
+  // Requests from the reconfiguration and acquisition models
+  task automatic rcfg_send(input rseq_kind_e kind, input int unsigned chan, input int unsigned slot,
+                           input logic to_ring, input logic [BlockW-1:0] block, input logic bank);
+    rcfg.req     <= 1'b1;
+    rcfg.kind    <= kind;
+    rcfg.chan    <= ChanW'(chan);
+    rcfg.slot    <= GuardSlotW'(slot);
+    rcfg.to_ring <= to_ring;
+    rcfg.block   <= block;
+    rcfg.bank    <= bank;
+    do @(posedge clk); while (!rcfg.ack);
+    rcfg.req <= 1'b0;
+  endtask
+
+  task automatic wait_done(input int unsigned count);
+    int unsigned guard;
+    guard = 0;
+    while (done_log.size() < count && guard < 200_000) begin
+      @(posedge clk);
+      guard++;
+    end
+    if (done_log.size() < count)
+      fail($sformatf("%0d of %0d requests done", done_log.size(), count));
+  endtask
+
+  task automatic check_done(input int unsigned index, input rseq_kind_e kind,
+                            input int unsigned chan, input logic err);
+    if (index >= done_log.size()) begin
+      fail($sformatf("no done %0d", index));
+    end else if (done_log[index].kind != kind || done_log[index].chan != chan ||
+                 done_log[index].err != err) begin
+      fail($sformatf(
+           "done %0d: kind %0d channel %0d err %0b, expected %0d %0d %0b",
+           index,
+           done_log[index].kind,
+           done_log[index].chan,
+           done_log[index].err,
+           kind,
+           chan,
+           err
+           ));
+    end
+  endtask
+
+  // Channel state that a snapshot reads, random but inside the code
+  task automatic random_channel(input int unsigned chan, input int chip = -1);
+    ctx_state[chan]             = '0;
+    ctx_state[chan].car_cycles  = $urandom;
+    ctx_state[chan].car_phase   = $urandom;
+    ctx_state[chan].code_frac   = $urandom;
+    ctx_state[chan].code        = {$urandom, $urandom, $urandom, $urandom};
+    ctx_state[chan].code.chip   = ChipW'((chip >= 0) ? chip : $urandom_range(ModelCodeLen - 1, 0));
+    ctx_state[chan].code.sec    = SecIdxW'($urandom_range(ModelSecLen - 1, 0));
+    ctx_state[chan].code.period = $urandom;
+    ctx_words[chan].car_fw      = $urandom;
+    ctx_words[chan].code_fw     = $urandom_range(32'h4400_0000, 0);
+    ctx_status[chan].state      = 2'd2;
+    ctx_status[chan].bank       = 1'($urandom);
+    ctx_status[chan].pending    = 1'($urandom);
+    ctx_status[chan].guard_open = 1'($urandom);
+    chan_next[chan]             = $urandom_range(100_000, 0);
+    for (int word = 0; word < LoopImageWords; word++) loop_img[chan][32*word+:32] = $urandom;
+  endtask
+
+  typedef logic [31:0] image_words_t[32];
+  typedef logic [127:0] record_t[9];
+
+  // State image at the start of a block, as the specification's Snapshots
+  // subsection builds it: the prompt two chips on from the base
+  function automatic image_words_t expected_image(input int unsigned chan,
+                                                  input logic [BlockW-1:0] block);
+    image_words_t words;
+    logic [TickW-1:0] t_src;
+    longint unsigned chip, period, sec;
+    t_src  = {block, 9'h0};
+    chip   = ctx_state[chan].code.chip + 2;
+    period = ctx_state[chan].code.period;
+    sec    = ctx_state[chan].code.sec;
+    if (chip >= ModelCodeLen) begin
+      chip   = chip - ModelCodeLen;
+      period = period + 1;
+      sec    = (sec + 1 == ModelSecLen) ? 0 : sec + 1;
+    end
+    words[0]  = t_src[31:0];
+    words[1]  = 32'(t_src[47:32]);
+    words[2]  = ctx_state[chan].car_phase;
+    words[3]  = ctx_state[chan].car_cycles;
+    words[4]  = 32'(chip);
+    words[5]  = ctx_state[chan].code_frac;
+    words[6]  = 32'(period);
+    words[7]  = 32'(sec);
+    words[8]  = ctx_words[chan].car_fw;
+    words[9]  = ctx_words[chan].code_fw;
+    words[10] = chan_next[chan];
+    words[11] = 32'h1;
+    for (int word = 0; word < LoopImageWords; word++) words[12+word] = loop_img[chan][32*word+:32];
+    return words;
+  endfunction
+
+  function automatic record_t expected_record(
+      input int unsigned chan, input int unsigned source, input int unsigned slot,
+      input logic [BlockW-1:0] block, input image_words_t words);
+    record_t rec;
+    rec[0]        = '0;
+    rec[0][3:0]   = 4'h2;
+    rec[0][6:4]   = 3'(ctx_status[chan].state);
+    rec[0][7]     = ctx_status[chan].bank;
+    rec[0][14:8]  = 7'(chan);
+    rec[0][15]    = ctx_status[chan].pending;
+    rec[0][17:16] = 2'(source);
+    rec[0][18]    = ctx_status[chan].guard_open;
+    rec[0][22:20] = (source == 1) ? 3'(slot) : 3'h0;
+    rec[0][62:24] = block;
+    for (int beat = 1; beat < 9; beat++) begin
+      for (int j = 0; j < 4; j++) rec[beat][32*j+:32] = words[4*(beat-1)+j];
+    end
+    return rec;
+  endfunction
+
+  task automatic check_snap_record(input int unsigned index, input record_t expected,
+                                   input string label);
+    if (index >= snap_records.size()) begin
+      fail($sformatf("%s: no record %0d", label, index));
+      return;
+    end
+    for (int beat = 0; beat < 9; beat++) begin
+      if (snap_records[index][beat] !== expected[beat]) begin
+        fail($sformatf(
+             "%s: beat %0d is %h, expected %h",
+             label,
+             beat,
+             snap_records[index][beat],
+             expected[beat]
+             ));
+      end
+    end
+  endtask
+
+  // Independent propagation of an image to the first sample of a block
+  task automatic check_propagation(input image_words_t words, input logic [BlockW-1:0] block,
+                                   input logic bank, input string label);
+    logic [TickW-1:0] t_src;
+    logic [127:0] elapsed, carrier_step, car_new, code_sum;
+    seek_log_t last;
+    t_src = {words[1][15:0], words[0]};
+    elapsed = 128'({block, 9'h0} - t_src) & ((128'h1 << 48) - 1);
+    carrier_step = elapsed * {{96{words[8][31]}}, words[8]};
+    car_new = (128'({words[3], words[2]}) + carrier_step) & ((128'h1 << 64) - 1);
+    code_sum = 128'(words[5]) + elapsed * 128'(words[9]);
+    if ({written_state.car_cycles, written_state.car_phase} !== car_new[63:0])
+      fail($sformatf(
+           "%s: carrier %h, reference %h",
+           label,
+           {
+             written_state.car_cycles, written_state.car_phase
+           },
+           car_new[63:0]
+           ));
+    if (written_state.code_frac !== code_sum[31:0]) fail({label, ": code fraction differs"});
+    if (seek_log.size() == 0) begin
+      fail({label, ": no seek"});
+      return;
+    end
+    last = seek_log[0];
+    if (last.advance !== code_sum[71:32] || last.chip !== words[4][ChipW-1:0] ||
+        last.sec !== words[7][SecIdxW-1:0] || last.period !== words[6] || last.bank !== bank)
+      fail($sformatf(
+           "%s: seek %0d from %0d/%0d/%0d bank %0b",
+           label,
+           last.advance,
+           last.chip,
+           last.period,
+           last.sec,
+           last.bank
+           ));
+    if (written_state.code !== last.answer) fail({label, ": code state is not the seek answer"});
+    if (written_state.partial !== 1'b1 || written_state.acc !== '0)
+      fail({label, ": partial flag or sums wrong"});
+    if (written_words.car_fw !== words[8] || written_words.code_fw !== words[9])
+      fail({label, ": words differ"});
+    if (init_words.car_fw !== words[8] || init_words.code_fw !== words[9])
+      fail({label, ": loop init words differ"});
+  endtask
+
+  function automatic logic [BlockW-1:0] current_block();
+    return BlockW'(wr_tick >> SampleInBlockW);
+  endfunction
+
+  task automatic setup_snapshots();
+    set_period(Period1k, 0);
+    track_from_reset(8);
+    arm(wr_tick + 48'd45_000);
+  endtask
+
+  // Software snapshots, one with the prompt crossing a period end
+  task automatic scenario_snap_soft();
+    image_words_t words;
+    int chips[4];
+    setup_snapshots();
+    chips = '{ModelCodeLen - 1, ModelCodeLen - 2, 0, -1};
+    for (int k = 0; k < 4; k++) begin
+      random_channel(3, chips[k]);
+      seek_log.delete();
+      rcfg_send(RSEQ_SOFT_SNAP, 3, 0, 1'b0, '0, 1'b0);
+      wait_done(k + 1);
+      check_done(k, RSEQ_SOFT_SNAP, 3, 1'b0);
+      repeat (4) @(posedge clk);
+      words = expected_image(3, stamp_block_q);
+      check_snap_record(k, expected_record(3, 0, 0, stamp_block_q, words), "software snapshot");
+      if (seek_log.size() != 1 || seek_log[0].bank !== ctx_status[3].bank)
+        fail("prompt seek not in the active bank");
+    end
+    // A refused stamp makes no record
+    stamp_refuse = 1'b1;
+    rcfg_send(RSEQ_SOFT_SNAP, 4, 0, 1'b0, '0, 1'b0);
+    wait_done(5);
+    stamp_refuse = 1'b0;
+    check_done(4, RSEQ_SOFT_SNAP, 4, 1'b1);
+    repeat (20) @(posedge clk);
+    if (snap_records.size() != 4) fail("record after a refused stamp");
+  endtask
+
+  // Guard snapshots into a slot, with and without the ring
+  task automatic scenario_snap_guard();
+    image_words_t words;
+    logic [BlockW-1:0] block;
+    int unsigned reads_before;
+    setup_snapshots();
+    random_channel(5);
+    block = current_block() + 1;
+    rcfg_send(RSEQ_GUARD_SNAP, 5, 3, 1'b1, block, 1'b0);
+    wait_done(1);
+    check_done(0, RSEQ_GUARD_SNAP, 5, 1'b0);
+    repeat (4) @(posedge clk);
+    words = expected_image(5, block);
+    check_snap_record(0, expected_record(5, 1, 3, block, words), "guard snapshot");
+    // No stamp for a guard snapshot, and no record without the ring
+    reads_before = read_log.size();
+    random_channel(6);
+    rcfg_send(RSEQ_GUARD_SNAP, 6, 7, 1'b0, block + 3, 1'b1);
+    wait_done(2);
+    check_done(1, RSEQ_GUARD_SNAP, 6, 1'b0);
+    repeat (20) @(posedge clk);
+    if (snap_records.size() != 1) fail("guard snapshot without the ring made a record");
+    if (read_log.size() != reads_before + 1) fail("guard snapshot did not read the context once");
+  endtask
+
+  // Rollback from a guard slot: propagation from the commit's block to b + 1
+  task automatic scenario_rollback();
+    image_words_t words[2];
+    logic [BlockW-1:0] block[2];
+    int unsigned releases_before;
+    int unsigned own_next;
+    setup_snapshots();
+    for (int k = 0; k < 2; k++) begin
+      random_channel(2 + k);
+      block[k] = current_block() + 1;
+      rcfg_send(RSEQ_GUARD_SNAP, 2 + k, 4 + k, 1'b0, block[k], 1'b0);
+      wait_done(k + 1);
+      words[k] = expected_image(2 + k, block[k]);
+    end
+    for (int k = 0; k < 2; k++) begin
+      // The channel ran on: new context and next epoch
+      random_channel(2 + k);
+      own_next = chan_next[2+k];
+      seek_log.delete();
+      releases_before = releases;
+      writes = 0;
+      rcfg_send(RSEQ_ROLLBACK, 2 + k, 4 + k, 1'b0, block[k] + 37 + 1000 * k, 1'(k));
+      wait_done(3 + k);
+      check_done(2 + k, RSEQ_ROLLBACK, 2 + k, 1'b0);
+      check_propagation(words[k], block[k] + 37 + 1000 * k, 1'(k), "rollback");
+      if (writes != 1 || written_start !== 1'b0) fail("rollback context write");
+      if (written_state.next_epoch !== own_next) fail("rollback changed the next epoch");
+      if (init_full !== 1'b1) fail("rollback loop init not full");
+      for (int word = 0; word < LoopImageWords; word++) begin
+        if (init_image[32*word+:32] !== words[k][12+word]) fail("rollback loop image differs");
+      end
+      if (releases != releases_before) fail("rollback released the channel");
+    end
+  endtask
+
+  // Restores with and without a loop image
+  task automatic write_loop_image(input logic full, input loop_image_t image);
+    reg_write(SlotPage + 20'h2c, 32'(full));
+    for (int word = 0; word < LoopImageWords; word++) begin
+      reg_write(SlotPage + 20'h30 + 20'(4 * word), image[32*word+:32]);
+    end
+  endtask
+
+  task automatic scenario_restore_full();
+    loop_image_t image;
+    logic [31:0] value;
+    setup_snapshots();
+    for (int word = 0; word < LoopImageWords; word++) image[32*word+:32] = $urandom;
+    write_loop_image(1'b1, image);
+    reg_read(SlotPage + 20'h2c, value);
+    if (value !== 32'h1) fail("restore slot word 11 reads back wrong");
+    reg_write(SlotPage + 20'h2c, 32'hffff_ffff);
+    reg_read(SlotPage + 20'h2c, value);
+    if (value !== 32'h1) fail("unlisted bits of word 11 do not read zero");
+    reg_read(SlotPage + 20'h7c, value);
+    if (value !== image[32*19+:32]) fail("restore slot word 31 reads back wrong");
+    start_and_check(1, 1'b1, $urandom_range(4_000_000, 1));
+    if (init_full !== 1'b1 || init_image !== image) fail("restore did not load the loop image");
+    write_loop_image(1'b0, image);
+    start_and_check(2, 1'b1, $urandom_range(4_000_000, 1));
+    if (init_full !== 1'b0) fail("restore without a loop image loaded one");
+  endtask
+
+  // Handover start followed by its source 2 record
+  task automatic scenario_handover();
+    image_words_t words, started;
+    logic [TickW-1:0] t_src;
+    int unsigned chan;
+    int unsigned releases_before;
+    setup_snapshots();
+    chan = 40;
+    for (int word = 0; word < LoopImageWords; word++) loop_img[chan][32*word+:32] = $urandom;
+    ctx_status[chan] = '{state: 2'd0, bank: 1'b0, pending: 1'b0, guard_open: 1'b0};
+    t_src = wr_tick - 48'd300_000;
+    words = '{default: 32'h0};
+    words[0] = t_src[31:0];
+    words[1] = 32'(t_src[47:32]);
+    words[4] = $urandom_range(2045, 0) >> 1;
+    words[5] = 32'h8000_0000;
+    words[6] = $urandom;
+    words[8] = $urandom;
+    words[9] = 32'h0010_0000 + $urandom_range(4000, 0);
+    seek_log.delete();
+    releases_before = releases;
+    handover.req       <= 1'b1;
+    handover.chan      <= ChanW'(chan);
+    handover.src_tick  <= t_src;
+    handover.chip      <= words[4][ChipW-1:0];
+    handover.code_frac <= words[5];
+    handover.period    <= words[6];
+    handover.words     <= '{car_fw: words[8], code_fw: words[9]};
+    do @(posedge clk); while (!handover.ack);
+    handover.req <= 1'b0;
+    while (ho_dones == 0) @(posedge clk);
+    if (ho_err_seen) fail($sformatf("handover failed, cause %0d", ho_cause_seen));
+    check_propagation(words, stamp_block_q, 1'b1, "handover");
+    if (written_start !== 1'b1) fail("handover did not start the channel");
+    if (init_full !== 1'b0) fail("handover loop init full");
+    if (releases != releases_before + 1) fail("handover did not release once");
+    if (release_cycle >= snap_offer_cycle) fail("record offered before the release");
+    repeat (4) @(posedge clk);
+    started = expected_image(chan, stamp_block_q);
+    check_snap_record(0, expected_record(chan, 2, 0, stamp_block_q, started), "handover record");
+    if (seek_log.size() != 2 || seek_log[1].bank !== 1'b1) fail("prompt seek of the handover");
+  endtask
+
+  // A record that the DMA refuses is dropped, and the next one goes out
+  task automatic scenario_snap_drop();
+    setup_snapshots();
+    random_channel(3);
+    snap_refuse = 1'b1;
+    rcfg_send(RSEQ_SOFT_SNAP, 3, 0, 1'b0, '0, 1'b0);
+    rcfg_send(RSEQ_GUARD_SNAP, 4, 1, 1'b1, current_block() + 1, 1'b0);
+    wait_done(2);
+    snap_refuse = 1'b0;
+    check_done(0, RSEQ_SOFT_SNAP, 3, 1'b0);
+    check_done(1, RSEQ_GUARD_SNAP, 4, 1'b0);
+    if (snap_drops != 2 || snap_records.size() != 0) fail("refused records not dropped");
+    rcfg_send(RSEQ_SOFT_SNAP, 3, 0, 1'b0, '0, 1'b0);
+    wait_done(3);
+    repeat (4) @(posedge clk);
+    check_snap_record(0, expected_record(3, 0, 0, stamp_block_q, expected_image(3, stamp_block_q)),
+                      "snapshot after a drop");
+  endtask
+
+  // A rollback overtakes the snapshots that wait, and a cancel drops a
+  // waiting guard snapshot and nothing else
+  task automatic scenario_queue();
+    logic [BlockW-1:0] block;
+    int unsigned order[$];
+    setup_snapshots();
+    for (int chan = 1; chan <= 6; chan++) random_channel(chan);
+    block = current_block() + 1;
+    rcfg_send(RSEQ_GUARD_SNAP, 6, 2, 1'b0, block, 1'b0);
+    wait_done(1);
+    read_hold = 1'b1;
+    rcfg_send(RSEQ_SOFT_SNAP, 1, 0, 1'b0, '0, 1'b0);
+    repeat (30) @(posedge clk);
+    rcfg_send(RSEQ_SOFT_SNAP, 2, 0, 1'b0, '0, 1'b0);
+    rcfg_send(RSEQ_GUARD_SNAP, 3, 0, 1'b1, block + 2, 1'b0);
+    rcfg_send(RSEQ_GUARD_SNAP, 5, 1, 1'b1, block + 2, 1'b0);
+    rcfg_send(RSEQ_SOFT_SNAP, 4, 0, 1'b0, '0, 1'b0);
+    rcfg_send(RSEQ_ROLLBACK, 6, 2, 1'b0, block + 9, 1'b1);
+    // Cancel the guard snapshot of channel 3 while it waits
+    rcfg.cancel      <= 1'b1;
+    rcfg.cancel_chan <= 7'd3;
+    @(posedge clk);
+    rcfg.cancel <= 1'b0;
+    repeat (50) @(posedge clk);
+    if (done_log.size() != 1) fail("a request finished while the first was held");
+    read_hold = 1'b0;
+    wait_done(6);
+    repeat (100) @(posedge clk);
+    check_done(1, RSEQ_SOFT_SNAP, 1, 1'b0);
+    check_done(2, RSEQ_ROLLBACK, 6, 1'b0);
+    check_done(3, RSEQ_SOFT_SNAP, 2, 1'b0);
+    check_done(4, RSEQ_GUARD_SNAP, 5, 1'b0);
+    check_done(5, RSEQ_SOFT_SNAP, 4, 1'b0);
+    if (done_log.size() != 6) fail("the cancelled guard snapshot was served");
+    foreach (read_log[k])
+      if (read_log[k] == 3) fail("the cancelled guard snapshot read the context");
+    for (int k = 0; k < snap_records.size(); k++) order.push_back(snap_records[k][0][14:8]);
+    if (order.size() != 4 || order[0] != 1 || order[1] != 2 || order[2] != 5 || order[3] != 4)
+      fail($sformatf("records in channel order %p, expected 1 2 5 4", order));
+  endtask
+
+  // Core resets with a request in service and a record on its way
+  task automatic scenario_seq_reset();
+    logic [31:0] value;
+    int unsigned dones;
+    setup_snapshots();
+    random_channel(3);
+    read_hold = 1'b1;
+    rcfg_send(RSEQ_SOFT_SNAP, 3, 0, 1'b0, '0, 1'b0);
+    rcfg_send(RSEQ_SOFT_SNAP, 4, 0, 1'b0, '0, 1'b0);
+    repeat (40) @(posedge clk);
+    rst_n <= 1'b0;
+    read_hold = 1'b0;
+    repeat (3) @(posedge clk);
+    reset_models();
+    rst_n <= 1'b1;
+    @(posedge clk);
+    reg_read(GridPage + 20'h44, value);
+    if (value[0]) fail("SEQ_STATUS busy after reset");
+    repeat (2000) @(posedge clk);
+    if (done_log.size() != 0) fail("a request abandoned by the reset finished");
+    // Reset while the record streams
+    setup_snapshots();
+    rcfg_send(RSEQ_SOFT_SNAP, 3, 0, 1'b0, '0, 1'b0);
+    while (!snap_rec.beat_valid) @(posedge clk);
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b0;
+    repeat (3) @(posedge clk);
+    reset_models();
+    snap_records.delete();
+    dones = done_log.size();
+    rst_n <= 1'b1;
+    @(posedge clk);
+    reg_read(SlotPage + 20'h00, value);
+    if (value != 0) fail("restore slot not cleared by reset");
+    // The sequencer serves again
+    setup_snapshots();
+    random_channel(5);
+    rcfg_send(RSEQ_SOFT_SNAP, 5, 0, 1'b0, '0, 1'b0);
+    wait_done(dones + 1);
+    check_done(dones, RSEQ_SOFT_SNAP, 5, 1'b0);
+    repeat (4) @(posedge clk);
+    check_snap_record(0, expected_record(5, 0, 0, stamp_block_q, expected_image(5, stamp_block_q)),
+                      "snapshot after reset");
+    if (snap_records.size() != 1) fail("partial record kept after reset");
+  endtask
+
   // Watchdog
   initial begin
     if (!$value$plusargs("MAX_CYCLES=%d", max_cycles)) max_cycles = 2_000_000;
@@ -953,19 +1556,31 @@ module lfg_tb_meas;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "grid";
     if (!$value$plusargs("WORD_CYCLES=%d", word_cycles)) word_cycles = 4;
     if (!$value$plusargs("LATCH_DELAY=%d", latch_delay_max)) latch_delay_max = 1500;
-    errors       = 0;
-    cycle        = 0;
-    dma_stall    = 1'b0;
-    dma_refuse   = 1'b0;
-    lose_time    = 1'b0;
-    stamp_refuse = 1'b0;
-    writes       = 0;
-    releases     = 0;
-    inits        = 0;
-    reg_bus.req  = 1'b0;
-    wr_tick      = 48'h0000_7fff_ff00;
-    writer_on    = 1'b1;
-    rst_n        = 1'b0;
+    errors           = 0;
+    cycle            = 0;
+    dma_stall        = 1'b0;
+    dma_refuse       = 1'b0;
+    lose_time        = 1'b0;
+    stamp_refuse     = 1'b0;
+    read_hold        = 1'b0;
+    snap_refuse      = 1'b0;
+    snap_drops       = 0;
+    ho_dones         = 0;
+    snap_offer_cycle = 0;
+    release_cycle    = 0;
+    for (int chan = 0; chan < NumChannels; chan++) begin
+      ctx_state[chan]  = '0;
+      ctx_words[chan]  = '0;
+      ctx_status[chan] = '0;
+      loop_img[chan]   = '0;
+    end
+    writes      = 0;
+    releases    = 0;
+    inits       = 0;
+    reg_bus.req = 1'b0;
+    wr_tick     = 48'h0000_7fff_ff00;
+    writer_on   = 1'b1;
+    rst_n       = 1'b0;
     reset_models();
     repeat (5) @(posedge clk);
     rst_n = 1'b1;
@@ -975,21 +1590,30 @@ module lfg_tb_meas;
     reg_write(GridPage + 20'h04, 32'd40_919, 1'b1);
     reg_write(GridPage + 20'h04, 32'd40_920_001, 1'b1);
     reg_write(GridPage + 20'h3c, 32'h0, 1'b1);
-    reg_write(SlotPage + 20'h2c, 32'h0, 1'b1);
+    reg_write(SlotPage + 20'h80, 32'h0, 1'b1);
+    reg_write(SlotPage + 20'hfc, 32'h0, 1'b1);
     reg_write(GridPage + 20'h14, 32'h0, 1'b1);
     case (test_name)
-      "grid":       scenario_grid(30, Period1k, 32'h8000_0001);
-      "grid_1hz":   scenario_grid(3, 32'd40_920_000, 32'hdead_beef);
-      "halt":       scenario_halt();
-      "latch_halt": scenario_latch_halt();
-      "late_start": scenario_late_start();
-      "prop":       scenario_prop();
-      "stall_5ms":  scenario_stall(5, 1'b0);
-      "stall_long": scenario_stall(14, 1'b1);
-      "refuse":     scenario_refuse();
-      "time_lost":  scenario_time_lost();
-      "reset":      scenario_reset();
-      default:      fail({"unknown test ", test_name});
+      "grid":         scenario_grid(30, Period1k, 32'h8000_0001);
+      "grid_1hz":     scenario_grid(3, 32'd40_920_000, 32'hdead_beef);
+      "halt":         scenario_halt();
+      "latch_halt":   scenario_latch_halt();
+      "late_start":   scenario_late_start();
+      "prop":         scenario_prop();
+      "stall_5ms":    scenario_stall(5, 1'b0);
+      "stall_long":   scenario_stall(14, 1'b1);
+      "refuse":       scenario_refuse();
+      "time_lost":    scenario_time_lost();
+      "reset":        scenario_reset();
+      "snap_soft":    scenario_snap_soft();
+      "snap_guard":   scenario_snap_guard();
+      "rollback":     scenario_rollback();
+      "restore_full": scenario_restore_full();
+      "handover":     scenario_handover();
+      "snap_drop":    scenario_snap_drop();
+      "queue":        scenario_queue();
+      "seq_reset":    scenario_seq_reset();
+      default:        fail({"unknown test ", test_name});
     endcase
     if (errors == 0) begin
       $display("TEST PASSED: %s, %0d epochs published, cycle %0d", test_name, published, cycle);

@@ -178,6 +178,7 @@ module lfg_meas_seq
   logic                          slot_issue;
   logic                          slot_write;
   snap_header_t                  header;
+  logic         [ImageBeatW-1:0] send_beat;
   image_t                        ho_words;
 
   assign is_cmd = (req_q.kind == REQ_START || req_q.kind == REQ_RESTORE);
@@ -677,12 +678,14 @@ module lfg_meas_seq
     endcase
   end
 
+  // Beat k of the record holds image beat k - 1
+  assign send_beat = beat_q[ImageBeatW-1:0] - 1'b1;
   assign unit_valid = (state_q == SEQ_OFFER);
   assign unit_beats = UnitBeatsW'(SnapBeats);
   assign beat_valid = (state_q == SEQ_SEND);
   assign beat_last = (state_q == SEQ_SEND) && (beat_q == LastSnapBeat);
   assign beat_data  = (beat_q == '0) ? AxiDataW'(header) :
-      work_q[32'(beat_q[ImageBeatW-1:0] - 1'b1)*WordsPerBeat+:WordsPerBeat];
+      work_q[32'(send_beat)*WordsPerBeat+:WordsPerBeat];
 
   assign take = (state_q == SEQ_IDLE) && head_valid;
 

@@ -13,6 +13,7 @@ rtl/chan_sched/lfg_chan_sched_bind.sv
 rtl/loop_proc/lfg_loop_proc_checker.sv
 rtl/loop_proc/lfg_loop_proc_bind.sv
 rtl/meas/lfg_meas_checker.sv
+rtl/meas/lfg_meas_queue_checker.sv
 rtl/meas/lfg_meas_bind.sv
 rtl/dma/lfg_dma_checker.sv
 rtl/dma/lfg_dma_bind.sv

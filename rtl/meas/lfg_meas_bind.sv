@@ -39,3 +39,35 @@ bind lfg_meas lfg_meas_checker u_meas_checker (
     .init_req   (init.req),
     .init_ack   (init.ack)
 );
+
+bind lfg_meas lfg_meas_queue_checker u_meas_queue_checker (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .cmd_valid  (cmd_valid),
+    .cmd_chan   (cmd_chan),
+    .cmd_restore(cmd_restore),
+    .rcfg_req   (rcfg.req),
+    .rcfg_kind  (rcfg.kind),
+    .rcfg_chan  (rcfg.chan),
+    .rcfg_slot  (rcfg.slot),
+    .rcfg_block (rcfg.block),
+    .rcfg_bank  (rcfg.bank),
+    .rcfg_ack   (rcfg.ack),
+    .rcfg_done  (rcfg.done),
+    .cancel     (rcfg.cancel),
+    .cancel_chan(rcfg.cancel_chan),
+    .ho_req     (handover.req),
+    .ho_chan    (handover.chan),
+    .ho_ack     (handover.ack),
+    .ho_done    (handover.done),
+    .cmd_finish (cmd_finish),
+    .take       (take),
+    .head       (head),
+    .unit_valid (snap_rec.unit_valid),
+    .unit_beats (snap_rec.unit_beats),
+    .unit_ready (snap_rec.unit_ready),
+    .unit_accept(snap_rec.unit_accept),
+    .beat_valid (snap_rec.beat_valid),
+    .beat_ready (snap_rec.beat_ready),
+    .beat_last  (snap_rec.beat_last)
+);

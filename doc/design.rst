@@ -97,11 +97,17 @@ when every member has latched (or halted) the whole epoch goes to the DMA as
 one unit. Latch records never wait, so AXI backpressure cannot reach the
 engines; if the slots run out, whole epochs are dropped and counted.
 
-Starting a channel is a restore from a state that software wrote into the
-restore slot. The sequencer stamps it with B_eff, propagates the carrier and
-code phases from the source tick to the first sample of block B_eff, has the
-code generator seek its LFSRs there, initialises the loop state and releases
-the channel.
+Starting a channel is a restore from a state image that software wrote into
+the restore slot or that acquisition built from a peak. The sequencer stamps
+it with B_eff, propagates the carrier and code phases from the source tick to
+the first sample of block B_eff, has the code generator seek its LFSRs
+there, initialises the loop state and releases the channel. A snapshot runs
+the other way: the sequencer reads the parked channel's context and loop
+state into the same image layout, and sends it to the snapshot ring or keeps
+it in one of eight guard slots. A rollback is a restore from a guard slot at
+the block after the deciding dump. One request runs at a time from a queue
+in which rollbacks go first, and a snapshot record is offered to the DMA as
+one unit and dropped rather than waited for.
 
 DMA and registers
 -----------------

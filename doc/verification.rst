@@ -52,6 +52,15 @@ Simulation tests
        closed-loop carrier-phase accuracy against the float model's theory;
        integrator saturation, C/N0 range, bit sync, four events per 64
        cycles
+   * - Sequencer
+     - ``meas_snap_soft``, ``meas_snap_guard``, ``meas_rollback``,
+       ``meas_restore_full``, ``meas_handover``, ``meas_snap_drop``,
+       ``meas_queue``, ``meas_seq_reset``, ``meas_start_prop``
+     - Snapshot records, guard slots, rollbacks, starts and restores
+       against a reference that the testbench builds from the
+       specification (propagation in 128-bit arithmetic, the prompt two
+       chips on from the base); queue order with a rollback overtaking, a
+       cancel, a refused record and core resets in mid-request
    * - Other units
      - ``sample_in_*``, ``dma_*``, ``regs_*``, ``chan_sched_*``, ``meas_*``,
        ``time_*``, ``acq_*``, ``common_*``

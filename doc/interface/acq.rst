@@ -353,8 +353,9 @@ start: it stamps B_eff, propagates the image from T_snap to tick 512 B_eff
 with these words, seeks the code in the channel's shadow bank, initializes
 the loops and releases the channel. Software must have written the
 channel's shadow bank with the searched code and its loop settings first.
-After the context write, the sequencer also writes the started state to the
-snapshot ring with source 2 (see `Snapshot record`_).
+After the context write, the sequencer reads the started state, releases
+the channel and offers that state to the snapshot ring with source 2 (see
+`Snapshot record`_). The sequencer's ``done`` follows the offer.
 
 ACQ_STATUS bit 3 pulses when the start is done, and bit 6 when the
 sequencer reports it failed, with the sequencer's cause in ACQ_STATE. A

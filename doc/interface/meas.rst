@@ -3,10 +3,10 @@ Measurements
 
 The measurement unit keeps the epoch grid, collects one latch record per
 channel and epoch into epoch slots, and hands every complete epoch to the
-observable ring as one unit. It also runs the start and restore sequencer,
-which places a channel on block B_eff with its phases propagated from the
-source tick in the restore slot. Snapshot records are not built yet, so the
-unit never offers a unit to the snapshot ring.
+observable ring as one unit. It also runs the sequencer, which places a
+channel on block B_eff with its phases propagated from the source tick of a
+state image, records a channel's state image as a snapshot, and rolls a
+channel back from a guard slot.
 
 Epoch grid
 ~~~~~~~~~~
@@ -132,13 +132,87 @@ index is given to the first epoch of the next arm. The epoch table empties,
 ENABLE clears and GRID_STATUS bit 2 sets. Software re-arms the grid with a
 new FIRST once receiver time is valid again.
 
+Sequencer
+~~~~~~~~~
+
+The sequencer places a channel on a block with a given state and records a
+channel's state. It serves six kinds of request, one at a time:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Request
+     - Source
+     - Result
+   * - Start, restore
+     - SEQ_CMD and the restore slot
+     - SEQ_STATUS, ``snap_irq_set`` bit 3 or 4
+   * - Handover start
+     - ``handover`` from the acquisition unit
+     - ``handover.done``, then a snapshot record with source 2
+   * - Software snapshot
+     - ``rcfg`` kind ``RSEQ_SOFT_SNAP`` (SNAP_CMD)
+     - Snapshot record with source 0, ``rcfg.done``
+   * - Guard snapshot
+     - ``rcfg`` kind ``RSEQ_GUARD_SNAP`` (arming of a guarded commit)
+     - Guard slot, a record with source 1 when ``to_ring`` is set,
+       ``rcfg.done``
+   * - Rollback
+     - ``rcfg`` kind ``RSEQ_ROLLBACK``
+     - ``rcfg.done``
+
+Requests wait in a queue of eight in the order they were taken, and
+rollbacks wait in a queue of their own, eight deep, that is always served
+first. A rollback therefore overtakes every request that is waiting, but
+never the one in service. Within one cycle a request from ``rcfg`` or
+``handover`` is taken ahead of a SEQ_CMD write, and ``rcfg`` ahead of
+``handover``.
+
+The unit has these ports for the sequencer besides ``ctx``, ``seek`` and
+``init``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Use
+   * - ``rcfg`` (``lfg_rcfg_seq_if.seq``)
+     - in
+     - Snapshots and rollbacks from the reconfiguration unit
+   * - ``handover`` (``lfg_handover_if.seq``)
+     - in
+     - Starts from the acquisition unit
+   * - ``image`` (``lfg_loop_image_if.seq``)
+     - out
+     - Loop state image of a parked channel, from the loop processor
+   * - ``snap_rec`` (``lfg_rec_if.producer``)
+     - out
+     - Snapshot records to the snapshot ring
+
+The requester holds ``req`` with its fields, and ``ack`` is high in the
+cycle the request is taken, so the requester drops or changes ``req`` in
+the next cycle. A rollback is taken while fewer than eight rollbacks wait,
+and any other request while at most six entries of the queue are in use,
+which keeps room for a SEQ_CMD write. The fields of a handover are copied
+when it is taken. When a request from ``rcfg`` is finished, ``done``
+pulses for one cycle with ``done_kind``, ``done_chan`` and ``done_err``,
+and a handover gets ``done`` with ``err`` and ``cause``. The next request
+can be taken in the cycle of that pulse.
+
+A ``cancel`` drops every guard snapshot of ``cancel_chan`` that is still
+waiting, including one taken in the same cycle. It gives no ``done`` and
+touches nothing else, and a guard snapshot already in service runs to the
+end.
+
 Start and restore
-~~~~~~~~~~~~~~~~~
+^^^^^^^^^^^^^^^^^
 
 Software writes the channel state image into the restore slot and then
 writes SEQ_CMD with the channel and the kind. The restore slot and SEQ_CMD
-are locked until the request completes, and writes to either answer PSLVERR
-in that time. One request is served at a time, in these steps:
+are locked from the SEQ_CMD write until the request completes, and writes
+to either answer PSLVERR in that time. A handover runs the same steps as a
+start with the image that the acquisition unit gave. The steps are:
 
 #. Stamp. ``stamp_req`` with the kind (start or restore) and the channel
    returns B_eff. A ``stamp_err`` ends the request as refused.
@@ -166,7 +240,9 @@ in that time. One request is served at a time, in these steps:
    ``advance`` chips on from chip, period and secondary index of the image,
    in the bank that will be active (the shadow bank for a start, the active
    bank for a restore). ``rsp_err`` ends the request as a seek error.
-#. Loop init with the image's carrier and code words.
+#. Loop init with the image's carrier and code words. When bit 0 of word 11
+   is set, for a start as for a restore, ``full`` is set and ``image``
+   carries words 12 to 31, word 12 in bits 31:0.
 #. Context write: ``wr_start`` for a start, carrier cycles and phase and the
    code fraction from the propagation, the code state from the seek, zero
    sums, the next epoch index from step 2 and the partial flag set, and the
@@ -176,7 +252,72 @@ in that time. One request is served at a time, in these steps:
 SEQ_STATUS then holds the result and ``snap_irq_set`` pulses bit 3 (done) or
 bit 4 (failed). A time-lost pulse while a request is in service lets the
 steps finish but reports the request as failed with cause 4, since the
-scheduler has halted the channel.
+scheduler has halted the channel. This holds for every kind of request.
+
+A restore of a tracking channel keeps the channel's active bank and seeks
+in it. Because the propagation adds D times the words to the image's own
+phases with the carry into the cycle count, each accumulator still equals
+its start value plus the sum of its frequency words over the elapsed
+samples at every later latch.
+
+A handover is reported on ``handover`` only. After its context write, while
+the channel is still held, the sequencer reads the started state as for a
+snapshot, releases the channel, and then offers the record with source 2.
+``handover.done`` follows the offer, whether the DMA took the record or not.
+A handover that fails writes no record.
+
+Snapshots
+^^^^^^^^^
+
+A software snapshot is stamped with kind snapshot when it is served. A
+guard snapshot is not stamped, since the commit has stamped the channel and
+holds it at ``block``, and that block is its B_eff. A snapshot then runs
+these steps:
+
+#. Context read (``rd_req``), which waits for the channel to park before
+   B_eff, with ``rd_status`` for the record header.
+#. Loop image read (``image.req``) until ``image.valid``.
+#. Seek of the prompt. The seek is asked for a prompt four chips on from the
+   window base, in the active bank that the read returned, so the base it
+   answers is the prompt of sample 0, two chips on from the window base.
+#. For a guard snapshot, the image is written into guard slot ``slot``.
+#. The record is offered when the source asks for it (always for a software
+   snapshot, with ``to_ring`` for a guard snapshot).
+
+The state image holds, in the restore slot layout, T_src = 512 B_eff, the
+carrier phase and cycles, the prompt's chip, period and secondary index,
+the code fraction, the two words and the next epoch index from the read,
+word 11 with bit 0 set and the loop image in words 12 to 31. The
+reconfiguration section gives the record.
+
+The scheduler drops the hold of a software snapshot when the context read
+completes, so the loop image is read in the cycles that follow. That is
+safe because the channel's next burst cannot retire an event before the
+loop processor answers. A refused stamp or a seek error ends the snapshot
+with ``done_err`` and no record.
+
+The eight guard slots hold one image each, as eight beats of four words in
+one RAM. A guard slot is written only by a guard snapshot and read only by a
+rollback of the same slot.
+
+Rollback
+^^^^^^^^
+
+A rollback restores channel ``chan`` from guard slot ``slot`` at block
+``block`` (b + 1 of the guard), where the reconfiguration unit's hold has
+parked the channel. It reads the slot, propagates the image from its T_src
+to tick 512 ``block`` as in step 3 of a restore, seeks in ``bank``, runs the
+loop init with the image's words and its loop image, and writes the
+context keeping the channel's own next epoch index, which it reads first,
+with the partial flag set and ``wr_start`` clear. It then pulses
+``rcfg.done``. It does not release the channel, because the
+reconfiguration unit flips the bank back and releases it.
+
+State image
+^^^^^^^^^^^
+
+The restore slot, the guard slots and snapshot records all hold a state
+image in this layout.
 
 .. list-table:: Restore slot (word offsets from 0x800)
    :header-rows: 1
@@ -205,10 +346,15 @@ scheduler has halted the channel.
      - Code word
    * - 10
      - Next epoch index (kept for snapshots, not used by a restore)
+   * - 11
+     - Bit 0 set when words 12 to 31 hold a loop state image
+   * - 12 to 31
+     - Loop state image (``loop_image_t``), bits 32k + 31 to 32k in word
+       12 + k, laid out as the loop processor section states
 
-The loop state image is the pair of words in words 8 and 9, as the loop
-processor section states, so words 11 to 63 are not implemented and answer
-PSLVERR. Unlisted bits of words 1, 4 and 7 read as zero.
+Words 32 to 63 are not implemented and answer PSLVERR. Unlisted bits of
+words 1, 4, 7 and 11 read as zero. The sequencer passes the loop state image
+through unchanged.
 
 Registers
 ~~~~~~~~~
@@ -291,13 +437,14 @@ Registers
      - WO
      - 
      - Bits 6:0 channel, bit 8 kind (0 start, 1 restore). A write with
-       strobe 0 clear does nothing. PSLVERR while a request is in service
-       or for a channel at or above ``NumChannels``.
+       strobe 0 clear does nothing. PSLVERR while a SEQ_CMD request waits or
+       is in service, or for a channel at or above ``NumChannels``.
    * - 0x444
      - SEQ_STATUS
      - RO
      - 0
-     - Bit 0 busy, bit 1 last request failed, bits 4:2 cause (1 stamp
+     - Bit 0 a SEQ_CMD request waits or is in service, bit 1 last
+       request failed, bits 4:2 cause (1 stamp
        refused, 2 source out of range, 3 seek error, 4 time lost), bit 8
        kind, bits 22:16 channel of the last request
    * - 0x448
@@ -315,11 +462,12 @@ Registers
      - RO
      - 0
      - Next epoch index written by the last request
-   * - 0x800-0x828
+   * - 0x800-0x87c
      - RESTORE
      - RW
      - 0
-     - Restore slot words 0 to 10. PSLVERR while a request is in service.
+     - Restore slot words 0 to 31. PSLVERR while a SEQ_CMD request waits or
+       is in service.
 
 Every register access is answered in the cycle after ``req``. Other
 offsets in both windows answer PSLVERR.
@@ -328,10 +476,13 @@ Resets and concurrent requests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A core reset empties every slot without counting, clears the grid, the
-counters and the restore slot, and abandons any request in service without a
-report. Nothing is taken from ``latch`` or the register bus while ``rst_n``
-is low, and a register access in the first cycle after reset is answered
-normally.
+counters and the restore slot, empties the request queues and abandons the
+request in service without a report or a ``done``. A snapshot record that
+was streaming is cut off, and the DMA, which is reset with the unit, drops
+it. The guard slots are not cleared, since every rollback follows a guard
+snapshot of its slot after the reset. Nothing is taken from ``latch``,
+``rcfg``, ``handover`` or the register bus while ``rst_n`` is low, and a
+register access in the first cycle after reset is answered normally.
 
 .. list-table::
    :header-rows: 1
@@ -350,3 +501,14 @@ normally.
      - The epoch is dropped, the record with it
    * - Stamp acknowledged in the cycle the pending epoch is reached
      - Either view gives the same next epoch index
+   * - A rollback taken while other requests wait
+     - The rollback is served next, after the request in service
+   * - Requests from ``rcfg``, ``handover`` and a SEQ_CMD write in one cycle
+     - A snapshot from ``rcfg`` enters the queue first and the handover
+       waits a cycle. A rollback goes to its own queue, so the handover is
+       taken too. The SEQ_CMD request enters after either
+   * - ``cancel`` for a channel whose guard snapshot is in service
+     - The snapshot finishes and reports ``done``
+   * - Snapshot record refused by the DMA
+     - The record is dropped and counted by the DMA, and the request
+       finishes as done

@@ -235,7 +235,7 @@ a restore of a tracking channel, with these inputs:
    * - Seek and bank
      - In the old bank, which becomes active again at block b + 1
    * - Loop init
-     - The image's words
+     - The image's words and its loop state image (``full`` set)
    * - Context
      - The channel's own next epoch index is kept and the partial flag set,
        so the first dump after the rollback is partial
@@ -300,7 +300,8 @@ offered. A snapshot of an idle or halted channel holds nothing and records
 the context as last written.
 
 The image uses the restore slot layout of the measurement section, taken
-from the context and the loop-word RAM at the start of block B_eff:
+from the context, the loop-word RAM and the loop processor's state at the
+start of block B_eff:
 
 * T_src = 512 x B_eff;
 * carrier phase and cycles as in the context;
@@ -309,15 +310,22 @@ from the context and the loop-word RAM at the start of block B_eff:
   chips ahead of the base), crossing a period end in the bank of the period
   it enters;
 * the code fraction, the carrier word and the code word;
-* the channel's next epoch index.
+* the channel's next epoch index;
+* word 11 with bit 0 set, and the loop state image in words 12 to 31.
 
-Words 0 to 10 of a snapshot record can be written unchanged into the
-restore slot, and a restore then puts the channel back on that state,
-propagated to the restore's own block.
+Words 0 to 31 of a snapshot record can be written unchanged into the
+restore slot, and a restore then puts the channel back on that state, its
+loop state included, propagated to the restore's own block.
+
+The sequencer finds the prompt with a seek of the code generator in the
+channel's active bank. When a pending commit's target period starts on
+chip 0 or 1 of the prompt at B_eff, the period end is therefore crossed with
+the active bank's secondary length, which differs from the target period's
+own index only when the two banks have different secondary lengths.
 
 The sequencer offers a record to the snapshot ring as one unit and does
-not wait for AXI. The DMA accepts it only when its staging buffer has room for
-all four beats, and otherwise drops it and counts it in the ring's DROPS
+not wait for AXI. The DMA accepts it only when its staging buffer has room
+for all nine beats, and otherwise drops it and counts it in the ring's DROPS
 (SNAP_STATUS bit 1). An AXI stall can cost snapshot records, but it cannot
 hold a channel past its block or delay the sequencer's next request.
 SNAP_STATUS bit 0 sets when a record is published. Records of different
@@ -328,9 +336,9 @@ records as a set.
 Snapshot record
 ~~~~~~~~~~~~~~~
 
-A snapshot record is four beats, a header beat and the 12 words of the
-image (words 0 to 10 of the restore slot layout and a zero word 11), four
-words to a beat. Word 4k + j is in bits 32j + 31 to 32j of beat k + 1.
+A snapshot record is nine beats, a header beat and the 32 words of the
+image (words 0 to 31 of the restore slot layout), four words to a beat.
+Word 4k + j is in bits 32j + 31 to 32j of beat k + 1.
 
 .. list-table:: Header beat
    :header-rows: 1
@@ -343,7 +351,7 @@ words to a beat. Word 4k + j is in bits 32j + 31 to 32j of beat k + 1.
      - Channel state when the context was read (0 idle, 1 starting,
        2 tracking, 3 halted)
    * - 7
-     - Active bank
+     - Active bank when the context was read
    * - 14:8
      - Channel
    * - 15
@@ -359,9 +367,12 @@ words to a beat. Word 4k + j is in bits 32j + 31 to 32j of beat k + 1.
    * - 23
      - Zero
    * - 62:24
-     - B_eff
+     - B_eff (for source 1 the commit's, for source 2 the start's)
    * - 127:63
      - Zero
+
+A handover record shows the channel as starting, with the bank that the
+start made active.
 
 Restores of a tracking channel
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

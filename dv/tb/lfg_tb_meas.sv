@@ -1393,6 +1393,35 @@ module lfg_tb_meas;
     write_loop_image(1'b0, image);
     start_and_check(2, 1'b1, $urandom_range(4_000_000, 1));
     if (init_full !== 1'b0) fail("restore without a loop image loaded one");
+    // A snapshot record written unchanged into the restore slot puts the
+    // tracking channel back on that state at the restore's own block
+    random_channel(1);
+    ctx_status[1].bank = 1'b0;
+    rcfg_send(RSEQ_SOFT_SNAP, 1, 0, 1'b0, '0, 1'b0);
+    wait_done(1);
+    repeat (4) @(posedge clk);
+    if (snap_records.size() != 1) begin
+      fail("no snapshot record to restore from");
+    end else begin
+      image_words_t words;
+      int unsigned  own_next;
+      for (int word = 0; word < 32; word++) begin
+        words[word] = snap_records[0][1+word/4][32*(word%4)+:32];
+        reg_write(SlotPage + 20'(4 * word), words[word]);
+      end
+      run_ticks(3 * TicksPerMs);
+      own_next = chan_next[1] + 3;
+      chan_next[1] = own_next;
+      seek_log.delete();
+      request(1, 1'b1, value);
+      if (value[1]) fail("restore from a snapshot record failed");
+      check_propagation(words, stamp_block_q, 1'b0, "restore from a record");
+      if (written_state.next_epoch !== own_next) fail("restore changed the next epoch");
+      if (init_full !== 1'b1) fail("restore from a record did not load the loop image");
+      for (int word = 0; word < LoopImageWords; word++) begin
+        if (init_image[32*word+:32] !== words[12+word]) fail("restored loop image differs");
+      end
+    end
   endtask
 
   // Handover start followed by its source 2 record

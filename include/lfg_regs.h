@@ -180,9 +180,9 @@
 #define LFG_SEQ_STAMP_HI_MASK    0x0000007fu
 #define LFG_SEQ_EPOCH            0x00450u /* RO */
 
-/* Restore slot, RW words 0 to 10 from LFG_RESTORE_SLOT_BASE (words 11 to 63 answer PSLVERR) */
+/* Restore slot, RW words 0 to 31 from LFG_RESTORE_SLOT_BASE (words 32 to 63 answer PSLVERR) */
 #define LFG_RESTORE_WORD(w)      (LFG_RESTORE_SLOT_BASE + 4u * (unsigned)(w)) /* RW */
-#define LFG_RESTORE_USED_WORDS   11u
+#define LFG_RESTORE_USED_WORDS   32u
 #define LFG_RESTORE_TSRC_LO      0u
 #define LFG_RESTORE_TSRC_HI      1u
 #define LFG_RESTORE_TSRC_HI_MASK 0x0000ffffu
@@ -197,6 +197,10 @@
 #define LFG_RESTORE_CAR_FW       8u
 #define LFG_RESTORE_CODE_FW      9u
 #define LFG_RESTORE_NEXT_EPOCH   10u
+#define LFG_RESTORE_FLAGS        11u
+#define LFG_RESTORE_FLAGS_LOOP   (1u << 0)
+#define LFG_RESTORE_LOOP_IMAGE   12u
+#define LFG_RESTORE_LOOP_IMAGE_WORDS 20u
 
 /* Time unit */
 #define LFG_PPS_CTRL             0x00500u /* RW */

@@ -277,6 +277,7 @@ these steps:
 #. Context read (``rd_req``), which waits for the channel to park before
    B_eff, with ``rd_status`` for the record header.
 #. Loop image read (``image.req``) until ``image.valid``.
+#. For a software snapshot, ``release_req``, which ends the hold of B_eff.
 #. Seek of the prompt. The seek is asked for a prompt four chips on from the
    window base, in the active bank that the read returned, so the base it
    answers is the prompt of sample 0, two chips on from the window base.
@@ -290,11 +291,14 @@ the code fraction, the two words and the next epoch index from the read,
 word 11 with bit 0 set and the loop image in words 12 to 31. The
 reconfiguration section gives the record.
 
-The scheduler drops the hold of a software snapshot when the context read
-completes, so the loop image is read in the cycles that follow. That is
-safe because the channel's next burst cannot retire an event before the
-loop processor answers. A refused stamp or a seek error ends the snapshot
-with ``done_err`` and no record.
+The loop processor answers an image read with the state after the
+channel's last retired event, so the read must come while the channel is
+still parked. The scheduler therefore keeps the hold and the stamp of a
+software snapshot until the sequencer's ``release_req``, which follows the
+image read, and a commit of the channel is refused until then. A guard
+snapshot needs no release, because the commit's own hold keeps the channel
+parked until the reconfiguration unit arms it. A refused stamp or a seek
+error ends a snapshot with ``done_err`` and no record.
 
 The eight guard slots hold one image each, as eight beats of four words in
 one RAM. A guard slot is written only by a guard snapshot and read only by a

@@ -295,8 +295,8 @@ three sources:
 A software snapshot joins the sequencer's queue and is stamped when it is
 served, with kind snapshot. Its B_eff is readable in STAMP_LO and
 STAMP_HI. A starting or tracking channel is held before B_eff until its
-context has been read, and the hold is released before the record is
-offered. A snapshot of an idle or halted channel holds nothing and records
+context and loop state have been read (the sequencer's ``release_req``),
+and the hold is released before the record is offered. A snapshot of an idle or halted channel holds nothing and records
 the context as last written.
 
 The image uses the restore slot layout of the measurement section, taken

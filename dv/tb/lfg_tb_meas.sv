@@ -1296,6 +1296,8 @@ module lfg_tb_meas;
       check_snap_record(k, expected_record(3, 0, 0, stamp_block_q, words), "software snapshot");
       if (seek_log.size() != 1 || seek_log[0].bank !== ctx_status[3].bank)
         fail("prompt seek not in the active bank");
+      if (releases != k + 1 || release_cycle >= snap_offer_cycle)
+        fail("software snapshot not released once before its record");
     end
     // A refused stamp makes no record
     stamp_refuse = 1'b1;

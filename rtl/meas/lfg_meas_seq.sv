@@ -185,7 +185,9 @@ module lfg_meas_seq
   assign is_start = (req_q.kind == REQ_START || req_q.kind == REQ_HANDOVER);
   assign is_snap = (req_q.kind == REQ_SOFT_SNAP || req_q.kind == REQ_GUARD_SNAP);
   assign keeps_epoch = (req_q.kind == REQ_RESTORE || req_q.kind == REQ_ROLLBACK);
-  assign releases = is_cmd || req_q.kind == REQ_HANDOVER;
+  // A software snapshot keeps its hold until the loop image is read, so the
+  // channel's next events cannot reach the loop processor ahead of the read
+  assign releases = is_cmd || req_q.kind == REQ_HANDOVER || req_q.kind == REQ_SOFT_SNAP;
   assign failed = (cause_q != CAUSE_NONE) || lost_q || time_lost;
 
   assign t_src = {work_q[ImgTsrcHi][TickHighW-1:0], work_q[ImgTsrcLo]};

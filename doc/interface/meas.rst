@@ -298,7 +298,9 @@ software snapshot until the sequencer's ``release_req``, which follows the
 image read, and a commit of the channel is refused until then. A guard
 snapshot needs no release, because the commit's own hold keeps the channel
 parked until the reconfiguration unit arms it. A refused stamp or a seek
-error ends a snapshot with ``done_err`` and no record.
+error ends a snapshot with ``done_err`` and no record. So does a time-lost
+pulse before the prompt's seek has answered, and then no guard slot is
+written either.
 
 The eight guard slots hold one image each, as eight beats of four words in
 one RAM. A guard slot is written only by a guard snapshot and read only by a

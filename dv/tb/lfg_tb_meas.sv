@@ -1575,6 +1575,33 @@ module lfg_tb_meas;
     if (snap_records.size() != 1) fail("partial record kept after reset");
   endtask
 
+  // Time lost while snapshots are in service and waiting
+  task automatic scenario_seq_time_lost();
+    random_channel(3);
+    random_channel(4);
+    read_hold = 1'b1;
+    rcfg_send(RSEQ_SOFT_SNAP, 3, 0, 1'b0, '0, 1'b0);
+    repeat (30) @(posedge clk);
+    lose_time = 1'b1;
+    @(posedge clk);
+    lose_time = 1'b0;
+    repeat (10) @(posedge clk);
+    read_hold = 1'b0;
+    wait_done(1);
+    check_done(0, RSEQ_SOFT_SNAP, 3, 1'b1);
+    // The next request is served normally
+    rcfg_send(RSEQ_SOFT_SNAP, 4, 0, 1'b0, '0, 1'b0);
+    wait_done(2);
+    check_done(1, RSEQ_SOFT_SNAP, 4, 1'b0);
+    repeat (4) @(posedge clk);
+    if (snap_records.size() != 1) begin
+      fail($sformatf("%0d records, expected only the one after time lost", snap_records.size()));
+    end else begin
+      check_snap_record(0, expected_record(4, 0, 0, stamp_block_q, expected_image(4, stamp_block_q)
+                        ), "snapshot after time lost");
+    end
+  endtask
+
   // Watchdog
   initial begin
     if (!$value$plusargs("MAX_CYCLES=%d", max_cycles)) max_cycles = 2_000_000;
@@ -1625,26 +1652,27 @@ module lfg_tb_meas;
     reg_write(SlotPage + 20'hfc, 32'h0, 1'b1);
     reg_write(GridPage + 20'h14, 32'h0, 1'b1);
     case (test_name)
-      "grid":         scenario_grid(30, Period1k, 32'h8000_0001);
-      "grid_1hz":     scenario_grid(3, 32'd40_920_000, 32'hdead_beef);
-      "halt":         scenario_halt();
-      "latch_halt":   scenario_latch_halt();
-      "late_start":   scenario_late_start();
-      "prop":         scenario_prop();
-      "stall_5ms":    scenario_stall(5, 1'b0);
-      "stall_long":   scenario_stall(14, 1'b1);
-      "refuse":       scenario_refuse();
-      "time_lost":    scenario_time_lost();
-      "reset":        scenario_reset();
-      "snap_soft":    scenario_snap_soft();
-      "snap_guard":   scenario_snap_guard();
-      "rollback":     scenario_rollback();
-      "restore_full": scenario_restore_full();
-      "handover":     scenario_handover();
-      "snap_drop":    scenario_snap_drop();
-      "queue":        scenario_queue();
-      "seq_reset":    scenario_seq_reset();
-      default:        fail({"unknown test ", test_name});
+      "grid":          scenario_grid(30, Period1k, 32'h8000_0001);
+      "grid_1hz":      scenario_grid(3, 32'd40_920_000, 32'hdead_beef);
+      "halt":          scenario_halt();
+      "latch_halt":    scenario_latch_halt();
+      "late_start":    scenario_late_start();
+      "prop":          scenario_prop();
+      "stall_5ms":     scenario_stall(5, 1'b0);
+      "stall_long":    scenario_stall(14, 1'b1);
+      "refuse":        scenario_refuse();
+      "time_lost":     scenario_time_lost();
+      "reset":         scenario_reset();
+      "snap_soft":     scenario_snap_soft();
+      "snap_guard":    scenario_snap_guard();
+      "rollback":      scenario_rollback();
+      "restore_full":  scenario_restore_full();
+      "handover":      scenario_handover();
+      "snap_drop":     scenario_snap_drop();
+      "queue":         scenario_queue();
+      "seq_reset":     scenario_seq_reset();
+      "seq_time_lost": scenario_seq_time_lost();
+      default:         fail({"unknown test ", test_name});
     endcase
     if (errors == 0) begin
       $display("TEST PASSED: %s, %0d epochs published, cycle %0d", test_name, published, cycle);

@@ -421,6 +421,9 @@ module lfg_meas_seq
             if (seek.rsp_err) begin
               cause_q <= CAUSE_SEEK;
               state_q <= SEQ_FINISH;
+            end else if (lost_q || time_lost) begin
+              // Ticks of a lost time base mean nothing, so nothing is kept
+              state_q <= SEQ_FINISH;
             end else if (req_q.kind == REQ_GUARD_SNAP) begin
               state_q <= SEQ_SLOT_WRITE;
             end else begin

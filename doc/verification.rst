@@ -60,6 +60,15 @@ Simulation tests
        queries for each bit source; image reads, full inits from read and
        random images, and a channel loaded with another's image that then
        tracks identically; writes refused while the banks are locked
+   * - Sequencer
+     - ``meas_snap_soft``, ``meas_snap_guard``, ``meas_rollback``,
+       ``meas_restore_full``, ``meas_handover``, ``meas_snap_drop``,
+       ``meas_queue``, ``meas_seq_reset``, ``meas_start_prop``
+     - Snapshot records, guard slots, rollbacks, starts and restores
+       against a reference that the testbench builds from the
+       specification (propagation in 128-bit arithmetic, the prompt two
+       chips on from the base); queue order with a rollback overtaking, a
+       cancel, a refused record and core resets in mid-request
    * - Other units
      - ``sample_in_*``, ``dma_*``, ``regs_*``, ``chan_sched_*``, ``meas_*``,
        ``time_*``, ``acq_*``, ``common_*``

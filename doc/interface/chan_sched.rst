@@ -125,10 +125,10 @@ Every stamp is answered, and an error stamp has no effect. A stamp answers
 * a restore names an idle channel, or a channel with a commit pending, a guard
   window open or a rollback under way.
 
-An accepted stamp holds the channel before block B_eff. A start and a restore
-keep the hold until ``release_req``. A snapshot of a starting or tracking
-channel keeps it until its context read completes, and a snapshot of any
-other channel raises no hold. The stamp is readable in STAMP_LO and STAMP_HI.
+An accepted stamp holds the channel before block B_eff. A start, a restore
+and a snapshot of a starting or tracking channel keep the hold until
+``release_req``, so a snapshot can read the loop state after the context. A
+snapshot of any other channel raises no hold. The stamp is readable in STAMP_LO and STAMP_HI.
 
 Context access
 ^^^^^^^^^^^^^^

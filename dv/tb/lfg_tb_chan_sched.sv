@@ -603,6 +603,13 @@ module lfg_tb_chan_sched;
              next_block[chan], block);
       errors++;
     end
+    // The hold stays until the sequencer releases it
+    repeat (2000) @(posedge clk);
+    if (next_block[chan] != block) begin
+      $error("channel %0d ran past its snapshot hold at %0d", chan, block);
+      errors++;
+    end
+    release_chan(chan);
     // Restore of a tracking channel lands at its B_eff
     chan = 4;
     stamp(STAMP_RESTORE, chan, err, block, expected);

@@ -556,6 +556,7 @@
     stamp(STAMP_SNAPSHOT, 0, err, block, expected);
     reg_write(chan_addr(0, 8'h00), 32'h2, 1'b1);
     ctx_read(0, state, words);
+    release_chan(0);
 
     // A commit pending: second commit, banked writes and restores refused
     chan_mode[0] = SIG_BPSK1;

@@ -80,8 +80,6 @@ module lfg_chan_sched
   logic         [NumChannels-1:0]                  ctx_lock;
   logic                                            start_valid;
   logic         [      ChanW-1:0]                  start_chan;
-  logic                                            snap_done_valid;
-  logic         [      ChanW-1:0]                  snap_done_chan;
 
   // Write sources, in flight flags and event counts are read only by the
   // bound checker
@@ -209,8 +207,6 @@ module lfg_chan_sched
       .start_chan       (start_chan),
       .release_valid    (ctx.release_req),
       .release_chan     (ctx.release_chan),
-      .snap_done_valid  (snap_done_valid),
-      .snap_done_chan   (snap_done_chan),
       .stop_valid       (stop_valid),
       .stop_chan        (stop_chan),
       .lock_lost_valid  (lock_lost_valid),
@@ -456,8 +452,6 @@ module lfg_chan_sched
       .lock           (ctx_lock),
       .start_valid    (start_valid),
       .start_chan     (start_chan),
-      .snap_done_valid(snap_done_valid),
-      .snap_done_chan (snap_done_chan),
       .eng_wr_wb      (eng_wr_wb),
       .eng_wr_seq     (eng_wr_seq),
       .loop_wr_upd    (loop_wr_upd),

@@ -60,8 +60,6 @@ module lfg_chan_sched_ctrl
     input  logic [   ChanW-1:0] start_chan,
     input  logic                release_valid,
     input  logic [   ChanW-1:0] release_chan,
-    input  logic                snap_done_valid,
-    input  logic [   ChanW-1:0] snap_done_chan,
 
     // Commits from the registers
     input  logic             commit_req,
@@ -622,9 +620,6 @@ module lfg_chan_sched_ctrl
           hold_q[chan] <= 1'b1;
           hold_kind_q[chan] <= HOLD_COMMIT;
           dist_q[chan] <= lag_q[chan][HoldDistW-1:0] + 1'b1;
-        end else if (snap_done_valid && (snap_done_chan == ChanW'(chan)) &&
-                     (hold_kind_q[chan] == HOLD_SNAPSHOT)) begin
-          hold_q[chan] <= 1'b0;
         end else if (arm_hit[chan] && (hold_kind_q[chan] == HOLD_COMMIT)) begin
           hold_q[chan] <= 1'b0;
         end else if (issue_any[chan] && (dist_q[chan] != '0)) begin

@@ -64,8 +64,6 @@ module lfg_chan_sched_ctx
     output logic [Channels-1:0] lock,
     output logic                start_valid,
     output logic [   ChanW-1:0] start_chan,
-    output logic                snap_done_valid,
-    output logic [   ChanW-1:0] snap_done_chan,
 
     // Write sources, for the one-writer check
     output logic [NumEngines-1:0] eng_wr_wb,
@@ -374,7 +372,5 @@ module lfg_chan_sched_ctx
   assign seq_wr_ack      = wr_ack_q;
   assign start_valid     = start_valid_q;
   assign start_chan      = start_chan_q;
-  assign snap_done_valid = rd_valid_q;
-  assign snap_done_chan  = rd_chan_q;
 
 endmodule

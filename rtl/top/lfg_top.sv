@@ -82,6 +82,7 @@ module lfg_top #(
   lfg_loop_image_if loop_image ();
   lfg_guard_if guard ();
   lfg_integ_if integ ();
+  lfg_rcfg_seq_if rcfg_seq ();
   lfg_bank_if bank ();
   lfg_rec_if rec_obs ();
   lfg_rec_if rec_snap ();
@@ -96,10 +97,7 @@ module lfg_top #(
   lfg_reg_if loop_reg ();
   lfg_reg_if rcfg_reg ();
   lfg_sched_rcfg_if sched_rcfg ();
-  lfg_guard_if guard ();
-  lfg_integ_if integ ();
   lfg_code_query_if code_query ();
-  lfg_rcfg_seq_if rcfg_seq ();
 
   logic [            2:0]            sample_err_set;
   logic [      TickW-1:0]            smp_tick;
@@ -147,17 +145,7 @@ module lfg_top #(
       .tap_words(tap_words)
   );
 
-  // Bank copies follow every flip, and no banked register is locked
-  assign bank.copy_valid = bank.flip_valid;
-  assign bank.copy_chan  = bank.flip_chan;
-  assign bank.lock       = '0;
-
   // Code generator
-  lfg_code_query_if code_query ();
-  assign code_query.req  = 1'b0;
-  assign code_query.chan = '0;
-  assign code_query.bank = 1'b0;
-
   lfg_code_gen u_code_gen (
       .clk    (clk),
       .rst_n  (core_rst_n),
@@ -211,23 +199,6 @@ module lfg_top #(
       .lock_lost_chan (lock_lost_chan)
   );
 
-  // Until the reconfiguration unit is in, a flip copies at once, nothing
-  // locks the banks, and no image, guard or integration query is used
-  assign bank.copy_valid = bank.flip_valid;
-  assign bank.copy_chan = bank.flip_chan;
-  assign bank.lock = '0;
-  assign loop_init.full = 1'b0;
-  assign loop_init.image = '0;
-  assign loop_image.req = 1'b0;
-  assign loop_image.chan = '0;
-  assign integ.req = 1'b0;
-  assign integ.chan = '0;
-
-  logic unused_loop_ports;
-  assign unused_loop_ports = ^{loop_image.valid, loop_image.image, guard.valid, guard.chan,
-                               guard.bank, guard.period, guard.locked, integ.ack, integ.bit_start,
-                               integ.len_old, integ.len_new};
-
   // Loop processor
   lfg_loop_proc u_loop_proc (
       .clk            (clk),
@@ -256,6 +227,9 @@ module lfg_top #(
       .ctx            (ctx),
       .seek           (seek),
       .init           (loop_init),
+      .image          (loop_image),
+      .rcfg           (rcfg_seq),
+      .handover       (handover),
       .bank           (bank),
       .obs_rec        (rec_obs),
       .snap_rec       (rec_snap),
@@ -310,69 +284,6 @@ module lfg_top #(
       .seq    (rcfg_seq),
       .reg_bus(rcfg_reg)
   );
-
-  // ---------------------------------------------------------------------------
-  // Far ends of the reconfiguration links, until the code generator (query),
-  // the loop processor (guard, integ) and the sequencer (rcfg, handover) take
-  // their ports. The whole block goes when those units connect.
-  // ---------------------------------------------------------------------------
-  localparam logic [2:0] HandoverRefused = 3'd1;
-  localparam logic [ChipW-1:0] TieCodeLen = ChipW'(CodeLenMin);
-
-  logic                   handover_done_q;
-  logic                   rcfg_done_q;
-  rseq_kind_e             rcfg_done_kind_q;
-  logic       [ChanW-1:0] rcfg_done_chan_q;
-
-  always_ff @(posedge clk) begin
-    if (!core_rst_n) begin
-      handover_done_q  <= 1'b0;
-      rcfg_done_q      <= 1'b0;
-      rcfg_done_kind_q <= RSEQ_GUARD_SNAP;
-      rcfg_done_chan_q <= '0;
-    end else begin
-      handover_done_q  <= handover.req;
-      rcfg_done_q      <= rcfg_seq.req;
-      rcfg_done_kind_q <= rcfg_seq.kind;
-      rcfg_done_chan_q <= rcfg_seq.chan;
-    end
-  end
-
-  assign handover.ack        = handover.req;
-  assign handover.done       = handover_done_q;
-  assign handover.err        = handover_done_q;
-  assign handover.cause      = handover_done_q ? HandoverRefused : '0;
-  assign code_query.ack      = code_query.req;
-  assign code_query.code_len = TieCodeLen;
-  assign code_query.sec_len  = SecIdxW'(1);
-  assign integ.ack           = integ.req;
-  assign integ.bit_start     = '0;
-  assign integ.len_old       = IntegLenW'(1);
-  assign integ.len_new       = IntegLenW'(1);
-  assign guard.valid         = 1'b0;
-  assign guard.chan          = '0;
-  assign guard.bank          = 1'b0;
-  assign guard.period        = '0;
-  assign guard.locked        = 1'b0;
-  assign rcfg_seq.ack        = rcfg_seq.req;
-  assign rcfg_seq.done       = rcfg_done_q;
-  assign rcfg_seq.done_kind  = rcfg_done_kind_q;
-  assign rcfg_seq.done_chan  = rcfg_done_chan_q;
-  assign rcfg_seq.done_err   = 1'b0;
-
-  logic unused_rcfg_seq;
-  assign unused_rcfg_seq = ^{
-    rcfg_seq.slot,
-    rcfg_seq.to_ring,
-    rcfg_seq.block,
-    rcfg_seq.bank,
-    rcfg_seq.cancel,
-    rcfg_seq.cancel_chan,
-    code_query.chan,
-    code_query.bank,
-    integ.chan
-  };
-  // ---------------------------------------------------------------------------
 
   // DMA
   lfg_dma u_dma (

@@ -29,3 +29,7 @@ lint_off -rule UNOPTFLAT -file "*rtl/corr_engine/lfg_corr_engine.sv" -match "*se
 // The loop image functions take only their own fields from the image and the
 // state records
 lint_off -rule UNUSEDSIGNAL -file "*rtl/loop_proc/lfg_loop_pkg.sv" -match "*function variable*"
+
+// The measurement unit's loop image port has the name of the signal it
+// carries, as the top level connects it by that name
+lint_off -rule VARHIDDEN -file "*rtl/if/lfg_loop_image_if.sv" -match "*image*"

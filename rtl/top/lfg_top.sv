@@ -1,7 +1,7 @@
 // Llanfyllin-GNSS top level: two sample ports, two correlator engines under one
-// scheduler, the shared loop processor, the measurement unit, the acquisition
-// unit and the DMA, with APB control and an AXI4 write master. Units talk through interfaces; the
-// ports here are flat.
+// scheduler, the shared loop processor, the measurement unit, reconfiguration,
+// the acquisition unit and the DMA, with APB control and an AXI4 write master.
+// Units talk through interfaces; the ports here are flat.
 module lfg_top #(
     parameter logic [lfg_pkg::TickW-1:0] TickStart = '0
 ) (
@@ -82,6 +82,7 @@ module lfg_top #(
   lfg_loop_image_if loop_image ();
   lfg_guard_if guard ();
   lfg_integ_if integ ();
+  lfg_rcfg_seq_if rcfg_seq ();
   lfg_bank_if bank ();
   lfg_rec_if rec_obs ();
   lfg_rec_if rec_snap ();
@@ -94,6 +95,9 @@ module lfg_top #(
   lfg_reg_if sched_reg ();
   lfg_reg_if code_reg ();
   lfg_reg_if loop_reg ();
+  lfg_reg_if rcfg_reg ();
+  lfg_sched_rcfg_if sched_rcfg ();
+  lfg_code_query_if code_query ();
 
   logic [            2:0]            sample_err_set;
   logic [      TickW-1:0]            smp_tick;
@@ -118,7 +122,6 @@ module lfg_top #(
   logic                              tap_valid;
   logic [   NumBands-1:0][WordW-1:0] tap_words;
   logic [           31:0]            acq_irq_set;
-  logic                              handover_done_q;
 
   // Sample input and rings
   lfg_sample_in #(
@@ -151,7 +154,8 @@ module lfg_top #(
       .seek   (seek),
       .fill   (fill),
       .bank   (bank),
-      .reg_bus(code_reg)
+      .reg_bus(code_reg),
+      .query  (code_query)
   );
 
   // Correlator engines
@@ -189,27 +193,11 @@ module lfg_top #(
       .ctx            (ctx),
       .bank           (bank),
       .reg_bus        (sched_reg),
+      .rcfg           (sched_rcfg),
       .chan_irq_set   (chan_irq_set),
       .lock_lost_valid(lock_lost_valid),
       .lock_lost_chan (lock_lost_chan)
   );
-
-  // Until the reconfiguration unit is in, a flip copies at once, nothing
-  // locks the banks, and no image, guard or integration query is used
-  assign bank.copy_valid = bank.flip_valid;
-  assign bank.copy_chan = bank.flip_chan;
-  assign bank.lock = '0;
-  assign loop_init.full = 1'b0;
-  assign loop_init.image = '0;
-  assign loop_image.req = 1'b0;
-  assign loop_image.chan = '0;
-  assign integ.req = 1'b0;
-  assign integ.chan = '0;
-
-  logic unused_loop_ports;
-  assign unused_loop_ports = ^{loop_image.valid, loop_image.image, guard.valid, guard.chan,
-                               guard.bank, guard.period, guard.locked, integ.ack, integ.bit_start,
-                               integ.len_old, integ.len_new};
 
   // Loop processor
   lfg_loop_proc u_loop_proc (
@@ -239,6 +227,9 @@ module lfg_top #(
       .ctx            (ctx),
       .seek           (seek),
       .init           (loop_init),
+      .image          (loop_image),
+      .rcfg           (rcfg_seq),
+      .handover       (handover),
       .bank           (bank),
       .obs_rec        (rec_obs),
       .snap_rec       (rec_snap),
@@ -281,22 +272,18 @@ module lfg_top #(
       .irq_set  (acq_irq_set)
   );
 
-  // The sequencer takes no handover in this build, so every request is
-  // acknowledged and then fails with the refusal cause.
-  localparam logic [2:0] HandoverRefused = 3'd1;
-
-  always_ff @(posedge clk) begin
-    if (!core_rst_n) begin
-      handover_done_q <= 1'b0;
-    end else begin
-      handover_done_q <= handover.req;
-    end
-  end
-
-  assign handover.ack   = handover.req;
-  assign handover.done  = handover_done_q;
-  assign handover.err   = handover_done_q;
-  assign handover.cause = handover_done_q ? HandoverRefused : '0;
+  // Reconfiguration
+  lfg_reconfig u_reconfig (
+      .clk    (clk),
+      .rst_n  (core_rst_n),
+      .sched  (sched_rcfg),
+      .bank   (bank),
+      .guard  (guard),
+      .integ  (integ),
+      .query  (code_query),
+      .seq    (rcfg_seq),
+      .reg_bus(rcfg_reg)
+  );
 
   // DMA
   lfg_dma u_dma (
@@ -375,6 +362,7 @@ module lfg_top #(
       .sched_reg   (sched_reg),
       .code_reg    (code_reg),
       .loop_reg    (loop_reg),
+      .rcfg_reg    (rcfg_reg),
       .epoch_set   (epoch_set),
       .snap_set    (snap_set),
       .acq_set     (acq_set),

@@ -32,7 +32,7 @@ endif
 VERILATOR_LINT := verilator --lint-only -Wall --timing $(WAIVERS)
 SLANG_LINT     := slang --quiet
 
-.PHONY: all lint test throughput accuracy acq-speed elab synth synth-reduced coverage formal mutants pnr format clean
+.PHONY: all lint test throughput accuracy acq-speed snap-stall elab synth synth-reduced coverage formal mutants pnr format clean
 all: lint test elab
 
 $(BUILD)/lint/%.f: FORCE
@@ -64,6 +64,11 @@ throughput:
 accuracy:
 	python3 dv/run.py loop_accuracy
 	@grep -h "loop accuracy:" $(BUILD)/tests/loop_accuracy/s*/sim.log
+
+# Snapshot requests during a 5 ms AXI stall at 96 channels, outside the test target
+snap-stall:
+	python3 dv/run.py --long top_snap_stall
+	@grep -h "snapshot records:" $(BUILD)/tests/top_snap_stall/s*/sim.log
 
 # Full 1,023-chip search at the top level, in core cycles from the command to the interrupt
 acq-speed:

@@ -41,8 +41,9 @@ Simulation tests
      - 96 channels over 20 ms with engine busy and lag; latch on a dump
        sample under full load
    * - Snapshots and handover
-     - ``top_snap_restore``, ``top_snap_migrate``, ``top_snap_stall``,
-       ``top_handover``, ``top_acq_speed`` (``make acq-speed``)
+     - ``top_snap_restore``, ``top_snap_migrate``, ``top_snap_stall``
+       (``make snap-stall``), ``top_handover``, ``top_acq_speed``
+       (``make acq-speed``)
      - Snapshot records of tracking channels; restores into the same and
        into another channel 10 ms later; a restore refused while an engine
        change is pending and taken on the new engine after it, with a

@@ -124,7 +124,11 @@ result, and the model predicts the source-2 snapshot record and every
 observable record of the started channel from it. The L5 search is a
 1,024-phase window whose centre and Doppler come from the L1 result through
 the aiding registers, with ratios chosen from the generator's truth for the
-pair of satellites in the sample file.
+pair of satellites in the sample file. In the model both started channels
+show signal present by the last epoch but not phase lock, because 30 ms
+after the handover the loops are still pulling in the Doppler error of a
+500 Hz bin (about 170 Hz for the L1 satellite). The test therefore asks for
+signal present and leaves phase lock to longer runs.
 
 ``top_snap_stall`` predicts its drops from staging space. Nothing leaves the
 snapshot ring's 64-beat staging buffer during the stall, so six records at

@@ -69,6 +69,23 @@ Simulation tests
        specification (propagation in 128-bit arithmetic, the prompt two
        chips on from the base); queue order with a rollback overtaking, a
        cancel, a refused record and core resets in mid-request
+   * - Scheduler and reconfiguration
+     - ``chan_sched_commit``, ``chan_sched_commit_refuse``,
+       ``chan_sched_commit_halt``, ``chan_sched_guard``,
+       ``chan_sched_guard_reduced``, ``chan_sched_rcfg_regs``,
+       ``chan_sched_reset``
+     - The scheduler and the reconfiguration unit together, with stand-ins
+       for the engines, window generators, loop processor and sequencer. The
+       testbench keeps its own commit reference from the specification: B_eff
+       of each stamp and the hold before it, p_t and its secondary index for
+       random integration lengths, bit starts and code and secondary lengths
+       (including period starts one and two chips ahead of the base), the
+       switch fields and converted code words of every burst, the move to the
+       new engine at the switch dump, completion, flip and copy-forward;
+       every refusal of a commit; halts before arming and in a guard window,
+       and time lost; eight guarded commits with passes and rollbacks driven
+       by the guard pulses, the ninth refused; every reconfiguration
+       register, and a core reset with commits pending
    * - Other units
      - ``sample_in_*``, ``dma_*``, ``regs_*``, ``chan_sched_*``, ``meas_*``,
        ``time_*``, ``acq_*``, ``common_*``

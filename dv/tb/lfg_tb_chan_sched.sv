@@ -538,6 +538,9 @@ module lfg_tb_chan_sched;
 
   task automatic reset_models();
     for (int chan = 0; chan < NumChannels; chan++) begin
+      ref_state[chan] = REF_NONE;
+      ref_active[chan] = 1'b0;
+      u_loop.guard_on[chan] = 1'b0;
       tracking[chan] = 1'b0;
       halted_seen[chan] = 1'b0;
       irq_seen[chan] = 1'b0;
@@ -809,7 +812,10 @@ module lfg_tb_chan_sched;
     wait_blocks(2);
     for (int chan = 0; chan < 6; chan++) start_channel(chan, chan % 2, chan % 2);
     wait_blocks(12);
-    // Reset lands while bursts are in flight
+    // Reset lands while bursts are in flight and commits are pending
+    commit(0, 1'b0, 1, SIG_BPSK10, 16'd5000);
+    reg_write(chan_addr(1, 8'he0), 32'h1ff);
+    commit(1, 1'b1, 0, SIG_BOC11, 16'd6000);
     wait (burst0.busy && burst1.busy);
     rst_n <= 1'b0;
     idle_inputs();
@@ -825,6 +831,15 @@ module lfg_tb_chan_sched;
     end
     reg_expect(chan_addr(0, 8'h14), 32'd16384);
     reg_expect(chan_addr(0, 8'h10), 32'h0);
+    for (int offset = 'he0; offset < 'h100; offset += 4) begin
+      if (offset != 'he4) begin
+        reg_expect(chan_addr(1, 8'(offset)), (offset == 'he0) ? 32'h4 : 32'h0);
+      end
+    end
+    if (bank.lock != '0 || u_rcfg.slot_busy_q != '0) begin
+      $error("locks or guard slots survive the reset");
+      errors++;
+    end
     reg_expect(GlobalBase + 20'h14, 32'h0);
     if (epoch.member != '0 || bank.active != '0) begin
       $error("membership or banks not cleared by reset");

@@ -498,6 +498,10 @@
         sec_len_ref[chan][!ref_active[chan]] = ($urandom_range(1) != 0) ?
             sec_len_ref[chan][ref_active[chan]] : 1 + $urandom_range(99);
         set_lengths(chan, $urandom, lengths[$urandom_range(5)], lengths[$urandom_range(5)]);
+        // Period starts one and two chips ahead of the base at B_eff
+        if (round == 0 && chan < 2) begin
+          code_len_ref[chan][ref_active[chan]] = int'(exp_state[chan].code.chip) + 1 + chan;
+        end
         commit(chan, 1'b0, new_engine, mode, SpacingW'(3277 + $urandom_range(29491)));
       end
       for (int chan = 0; chan < 8; chan++) begin
@@ -613,6 +617,9 @@
     commit(1, 1'b1, 0, SIG_BOC11, 16'd7000);
     while (ref_state[1] != REF_GUARD) @(posedge clk);
     wait_blocks(2);
+    reg_write(chan_addr(1, 8'h00), 32'h2, 1'b1);
+    reg_write(chan_addr(1, 8'h14), 32'd9000, 1'b1);
+    reg_expect(chan_addr(1, 8'h04), 32'h42, 32'h67);
     reg_write(chan_addr(1, 8'h00), 32'h1);
     u_loop.guard_on[1] = 1'b0;
     ref_state[1] = REF_NONE;

@@ -364,13 +364,13 @@ module lfg_chan_sched_ctx
     end
   end
 
-  assign rd_state        = state_rd_data;
-  assign rd_words        = words_rd_data;
-  assign seq_rd_valid    = rd_valid_q;
-  assign seq_rd_state    = seq_state_q;
-  assign seq_rd_words    = seq_words_q;
-  assign seq_wr_ack      = wr_ack_q;
-  assign start_valid     = start_valid_q;
-  assign start_chan      = start_chan_q;
+  assign rd_state     = state_rd_data;
+  assign rd_words     = words_rd_data;
+  assign seq_rd_valid = rd_valid_q;
+  assign seq_rd_state = seq_state_q;
+  assign seq_rd_words = seq_words_q;
+  assign seq_wr_ack   = wr_ack_q;
+  assign start_valid  = start_valid_q;
+  assign start_chan   = start_chan_q;
 
 endmodule

@@ -87,8 +87,11 @@ module lfg_reconfig_checker
   // 3 guard passed.
   always @(posedge clk) begin
     if (rst_n !== 1'b1) begin
+      // A core reset ends every commit without a report
       open_q    <= '0;
       guarded_q <= '0;
+      accepted = 0;
+      ended = 0;
     end else begin
       for (int chan = 0; chan < NumChannels; chan++) begin
         if (cause[chan][1] || cause[chan][2] || cause[chan][3] ||

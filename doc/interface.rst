@@ -360,8 +360,8 @@ A burst processes block b of one channel, samples n = 0 to 511 at ticks
 * Code: the prompt position ``P(n) = 2 * 2^32 + code_frac + n * code_fw``
   relative to the window base, in chips times 2^32 (40 bits). The code word is
   unsigned, in chips per sample times 2^32, and at most ``0x4400_0000``. In a
-  burst whose window switches bank with a chip-rate change, samples after the
-  switch sample n_d move at the second code word V2 instead,
+  burst that makes the switch dump of a chip-rate change at sample n_d, the
+  later samples move at the second code word V2 instead,
   ``P(n) = P(n_d) + (n - n_d) * V2``.
 
 Taps sit at ``P(n) + k * d * 2^16`` for k = +2, +1, 0, -1, -2 (very early,
@@ -453,8 +453,8 @@ End of burst
 After the burst the carrier value is advanced by 512 times the carrier word,
 the code fraction is the low 32 bits of ``code_frac + 512 * code_fw``, and the
 base moves by ``(code_frac + 512 * code_fw) >> 32`` chips, which is the number
-the scheduler gave the window generator. In a switched burst with a chip-rate
-change whose prompt reaches W, the sum is
+the scheduler gave the window generator. In a burst that makes the switch dump
+of a chip-rate change, the sum is
 ``E = code_frac + n_d * code_fw + (512 - n_d) * V2`` instead, and the base
 moves by the window's ``advance``, ``E >> 32``. The carrier never changes at
 a switch. The next epoch index increments when

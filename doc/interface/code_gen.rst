@@ -186,10 +186,16 @@ second runs the new bank from chip 0 of p_t. The response then carries:
 In any other window ``switched``, ``old_next`` and ``new_prev`` are 0,
 ``sw_sample`` is 512 and ``advance`` is the request's. The switch sample is
 found for every switched window, because the engine picks each sample's bank
-by it. When the chip rate changes (``sw_rate`` is not ``RATE_SAME``) and a
-sample reaches W, the base moves by ``E >> 32`` with
+by it. When the chip rate changes (``sw_rate`` is not ``RATE_SAME``) and the
+burst makes the switch dump, the base moves by ``E >> 32`` with
 ``E = code_frac + n_d * code_fw + (512 - n_d) * sw_code_fw`` and n_d the
-switch sample. Otherwise it moves by the request's ``advance``.
+switch sample. Otherwise it moves by the request's ``advance``. The burst
+makes the switch dump when a sample reaches W and the prompt of the block's
+previous sample did not (W of 3 or more, or W of 2 with ``code_frac`` below
+``code_fw``, see `Dump`_). A start at W of 1, or of 2 with ``code_frac`` at or
+above ``code_fw``, was dumped by the burst before, which already changed the
+rate, so the window keeps the request's advance although its switch sample
+is 0.
 
 We find n_d by a binary search over the sample index, two cycles a bit
 because the prompt is 42 bits wide, and form E by shift and add. The new

@@ -126,8 +126,8 @@ exactly the sums the first burst wrote back.
        descriptor's ``sw_rate`` then and ``RATE_SAME`` otherwise
      - ``epoch`` = the descriptor's next epoch index, carrier cycles and
        phase at sample L, prompt period, chip and fraction at L, carrier and
-       code words of the burst (``sw_code_fw`` for a new sample of a switched
-       burst); ``pad`` is zero
+       code words of the burst (``sw_code_fw`` for a new sample of a burst
+       that makes the switch dump of a chip-rate change); ``pad`` is zero
 
 Write-back
 ~~~~~~~~~~
@@ -169,8 +169,10 @@ reaches W. Because the prompt only grows, this is the same as
 ``P(n) >> 32 >= W``, and it lets every stage know a sample's bank from its
 index alone. The switch changes no timing of the table above.
 
-At a chip-rate change the lanes after the switch sample, and the groups after
-its group, step at V2. The setup stages form j x V2, the lane offsets of the
+When the burst makes the switch dump of a chip-rate change, the lanes after the
+switch sample, and the groups after its group, step at V2. A burst whose
+switch start was dumped by the burst before keeps its own code word, because
+the loop update of the switch dump has already given it V2. The setup stages form j x V2, the lane offsets of the
 switch group (``l * code_fw + (j - l) * V2`` for lanes j after the switch lane
 l) and the step out of that group (``l * code_fw + (8 - l) * V2``), each one
 32-bit add. The first stage then steps the group base by 8 x ``code_fw``, by

@@ -217,7 +217,10 @@ package lfg_tb_code_ref_pkg;
         break;
       end
     end
-    if (rate_change && result.sw_sample < 512) begin
+    // The rate changes at the switch dump, which the burst before made when
+    // the prompt of the block's previous sample had reached W
+    if (rate_change && result.sw_sample < 512 &&
+        (((64'd2 << 32) + code_frac - code_fw) >> 32) < result.wrap_off) begin
       total = code_frac + longint'(result.sw_sample) * code_fw
           + longint'(512 - result.sw_sample) * sw_code_fw;
       result.advance = int'(total >> 32);

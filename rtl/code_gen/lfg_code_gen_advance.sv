@@ -5,7 +5,9 @@
 // E = code_frac + n_d * V + (512 - n_d) * V2. We find n_d by a binary search
 // over the sample index, two cycles a bit because the prompt is 42 bits wide,
 // and form E by shift and add, keeping the carry of the low word for the next
-// cycle's high add. A request takes 32 cycles.
+// cycle's high add. A request takes 32 cycles. A start that the prompt of the
+// block's previous sample had already reached was dumped by the burst before,
+// and then the rate stays.
 module lfg_code_gen_advance
   import lfg_pkg::*;
 (
@@ -44,6 +46,7 @@ module lfg_code_gen_advance
   logic       [          BitW-1:0] bit_q;
   logic       [SampleInBlockW-1:0] below_q;
   logic                            near_q;
+  logic                            passed_q;
 
   // Prompt of the largest sample known to lie before the switch, less the lead
   logic       [         HighW-1:0] sum_high_q;
@@ -121,16 +124,17 @@ module lfg_code_gen_advance
     case (state_q)
       ADV_IDLE: begin
         if (start) begin
-          word_q     <= code_fw;
-          sw_word_q  <= sw_code_fw;
-          target_q   <= wrap_off - PromptLead;
-          near_q     <= (wrap_off <= PromptLead);
-          below_q    <= '0;
+          word_q <= code_fw;
+          sw_word_q <= sw_code_fw;
+          target_q <= wrap_off - PromptLead;
+          near_q <= (wrap_off <= PromptLead);
+          passed_q   <= (wrap_off < PromptLead) || ((wrap_off == PromptLead) && (code_frac >= code_fw));
+          below_q <= '0;
           sum_high_q <= '0;
-          sum_low_q  <= code_frac;
-          carry_q    <= 1'b0;
-          bit_q      <= (wrap_off <= PromptLead) ? BitW'(CountW) : BitW'(SampleInBlockW - 1);
-          count_q    <= CountW'(SamplesPerBlock);
+          sum_low_q <= code_frac;
+          carry_q <= 1'b0;
+          bit_q <= (wrap_off <= PromptLead) ? BitW'(CountW) : BitW'(SampleInBlockW - 1);
+          count_q <= CountW'(SamplesPerBlock);
         end
       end
       ADV_TRY_LOW: begin
@@ -165,9 +169,10 @@ module lfg_code_gen_advance
   end
 
   // The count is the complement of the samples below the switch, 511 - x,
-  // and it stays 512 when the prompt starts at or past the switch
+  // and it stays 512 when the prompt starts at or past the switch. The
+  // switch sample is given even when the start was passed before.
   assign done    = (state_q == ADV_DONE);
-  assign found   = near_q || (below_q != '1);
+  assign found   = !passed_q && (near_q || (below_q != '1));
   assign sample  = near_q ? '0 : CountW'(below_q) + 1'b1;
   assign advance = WinOffW'(sum_high_q);
 

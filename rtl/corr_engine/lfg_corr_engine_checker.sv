@@ -69,12 +69,14 @@ module lfg_corr_engine_checker
   endfunction
 
   // Chips the prompt moves in the burst, with the second code word from the
-  // switch sample on at a chip-rate change
+  // switch dump on at a chip-rate change
   function automatic logic [WinOffW-1:0] burst_advance(input burst_desc_t d);
     logic [63:0] total;
     logic [SampleInBlockW:0] at;
     at = switch_sample(d);
-    if (d.window.switched && (d.sw_rate != RATE_SAME) && !at[SampleInBlockW]) begin
+    if (d.window.switched && (d.sw_rate != RATE_SAME) && !at[SampleInBlockW] && (dump_sample(
+            d
+        ) == at)) begin
       total = 64'(d.st.code_frac) + 64'(at) * 64'(d.words.code_fw)
           + 64'(SamplesPerBlock - int'(at)) * 64'(d.sw_code_fw);
     end else begin

@@ -72,8 +72,8 @@ module lfg_corr_events
     latch_evt.p.latch.core.chip = part7.chip;
     latch_evt.p.latch.core.code_frac = part7.code_frac;
     latch_evt.p.latch.core.car_fw = slots[s7_tag].words.car_fw;
-    latch_evt.p.latch.core.code_fw = latch_new ? slots[s7_tag].sw_code_fw :
-        slots[s7_tag].words.code_fw;
+    latch_evt.p.latch.core.code_fw = (latch_new && slots[s7_tag].rate_sw &&
+        consts[s7_tag].dump_armed) ? slots[s7_tag].sw_code_fw : slots[s7_tag].words.code_fw;
   end
 
   // Output register and hold
@@ -145,7 +145,8 @@ module lfg_corr_events
       wb_q.chan <= slots[s7_tag].chan;
       wb_q.st.car_cycles <= consts[s7_tag].end_cycles;
       wb_q.st.car_phase <= consts[s7_tag].end_phase;
-      wb_q.st.code_frac <= slots[s7_tag].rate_sw ? run_end_frac[s7_tag] : consts[s7_tag].end_frac;
+      wb_q.st.code_frac <= (slots[s7_tag].rate_sw && consts[s7_tag].dump_armed) ?
+          run_end_frac[s7_tag] : consts[s7_tag].end_frac;
       wb_q.st.code <= slots[s7_tag].next_code;
       wb_q.st.acc <= s7_acc_next;
       wb_q.st.next_epoch <= consts[s7_tag].epoch_next;

@@ -85,7 +85,7 @@ module lfg_corr_front
     if (start) begin
       car_fw1       <= slots[start_tag].words.car_fw;
       code_fw1      <= slots[start_tag].words.code_fw;
-      rate1         <= slots[start_tag].rate_sw;
+      rate1         <= slots[start_tag].rate_sw && consts[start_tag].dump_armed;
       switch_group1 <= GroupW'(slots[start_tag].sw_sample >> LaneW);
       rate_fw1      <= slots[start_tag].sw_code_fw;
       join_lo1      <= consts[start_tag].join_lo;

@@ -357,6 +357,9 @@ module lfg_tb_code_gen_switch;
                $urandom, 0);
       one_case($sformatf("pair %0d rate up at W 2", chan), chan, 2, RATE_UP, 32'h0100_0000, 0);
       one_case($sformatf("pair %0d rate up out of reach", chan), chan, 150, RATE_UP, $urandom, 0);
+      one_case($sformatf("pair %0d rate up passed at W 1", chan), chan, 1, RATE_UP, $urandom, 0);
+      one_case($sformatf("pair %0d rate up passed at W 2", chan), chan, 2, RATE_UP, 32'hf000_0000,
+               0);
       one_case($sformatf("pair %0d far from the end", chan), chan, 0, RATE_SAME, $urandom, 0);
       one_case($sformatf("pair %0d target not next", chan), chan, 20, RATE_SAME, $urandom, 1);
     end

@@ -129,7 +129,10 @@ module lfg_tb_corr_engine_smoke;
     spacing_step = 64'(d.spacing) << 16;
     new_spacing_step = 64'(d.sw_spacing) << 16;
     switch_at = d.window.switched ? switch_sample(d) : SamplesPerBlock;
-    rate = d.window.switched && (d.sw_rate != RATE_SAME) && (switch_at < SamplesPerBlock);
+    // The rate changes at the switch dump, so not when the previous burst made it
+    rate = d.window.switched && (d.sw_rate != RATE_SAME) && (switch_at < SamplesPerBlock) &&
+        ((((64'(WindowLead) << FracShift) + 64'(d.st.code_frac) - 64'(d.words.code_fw))
+          >> FracShift) < 64'(d.window.wrap_off));
     switch_prompt = (64'(WindowLead) << FracShift) + 64'(d.st.code_frac)
         + 64'(switch_at) * 64'(d.words.code_fw);
     for (int k = 0; k < NumSums; k++) sums[k] = d.st.acc[k];
@@ -190,7 +193,7 @@ module lfg_tb_corr_engine_smoke;
         end
         e.evt.p.latch.core.code_frac = prompt[31:0];
         e.evt.p.latch.core.car_fw = d.words.car_fw;
-        e.evt.p.latch.core.code_fw = fresh ? d.sw_code_fw : d.words.code_fw;
+        e.evt.p.latch.core.code_fw = (fresh && rate) ? d.sw_code_fw : d.words.code_fw;
         e.sample = n;
         e.second = (n / SamplesPerCycle == last_group);
         e.name = $sformatf("%s latch at sample %0d", job.name, n);
@@ -617,7 +620,9 @@ module lfg_tb_corr_engine_smoke;
     endcase
     n_d = switch_sample(d);
     d.window.sw_sample = (SampleInBlockW + 1)'(n_d);
-    if (rate != RATE_SAME && n_d < SamplesPerBlock) begin
+    if (rate != RATE_SAME && n_d < SamplesPerBlock &&
+        ((((64'(WindowLead) << FracShift) + 64'(d.st.code_frac) - 64'(d.words.code_fw))
+          >> FracShift) < 64'(d.window.wrap_off))) begin
       total = 64'(d.st.code_frac) + 64'(n_d) * 64'(d.words.code_fw)
           + 64'(SamplesPerBlock - n_d) * 64'(d.sw_code_fw);
     end else begin
@@ -691,6 +696,15 @@ module lfg_tb_corr_engine_smoke;
     job = switch_job("switch passed before the burst", RATE_SAME, SlowWord, -1, 40);
     job.desc.window.wrap_off = 1;
     make_switch(job.desc, RATE_SAME);
+    job.want_dump = -1;
+    jobs.push_back(job);
+
+    // The same with a rate change: the burst before made the switch dump and
+    // took the new word, so this one keeps its own
+    job = switch_job("rate up passed before the burst", RATE_UP, SlowWord, -1, 40);
+    job.desc.window.wrap_off = 2;
+    job.desc.st.code_frac = SlowWord + 32'h0001_0000;
+    make_switch(job.desc, RATE_UP);
     job.want_dump = -1;
     jobs.push_back(job);
 

@@ -32,7 +32,7 @@ endif
 VERILATOR_LINT := verilator --lint-only -Wall --timing $(WAIVERS)
 SLANG_LINT     := slang --quiet
 
-.PHONY: all lint test throughput accuracy elab synth synth-reduced coverage formal mutants pnr format clean
+.PHONY: all lint test throughput isolation accuracy elab synth synth-reduced coverage formal mutants pnr format clean
 all: lint test elab
 
 $(BUILD)/lint/%.f: FORCE
@@ -59,6 +59,11 @@ test:
 throughput:
 	python3 dv/run.py --long top_throughput
 	@grep -h "engine busy:" $(BUILD)/tests/top_throughput/s*/sim.log
+
+# Isolation under change at full load, 96 channels, outside the test target
+isolation:
+	python3 dv/run.py --long top_iso_full
+	@grep -h "isolation:" $(BUILD)/tests/top_iso_full/s*/run.log
 
 # Carrier-phase accuracy of the loop processor, also part of the test target
 accuracy:

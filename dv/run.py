@@ -24,7 +24,8 @@ class ConfigError(Exception):
 
 
 def read_config(test_dir, cfg_name="test.cfg"):
-    config = {"seeds": "1", "config": "full", "timeout": "600", "plusargs": "", "prepare": ""}
+    config = {"seeds": "1", "config": "full", "timeout": "600", "plusargs": "", "prepare": "", "runs": "",
+              "compare": ""}
     cfg = test_dir / cfg_name
     for number, line in enumerate(cfg.read_text().splitlines(), 1):
         line = line.strip()
@@ -153,23 +154,41 @@ def run_steps(name, config, seed, coverage, deadline):
         code, timed_out = run_command(build, run_dir, log, deadline)
         if timed_out or code != 0:
             return result(False, "Verilator build failed")
-        command = (f"{shlex.quote(str(obj / ('V' + config['top'])))} +verilator+seed+{seed} "
-                   f"+verilator+rand+reset+2 +verilator+coverage+file+coverage.dat {config['plusargs']}")
-    else:
-        command = make_tool("tool-sim", {"SIM_FILES": files, "SIM_TOP": config["top"], "SIM_SEED": seed,
-                                         "SIM_ARGS": config["plusargs"], "RUN_DIR": run_dir})
-    sim_log = run_dir / "sim.log"
-    code, timed_out = run_command(command, run_dir, sim_log, timeout)
-    text = sim_log.read_text(errors="replace")
-    lines = [line.strip() for line in text.splitlines()]
-    if timed_out:
-        return result(False, f"timed out after {timeout:.0f} s")
-    if code != 0:
-        return result(False, f"simulator exited {code}")
-    if any("TEST FAILED" in line for line in lines):
-        return result(False, "TEST FAILED in log")
-    if not any("TEST PASSED" in line for line in lines):
-        return result(False, "no TEST PASSED line")
+
+    def sim_command(plusargs):
+        if coverage:
+            return (f"{shlex.quote(str(obj / ('V' + config['top'])))} +verilator+seed+{seed} "
+                    f"+verilator+rand+reset+2 +verilator+coverage+file+coverage.dat {plusargs}")
+        return make_tool("tool-sim", {"SIM_FILES": files, "SIM_TOP": config["top"], "SIM_SEED": seed,
+                                      "SIM_ARGS": plusargs, "RUN_DIR": run_dir})
+
+    # A test with several runs simulates each from its own case folder, and its compare step then judges them
+    # together. Every run is simulated even when an earlier one failed. In a coverage build the last run's data
+    # is kept.
+    runs = config["runs"].split() or [""]
+    failures = []
+    for run in runs:
+        sim_log = run_dir / (f"sim_{run}.log" if run else "sim.log")
+        plusargs = f"{config['plusargs']} +CASE_DIR={run}" if run else config["plusargs"]
+        code, timed_out = run_command(sim_command(plusargs), run_dir, sim_log, timeout)
+        text = sim_log.read_text(errors="replace")
+        lines = [line.strip() for line in text.splitlines()]
+        label = f"run {run}: " if run else ""
+        if timed_out:
+            failures.append(f"{label}timed out after {timeout:.0f} s")
+        elif code != 0:
+            failures.append(f"{label}simulator exited {code}")
+        elif any("TEST FAILED" in line for line in lines):
+            failures.append(f"{label}TEST FAILED in log")
+        elif not any("TEST PASSED" in line for line in lines):
+            failures.append(f"{label}no TEST PASSED line")
+    if failures:
+        return result(False, ", ".join(failures))
+    if config["compare"]:
+        env = dict(os.environ, LFG_SEED=str(seed), LFG_REPO=str(REPO))
+        code, timed_out = run_command(config["compare"], run_dir, log, timeout, env)
+        if timed_out or code != 0:
+            return result(False, "compare timed out" if timed_out else f"compare exited {code}")
     if coverage:
         data = run_dir / "coverage.dat"
         if not data.is_file():

@@ -18,6 +18,9 @@ module lfg_tb_rec_check;
   int unsigned mismatches = 0;
   int unsigned report_limit = 20;
 
+  // Every unit received is also written here when a file is open
+  int record_file = 0;
+
   task automatic load(input string path);
     int file;
     string line;
@@ -102,6 +105,11 @@ module lfg_tb_rec_check;
     int unsigned index;
     int unsigned first;
     int unsigned length;
+    if (record_file != 0) begin
+      $fwrite(record_file, "U %0d\n", unit.size());
+      foreach (unit[k]) $fwrite(record_file, "%032h\n", unit[k]);
+      $fflush(record_file);
+    end
     index = checked;
     checked++;
     if (index >= expected_first.size()) begin

@@ -642,6 +642,40 @@ module lfg_tb_top;
     end
   endtask
 
+  // Reconfiguration
+  // A commit is written while the ring writer is early in the block before the
+  // planned B_eff, after a delay in core cycles, and its stamp is checked.
+  task automatic commit_at(input int unsigned chan, input bit [RegW-1:0] command,
+                           input longint unsigned block, input int unsigned delay);
+    bit [RegW-1:0] stamp_low;
+    bit [RegW-1:0] stamp_high;
+    int unsigned window;
+    longint unsigned stamp;
+    window = 'h10000 + 'h100 * chan;
+    wait_block(block - 1, 0, 5);
+    repeat (delay) @(posedge clk);
+    apb.write(20'(window), command);
+    apb.read(20'(window + 'h08), stamp_low);
+    apb.read(20'(window + 'h0c), stamp_high);
+    stamp = {stamp_high[6:0], stamp_low};
+    board.note($sformatf(
+               "commit 0x%0h of channel %0d, %0d cycles into the block, stamped B_eff %0d",
+               command,
+               chan,
+               delay,
+               stamp
+               ));
+    if (stamp != block) begin
+      board.fail($sformatf(
+                 "channel %0d commit stamped %0d, the script planned %0d", chan, stamp, block));
+    end
+  endtask
+
+  task automatic record_output(input string path);
+    obs_check.record_file = $fopen(path, "w");
+    if (obs_check.record_file == 0) board.fail($sformatf("cannot write records to %s", path));
+  endtask
+
   task automatic run_script(input string path);
     int file;
     string line;
@@ -718,6 +752,13 @@ module lfg_tb_top;
           logic [AxiDataW-1:0] beat1;
           void'($sscanf(line, "%s %h %h %h", command, beat0, beat1, a));
           check_acq_unit(beat0, beat1, a);
+        end
+        // Reconfiguration commands
+        "CB": commit_at(int'(a), 32'(b), c, int'(d));
+        "RF": begin
+          string name;
+          void'($sscanf(line, "%s %s", command, name));
+          record_output({dir, "/", name});
         end
         default: board.fail($sformatf("script line %0d not understood: %s", line_number, line));
       endcase

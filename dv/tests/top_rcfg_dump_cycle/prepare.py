@@ -1,0 +1,47 @@
+#!/usr/bin/env python3
+"""Commits accepted around the cycles in which a dump of the channel is made and retires.
+
+Each commit is written while the writer fills the block after the one holding a dump, so the burst of that
+block, its dump and the dump's retirement fall in the same few hundred cycles. The delay after the writer enters
+the block moves in 8-cycle steps between the commits of two channels."""
+
+import sys
+from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).resolve().parent.parent))
+
+from top_scenario import EpochGrid, arguments, make_samples, plan_channel  # noqa: E402
+from rcfg_scenario import Chain, CommitPlan, Scenario, bank_of, build, truth_ram  # noqa: E402
+
+EPOCHS = 30
+COMMITS = 12
+SPACINGS = (12000, 16384)
+
+
+def scenario(words, truth):
+    grid = EpochGrid(first=45000, period=40920)
+    plans = [plan_channel(truth, "L1CA-A", chan=5, engine=0, block=8),
+             plan_channel(truth, "L1CA-B", chan=20, engine=1, block=9),
+             plan_channel(truth, "L5-1", chan=33, engine=1, block=10, component=1)]
+    reference = Chain(words, truth_ram(truth), grid, plans[:2]).run((grid.tick(EPOCHS - 1) >> 9) + 1)
+    commits = {}
+    delays = {}
+    for offset, plan in enumerate(plans[:2]):
+        dumps = [block for block, _, _ in reference[plan.chan].dumps if block > 200]
+        commits[plan.chan] = []
+        for index in range(COMMITS):
+            block = dumps[2 * index]
+            config = bank_of(plan, spacing=SPACINGS[index % 2])
+            commits[plan.chan].append(CommitPlan(block + 2, config))
+            delays[(plan.chan, index)] = 16 * index + 8 * offset
+    return Scenario(grid, plans, EPOCHS, commits, delays)
+
+
+def main():
+    args = arguments()
+    words, truth = make_samples(args.out / "with", args.seed, 34.0)
+    build(args.out, args.seed, scenario(words, truth), runs=("with",))
+
+
+if __name__ == "__main__":
+    main()

@@ -1,5 +1,7 @@
 #!/usr/bin/env python3
-"""Writes the engine test's setup, burst inputs and expected events and write-backs from the model."""
+"""Writes the engine test's setup, burst inputs and expected events and write-backs from the model.
+
+With --switch the channels commit a new code bank, spacing, BOC flag or chip rate in mid-run."""
 
 import argparse
 import os
@@ -14,13 +16,30 @@ sys.path.insert(0, str(REPO / "dv" / "gen"))
 
 import lfg_samples  # noqa: E402
 from lfg_model import codes  # noqa: E402
-from lfg_model.code import CodeGenerator, CodeRam  # noqa: E402
-from lfg_model.engine import CODE_WORD_MAX, DUMP, MASK32, Burst, chips_advanced, run_burst, start_state  # noqa: E402
+from lfg_model.code import (RATE_DOWN, RATE_SAME, RATE_UP, BankSwitch, CodeGenerator, CodeRam,  # noqa: E402
+                            convert_code_word, period_before, switch_advance, switched_window, target_sec)
+from lfg_model.engine import (CODE_WORD_MAX, DUMP, MASK32, Burst, BurstSwitch, chips_advanced,  # noqa: E402
+                              dump_sample, run_burst, start_state)
 from lfg_model.ring import pack_words  # noqa: E402
 from lfg_model.tbfiles import Setup, memory_words, state_fields  # noqa: E402
 
 BANK = 1
+NEW_BANK = 0
 STREAM_BLOCKS = 100
+NO_SAMPLE = 512
+
+
+class PendingSwitch:
+    """A commit armed on a channel: the new bank's code, spacing and BOC flag, its rate change and target."""
+
+    def __init__(self, config, ram, spacing, boc, rate, target):
+        self.config = config
+        self.generator = CodeGenerator(config, ram)
+        self.spacing = spacing
+        self.boc = boc
+        self.rate = rate
+        self.target = target
+        self.dumped = False
 
 
 class Channel:
@@ -29,6 +48,7 @@ class Channel:
     def __init__(self, chan, config, ram, band, spacing, boc, state, car_fw, code_fw, first_block):
         self.chan = chan
         self.config = config
+        self.first_config = config
         self.generator = CodeGenerator(config, ram)
         self.band = band
         self.spacing = spacing
@@ -38,16 +58,48 @@ class Channel:
         self.code_fw = code_fw
         self.block = first_block
         self.runs = []
+        self.targets = []
         self.pending_latch = None
+        self.bank = BANK
+        self.switch = None
 
     def burst(self, words, latch_off=None):
-        window = self.generator.window(self.state.code, chips_advanced(self.state.code_frac, self.code_fw))
-        return Burst(self.chan, BANK, self.block, self.state, self.car_fw, self.code_fw, self.spacing, self.boc,
-                     latch_off is not None, latch_off or 0, window, words)
+        advance = chips_advanced(self.state.code_frac, self.code_fw)
+        switch = self.switch
+        if switch is None:
+            window = self.generator.window(self.state.code, advance)
+            return Burst(self.chan, self.bank, self.block, self.state, self.car_fw, self.code_fw, self.spacing,
+                         self.boc, latch_off is not None, latch_off or 0, window, words)
+
+        # The base lies before the target period: a switched window, with the advance of E at a rate change
+        rate = RATE_SAME if switch.dumped else switch.rate
+        word2 = convert_code_word(self.code_fw, rate)
+        window = switched_window(self.generator, switch.generator, self.state.code, advance, switch.target)
+        burst = Burst(self.chan, self.bank, self.block, self.state, self.car_fw, self.code_fw, self.spacing,
+                      self.boc, latch_off is not None, latch_off or 0, window, words,
+                      BurstSwitch(NEW_BANK, switch.spacing, switch.boc, rate, word2))
+        split = dump_sample(burst)
+        if window.switched and rate != RATE_SAME and split >= 0:
+            _, advance = switch_advance(self.state.code_frac, self.code_fw, word2, split)
+            window = switched_window(self.generator, switch.generator, self.state.code, advance, switch.target)
+            burst = Burst(**{**burst.__dict__, "window": window})
+        return burst
+
+    def complete_switch(self):
+        """The commit completes once the window base lies in the target period."""
+        switch = self.switch
+        if switch is not None and not period_before(self.state.code.period, switch.target.period):
+            self.generator = switch.generator
+            self.config = switch.config
+            self.spacing = switch.spacing
+            self.boc = switch.boc
+            self.bank = NEW_BANK
+            self.switch = None
 
     def step(self, streams, latch=None):
         """latch is None, a sample offset, or 'dump', 'after' or 'before' for the samples at and around the dump."""
         words = tuple(streams[self.band][8 * self.block:8 * self.block + 8])
+        self.complete_switch()
         if self.pending_latch is not None:
             latch, self.pending_latch = self.pending_latch, None
         if latch in ("dump", "after", "before"):
@@ -66,7 +118,12 @@ class Channel:
         burst = self.burst(words, latch)
         result = run_burst(burst)
         self.runs.append((burst, result))
+        self.targets.append(self.switch.target if self.switch else None)
         self.state = result.writeback.state
+        if result.writeback.sw_dump:
+            # The loop update of the switch dump gives the new code word from the next block
+            self.switch.dumped = True
+            self.code_fw = burst.sw.code_fw
         self.block += 1
         return burst, result
 
@@ -143,6 +200,24 @@ def corner_coverage(channels):
     return hit
 
 
+def switch_sample(burst):
+    """First sample whose prompt, at the burst's own code word, reaches the switch (512 when none does)."""
+    if not burst.window.switched:
+        return NO_SAMPLE
+    for sample in range(512):
+        if ((2 << 32) + burst.state.code_frac + sample * burst.code_fw) >> 32 >= burst.window.wrap_off:
+            return sample
+    return NO_SAMPLE
+
+
+def switch_fields(burst, target):
+    if burst.sw is None or target is None:
+        return "0 0 0 0 0 0 0 0"
+    sw = burst.sw
+    return (f"1 {sw.bank:x} {target.period:x} {target.sec:x} {sw.rate:x} {sw.spacing:x} {int(sw.boc)} "
+            f"{sw.code_fw:x}")
+
+
 def write_files(channels, order, setup):
     setup.save(Path("setup.txt"))
     bursts = []
@@ -152,6 +227,7 @@ def write_files(channels, order, setup):
     for index, (chan_index, run_index) in enumerate(order):
         channel = channels[chan_index]
         burst, result = channel.runs[run_index]
+        target = channel.targets[run_index]
         st = burst.state
         bursts.append(" ".join([
             f"{index:x} {burst.chan:x} {burst.bank:x} {burst.block:x}",
@@ -159,14 +235,17 @@ def write_files(channels, order, setup):
             " ".join(f"{value:x}" for value in st.acc),
             f"{st.next_epoch:x} {int(st.partial)} {burst.car_fw:x} {burst.code_fw:x} {burst.spacing:x}",
             f"{int(burst.boc)} {int(burst.latch)} {burst.latch_off:x} {chips_advanced(st.code_frac, burst.code_fw):x}",
-            " ".join(f"{word:032x}" for word in burst.samples)]))
+            " ".join(f"{word:032x}" for word in burst.samples), switch_fields(burst, target)]))
         window = burst.window
+        advance = window.advance if window.switched else chips_advanced(st.code_frac, burst.code_fw)
         windows.append(f"{index:x} {window.chips:040x} {int(window.wrap)} {window.wrap_off:x} "
-                       f"{state_fields(window.next)}")
+                       f"{state_fields(window.next)} {int(window.switched)} {window.old_next} {window.new_prev} "
+                       f"{advance:x} {switch_sample(burst):x}")
         for event in result.events:
             if event.kind == DUMP:
                 events.append(f"D {index:x} {result.dump_sample:x} {event.chan:x} {event.bank:x} {event.period:x} "
-                              f"{int(event.partial)} " + " ".join(f"{value:x}" for value in event.sums))
+                              f"{int(event.partial)} " + " ".join(f"{value:x}" for value in event.sums)
+                              + f" {int(event.switch)} {event.rate:x}")
             else:
                 events.append(f"L {index:x} {burst.latch_off:x} {event.chan:x} {event.bank:x} {event.epoch:x} "
                               f"{event.car_cycles:x} "
@@ -177,7 +256,7 @@ def write_files(channels, order, setup):
         writebacks.append(" ".join([
             f"{index:x} {wb.chan:x} {wb.events:x} {ws.car_cycles:x} {ws.car_phase:x} {ws.code_frac:x}",
             state_fields(ws.code), " ".join(f"{value:x}" for value in ws.acc),
-            f"{ws.next_epoch:x} {int(ws.partial)}"]))
+            f"{ws.next_epoch:x} {int(ws.partial)} {int(wb.sw_dump)}"]))
     Path("bursts.txt").write_text("\n".join(bursts) + "\n")
     Path("windows.txt").write_text("\n".join(windows) + "\n")
     Path("events.txt").write_text("\n".join(events) + "\n")
@@ -259,9 +338,51 @@ def edge_channels(rng, ram):
     return channels
 
 
+def switch_channels(rng, ram):
+    """Commits that change code, spacing, BOC flag and chip rate, at sample 0, mid-block, late in the block and
+    on the last sample, with latches on and after the switch dump."""
+    gold = codes.gold_config
+    memory_old = codes.memory_config(1023, 900, 5, codes.random_secondary(rng, 5))
+    ram.load_code(900, codes.random_chips(rng, 1023))
+    memory_new = codes.memory_config(4092, 960, 8, codes.random_secondary(rng, 8))
+    ram.load_code(960, codes.random_chips(rng, 4092))
+    long_code = codes.truncated_config(rng, 14, 10230, 10230, 9000, galois=True, sec_len=25,
+                                       sec_code=codes.random_secondary(rng, 25))
+    specs = [
+        # chan, old, new, old and new spacing, old and new BOC, rate, code word, crossing burst and sample, plan
+        (20, gold(rng, sec_len=4, sec_code=0b0110), gold(rng, sec_len=4, sec_code=0b1001), 16384, 3277, False,
+         True, RATE_SAME, 0x0666_6666 + 33, 2, 100, {2: "dump", 4: 30}),
+        (21, gold(rng, sec_len=1, sec_code=0), long_code, 8192, 12000, False, False, RATE_UP, 0x0666_6666, 2, 300,
+         {2: "after", 3: 5}),
+        (22, long_code, gold(rng, sec_len=20, sec_code=codes.random_secondary(rng, 20)), 3277, 32768, False, True,
+         RATE_DOWN, 0x3fff_f000, 3, 8 * 20 + 5, {3: "dump"}),
+        (23, memory_old, gold(rng, degree=11, length=2046, sec_len=2, sec_code=0b10), 20000, 10000, True, False,
+         RATE_SAME, 0x0666_6666, 2, 0, {2: "dump"}),
+        (24, gold(rng, sec_len=4, sec_code=0b0011), memory_new, 16384, 16384, True, True, RATE_UP, 0x0666_7000, 2,
+         511, {2: "dump", 3: 0}),
+        (25, gold(rng, sec_len=20, sec_code=codes.random_secondary(rng, 20)), gold(rng, sec_len=4, sec_code=0b1100),
+         4000, 30000, False, True, RATE_SAME, 0x0666_5000, 2, 470, {2: "dump", 5: "dump"}),
+    ]
+    channels = []
+    for chan, old, new, spacing, new_spacing, boc, new_boc, rate, code_fw, cross_burst, cross_sample, plan in specs:
+        target = 3000 + chan
+        generator = CodeGenerator(old, ram)
+        delta = 0 if cross_sample == 0 else int(rng.integers(0, code_fw))
+        base, code_frac = place_crossing(generator, target, cross_burst, cross_sample, code_fw, delta)
+        state = start_state(base, code_frac, int.from_bytes(rng.bytes(8), "little"), next_epoch=chan)
+        channel = Channel(chan, old, ram, 0, spacing, boc, state, int(rng.integers(-3000000, 3000000)) & MASK32,
+                          code_fw, 6 * (chan - 20))
+        sec = target_sec(old.sec_len, new.sec_len, (target - 1) % old.sec_len, target)
+        channel.switch = PendingSwitch(new, ram, new_spacing, new_boc, rate, BankSwitch(target, sec))
+        channel.plan = plan
+        channels.append(channel)
+    return channels
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--edge", action="store_true", help="period starts at window offsets 1 and 2")
+    parser.add_argument("--switch", action="store_true", help="commits that switch bank in mid-run")
     parser.add_argument("--bursts", type=int, default=16)
     args = parser.parse_args()
 
@@ -274,7 +395,13 @@ def main():
     streams = [pack_words(*band) for band in lfg_samples.generate(satellites, ram, 512 * STREAM_BLOCKS, seed)]
     truth = lfg_samples.truth(satellites, ram)
     ram = CodeRam() if args.edge else ram
-    channels = edge_channels(rng, ram) if args.edge else main_channels(rng, satellites, truth, ram, streams)
+    if args.switch:
+        channels = switch_channels(rng, ram)
+    elif args.edge:
+        channels = edge_channels(rng, ram)
+    else:
+        channels = main_channels(rng, satellites, truth, ram, streams)
+    new_configs = {channel.chan: channel.switch.config for channel in channels if channel.switch}
 
     for channel in channels:
         for run_index in range(args.bursts):
@@ -284,7 +411,12 @@ def main():
     corners = [burst for c in channels for burst, _ in c.runs if burst.latch]
     print(f"{len(channels)} channels, {sum(len(c.runs) for c in channels)} bursts, dumps at {dumps}, "
           f"{len(corners)} latches")
-    if not args.edge:
+    if args.switch:
+        switches = [(c.chan, r.dump_sample) for c in channels for _, r in c.runs if r.writeback.sw_dump]
+        print(f"switch dumps at {switches}")
+        if len(switches) != len(channels):
+            raise SystemExit("a channel made no switch dump")
+    elif not args.edge:
         missing = [name for name, hit in corner_coverage(channels).items() if not hit]
         if missing:
             raise SystemExit(f"corners not reached: {', '.join(missing)}")
@@ -292,12 +424,16 @@ def main():
     setup = Setup()
     words = set()
     for channel in channels:
-        span = memory_words(channel.config)
-        if span and span not in words:
-            words.add(span)
-            setup.load_ram(ram, *span)
-        setup.program_code(channel.chan, channel.config, check=False)
+        for config in filter(None, [channel.first_config, new_configs.get(channel.chan)]):
+            span = memory_words(config)
+            if span and span not in words:
+                words.add(span)
+                setup.load_ram(ram, *span)
+        # The first bank becomes active, and a commit's new bank is written to the shadow after the copy
+        setup.program_code(channel.chan, channel.first_config, check=False)
         setup.flip(channel.chan)
+        if channel.chan in new_configs:
+            setup.program_code(channel.chan, new_configs[channel.chan], check=False)
     write_files(channels, interleave(channels), setup)
     return 0
 

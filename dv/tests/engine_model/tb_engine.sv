@@ -4,6 +4,7 @@ module tb_engine;
 
   localparam int unsigned MaxBursts = 1024;
   localparam int unsigned RspLimit = 32;
+  localparam int unsigned SwitchRspLimit = 80;
   localparam int unsigned IdleLimit = 4;
   localparam int unsigned StallLimit = 5000;
   localparam int unsigned ResetDelay = 20;
@@ -128,6 +129,14 @@ module tb_engine;
       item.advance = u_code_gen.next_hex(fd, "bursts.txt");
       for (int k = 0; k < WordsPerBlock; k++)
       item.samples[k] = u_code_gen.next_hex(fd, "bursts.txt");
+      item.desc.sw.valid = u_code_gen.next_hex(fd, "bursts.txt");
+      item.desc.sw.bank = u_code_gen.next_hex(fd, "bursts.txt");
+      item.desc.sw.period = u_code_gen.next_hex(fd, "bursts.txt");
+      item.desc.sw.sec = u_code_gen.next_hex(fd, "bursts.txt");
+      item.desc.sw_rate = rate_change_e'(2'(u_code_gen.next_hex(fd, "bursts.txt")));
+      item.desc.sw_spacing = u_code_gen.next_hex(fd, "bursts.txt");
+      item.desc.sw_boc = u_code_gen.next_hex(fd, "bursts.txt");
+      item.desc.sw_code_fw = u_code_gen.next_hex(fd, "bursts.txt");
       if (index != bursts.size()) $fatal(1, "bursts.txt: burst %0d out of order", index);
       bursts.push_back(item);
     end
@@ -142,6 +151,11 @@ module tb_engine;
       window.window.wrap = u_code_gen.next_hex(fd, "windows.txt");
       window.window.wrap_off = u_code_gen.next_hex(fd, "windows.txt");
       window.window.next = u_code_gen.next_code_state(fd, "windows.txt");
+      window.window.switched = u_code_gen.next_hex(fd, "windows.txt");
+      window.window.old_next = u_code_gen.next_hex(fd, "windows.txt");
+      window.window.new_prev = u_code_gen.next_hex(fd, "windows.txt");
+      window.window.advance = u_code_gen.next_hex(fd, "windows.txt");
+      window.window.sw_sample = u_code_gen.next_hex(fd, "windows.txt");
       windows.push_back(window);
     end
     $fclose(fd);
@@ -162,6 +176,8 @@ module tb_engine;
         dump.period = u_code_gen.next_hex(fd, "events.txt");
         dump.partial = u_code_gen.next_hex(fd, "events.txt");
         dump.sums = next_acc(fd, "events.txt");
+        dump.sw = u_code_gen.next_hex(fd, "events.txt");
+        dump.rate = rate_change_e'(2'(u_code_gen.next_hex(fd, "events.txt")));
         expected.evt.p.dump = dump;
       end else begin
         latch_evt_t latch;
@@ -196,6 +212,7 @@ module tb_engine;
       wb.wb.st.acc = next_acc(fd, "writebacks.txt");
       wb.wb.st.next_epoch = u_code_gen.next_hex(fd, "writebacks.txt");
       wb.wb.st.partial = u_code_gen.next_hex(fd, "writebacks.txt");
+      wb.wb.sw_dump = u_code_gen.next_hex(fd, "writebacks.txt");
       writebacks.push_back(wb);
     end
     $fclose(fd);
@@ -249,6 +266,10 @@ module tb_engine;
         mismatch(index, "dump period", expected.evt.p.dump.period, seen.p.dump.period);
       if (seen.p.dump.partial !== expected.evt.p.dump.partial)
         mismatch(index, "dump partial", expected.evt.p.dump.partial, seen.p.dump.partial);
+      if (seen.p.dump.sw !== expected.evt.p.dump.sw)
+        mismatch(index, "dump sw", expected.evt.p.dump.sw, seen.p.dump.sw);
+      if (seen.p.dump.rate !== expected.evt.p.dump.rate)
+        mismatch(index, "dump rate", expected.evt.p.dump.rate, seen.p.dump.rate);
       for (int k = 0; k < NumSums; k++)
       if (seen.p.dump.sums[k] !== expected.evt.p.dump.sums[k])
         mismatch(index, $sformatf("dump sum %0d", k), expected.evt.p.dump.sums[k],
@@ -290,6 +311,8 @@ module tb_engine;
       mismatch(index, "wb next_epoch", expected.wb.st.next_epoch, seen.st.next_epoch);
     if (seen.st.partial !== expected.wb.st.partial)
       mismatch(index, "wb partial", expected.wb.st.partial, seen.st.partial);
+    if (seen.sw_dump !== expected.wb.sw_dump)
+      mismatch(index, "wb sw_dump", expected.wb.sw_dump, seen.sw_dump);
   endfunction
 
   // Scheduler stand-in: fetch each burst's window, then queue the descriptor
@@ -303,6 +326,11 @@ module tb_engine;
       req.bank = bursts[index].desc.bank;
       req.base = bursts[index].desc.st.code;
       req.advance = bursts[index].advance;
+      req.sw = bursts[index].desc.sw;
+      req.sw_rate = bursts[index].desc.sw_rate;
+      req.code_frac = bursts[index].desc.st.code_frac;
+      req.code_fw = bursts[index].desc.words.code_fw;
+      req.sw_code_fw = bursts[index].desc.sw_code_fw;
       chip0.req_valid <= 1'b1;
       chip0.req <= req;
       do @(posedge clk); while (!chip0.req_ready);
@@ -310,9 +338,9 @@ module tb_engine;
       do begin
         @(posedge clk);
         waited++;
-      end while (!chip0.rsp_valid && waited <= RspLimit + 1);
+      end while (!chip0.rsp_valid && waited <= SwitchRspLimit + 1);
       checks++;
-      if (!chip0.rsp_valid) begin
+      if (!chip0.rsp_valid || (!req.sw.valid && waited > RspLimit + 1)) begin
         $error("burst %0d: no chip window within %0d cycles", index, RspLimit);
         errors++;
       end else begin
@@ -325,6 +353,16 @@ module tb_engine;
         else if (chip0.rsp.wrap_off !== want.window.wrap_off)
           mismatch(index, "window wrap_off", want.window.wrap_off, chip0.rsp.wrap_off);
         compare_code(index, "window next", want.window.next, chip0.rsp.next);
+        if (chip0.rsp.switched !== want.window.switched)
+          mismatch(index, "window switched", want.window.switched, chip0.rsp.switched);
+        if (want.window.switched && chip0.rsp.old_next !== want.window.old_next)
+          mismatch(index, "window old_next", want.window.old_next, chip0.rsp.old_next);
+        if (want.window.switched && chip0.rsp.new_prev !== want.window.new_prev)
+          mismatch(index, "window new_prev", want.window.new_prev, chip0.rsp.new_prev);
+        if (chip0.rsp.advance !== want.window.advance)
+          mismatch(index, "window advance", want.window.advance, chip0.rsp.advance);
+        if (chip0.rsp.sw_sample !== want.window.sw_sample)
+          mismatch(index, "window sw_sample", want.window.sw_sample, chip0.rsp.sw_sample);
         item.desc.window = chip0.rsp;
         desc_queue.push_back(item);
       end

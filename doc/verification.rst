@@ -40,10 +40,16 @@ Simulation tests
    * - Engine and code generator
      - ``engine_model``, ``engine_period_edge``, ``engine_reset``,
        ``code_gen_model``, ``corr_engine_smoke``, ``code_gen_window``,
-       ``code_gen_seek``, ``code_gen_regs``, ``code_gen_reduced``
+       ``code_gen_seek``, ``code_gen_regs``, ``code_gen_reduced``,
+       ``engine_model_switch``, ``engine_switch``, ``code_gen_switch``
      - Every event and write-back against the model for every signal mode,
        spacing limit, both Doppler signs, period ends and secondary flips
-       inside a group of eight; windows, seeks and registers
+       inside a group of eight; windows, seeks and registers; bank switches
+       with a change of code, spacing, BOC flag and chip rate, with the
+       switch dump at sample 0, mid-block, in the last 80 samples and on the
+       last sample, latches on and after it, boundary chips, LFSR and memory
+       codes on either side and secondary codes of equal and different
+       lengths; bank locks, copy requests and the code length query
    * - Loop processor
      - ``loop_model_exact``, ``loop_accuracy`` (``make accuracy``),
        ``loop_bank_flip``, ``loop_cn0_window``, ``loop_cordic_edge``,

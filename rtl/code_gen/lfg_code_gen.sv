@@ -2,10 +2,10 @@
 // generator per engine, the seek generator and the acquisition fill
 //
 // The configuration banks sit in one two-port RAM whose read port is shared by
-// the window generators, the seek generator, the fill path and the register
-// window, in that order of priority, with the code length query last. Entries that software has never written read as the
-// register reset values, which we track with one flop per entry instead of
-// sweeping the RAM after reset. The code RAM has one port, shared by the
+// the window generators, the seek generator, the fill path, the register
+// window and the code length query, in that order of priority. Entries that
+// software has never written read as the register reset values, which we
+// track with one flop per entry instead of sweeping the RAM after reset. The code RAM has one port, shared by the
 // window generators, the fill path's window and the register window in the
 // same way.
 module lfg_code_gen

@@ -11,9 +11,10 @@
 //
 // In a burst that switches bank, samples from the switch sample on take the
 // new bank's spacing and BOC flag, and the two boundary chips of the window
-// replace the window chips that taps reach across the switch. At a chip-rate
-// change the group step and the lane offsets change to the second code word
-// after the switch sample, so the prompt runs on from P(n_d) at the new rate.
+// replace the window chips that taps reach across the switch. In the burst
+// that makes the switch dump of a chip-rate change, the group step and the
+// lane offsets change to the second code word after the switch sample, so the
+// prompt runs on from P(n_d) at the new rate.
 module lfg_corr_front
   import lfg_pkg::*;
   import lfg_corr_pkg::*;

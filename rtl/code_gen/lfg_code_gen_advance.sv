@@ -79,7 +79,7 @@ module lfg_code_gen_advance
     add_high = '0;
     if (bit_q == BitW'(CountW)) begin
       add_low = near_q ? '0 : word_q;
-    end else if (count_q[bit_q]) begin
+    end else if (1'(count_q >> bit_q)) begin
       add_low  = sw_shifted[NcoW-1:0];
       add_high = sw_shifted[NcoW+:HighW];
     end

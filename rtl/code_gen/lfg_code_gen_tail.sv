@@ -126,10 +126,10 @@ module lfg_code_gen_tail
         step_q <= (step_q == '0) ? '0 : step_q - 1'b1;
       end
       TAIL_POWER: begin
-        if (rem_a_q[step_q]) begin
+        if (1'(rem_a_q >> step_q)) begin
           state_a_q <= matrix_apply(power_a_q, state_a_q);
         end
-        if (rem_b_q[step_q]) begin
+        if (1'(rem_b_q >> step_q)) begin
           state_b_q <= matrix_apply(power_b_q, state_b_q);
         end
         power_a_q <= square_a;

@@ -184,7 +184,7 @@ module lfg_code_gen_window
 
   logic         [ WindowChips-1:0] old_chips;
 
-  logic         [ WindowChips-1:0] old_at_wrap;
+  logic                            old_at_wrap;
   logic         [ WindowChips-1:0] new_chips;
   chip_window_t                    rsp_q;
   logic                            rsp_valid_q;
@@ -742,7 +742,7 @@ module lfg_code_gen_window
   always_ff @(posedge clk) begin
     if (state_q == GEN_PASS_END) begin
       old_chips_q <= old_chips;
-      old_next_q  <= old_at_wrap[0];
+      old_next_q  <= old_at_wrap;
     end
   end
 
@@ -751,7 +751,7 @@ module lfg_code_gen_window
   assign sec_prev = Secondary && sec_ext[sec_prev_idx];
   assign old_chips = window_q ^ (before_wrap_q & {WindowChips{sec_bit0_q}}) ^
       (~before_wrap_q & {WindowChips{sec_bit1_q}});
-  assign old_at_wrap = old_chips >> wrap_off_q;
+  assign old_at_wrap = 1'(old_chips >> wrap_off_q);
   assign new_chips = (window_q ^ {WindowChips{sec_new}}) << wrap_off_q;
 
   always_ff @(posedge clk) begin

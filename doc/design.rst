@@ -81,6 +81,14 @@ an eight-sample group. Latches happen at the epoch tick that the scheduler
 places into the burst. Both go to the loop processor as events in sample
 order.
 
+A commit changes a channel's bank at the first sample of its target period,
+which is usually in the middle of a burst. The window generator makes that
+burst's window in two passes, old bank up to the period start and new bank
+from there, and tells the engine the first sample of the new period. The
+engine picks spacing, BOC flag and, at a chip-rate change, the code word
+sample by sample from that index, so a dump never mixes the two banks. Only
+the switching burst pays for the second pass, a few cycles once per commit.
+
 Loops and measurements
 ----------------------
 

@@ -87,7 +87,8 @@ burst's window in two passes, old bank up to the period start and new bank
 from there, and tells the engine the first sample of the new period. The
 engine picks spacing, BOC flag and, at a chip-rate change, the code word
 sample by sample from that index, so a dump never mixes the two banks. Only
-the switching burst pays for the second pass, a few cycles once per commit.
+the switching burst pays for the second pass, about 10 cycles more for its
+window, or about 40 at a chip-rate change, once per commit.
 
 Loops and measurements
 ----------------------

@@ -265,7 +265,8 @@ Resets and ordering
 
 No request is taken while the core is in reset, from the first reset cycle
 on, and a request presented in the first cycle after reset is accepted one
-cycle later. A window or seek accepted before a reset gets no response.
+cycle later. A window or seek accepted before a reset gets no response. A code length
+query that is still held when the reset ends is read again and answered.
 
 The two window generators, the seek path, the fill path's window, the fill
 path, the register window and the code length query share one read port of

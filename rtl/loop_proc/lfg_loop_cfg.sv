@@ -64,14 +64,12 @@ module lfg_loop_cfg
     CFG_INTEG_DONE
   } cfg_state_e;
 
+  // Flags padded to a power of two, so every channel number selects a bit
   function automatic logic chan_bit(input logic [NumChannels-1:0] flags,
                                     input logic [ChanW-1:0] chan);
-    logic result;
-    result = 1'b0;
-    for (int c = 0; c < NumChannels; c++) begin
-      if (chan == ChanW'(c)) result = flags[c];
-    end
-    return result;
+    logic [2**ChanW-1:0] padded;
+    padded = (2 ** ChanW)'(flags);
+    return padded[chan];
   endfunction
 
   function automatic logic [EntryW-1:0] entry(input logic which, input logic [ChanIdxW-1:0] chan);

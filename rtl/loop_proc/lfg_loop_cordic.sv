@@ -95,16 +95,23 @@ module lfg_loop_cordic
     logic [AngleW-1:0] turn;
     assign turn = step_in.zero ? '0 : (step_in.y >= 0) ? atan_step(4'(i)) : -atan_step(4'(i));
 
+    // Both directions are added and the sign of y picks one at the end, so
+    // its fan-out is buffered while the adds run
+    logic signed [AngleW-1:0] x_plus;
+    logic signed [AngleW-1:0] x_minus;
+    logic signed [AngleW-1:0] y_plus;
+    logic signed [AngleW-1:0] y_minus;
+
+    assign x_plus  = step_in.x + (step_in.y >>> i);
+    assign x_minus = step_in.x - (step_in.y >>> i);
+    assign y_plus  = step_in.y + (step_in.x >>> i);
+    assign y_minus = step_in.y - (step_in.x >>> i);
+
     always_ff @(posedge clk) begin
       iter_q[i].zero <= step_in.zero;
       iter_q[i].z <= step_in.z + turn;
-      if (step_in.y >= 0) begin
-        iter_q[i].x <= step_in.x + (step_in.y >>> i);
-        iter_q[i].y <= step_in.y - (step_in.x >>> i);
-      end else begin
-        iter_q[i].x <= step_in.x - (step_in.y >>> i);
-        iter_q[i].y <= step_in.y + (step_in.x >>> i);
-      end
+      iter_q[i].x <= step_in.y[AngleW-1] ? x_minus : x_plus;
+      iter_q[i].y <= step_in.y[AngleW-1] ? y_plus : y_minus;
     end
   end
 

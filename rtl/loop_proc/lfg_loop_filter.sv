@@ -18,6 +18,7 @@ module lfg_loop_filter
     input  logic         [       1:0] order,
     input  logic         [  ErrW-1:0] err_phase,
     input  logic         [  ErrW-1:0] err_freq,
+    input  logic                      freq_ok,
     input  logic         [  ErrW-1:0] err_code,
     input  gain_cfg_t                 cfg,
     input  logic         [IntegW-1:0] freq,
@@ -58,6 +59,7 @@ module lfg_loop_filter
 
   typedef struct packed {
     logic                            complete;
+    logic                            freq_ok;
     logic [1:0]                      order;
     logic [NumTerms-1:0][31:0]       term;
     logic [NumTerms-1:0][ShiftW-1:0] shift;
@@ -156,6 +158,7 @@ module lfg_loop_filter
     // Byte products of the gains, with the shifts kept for later
     next[0] = '0;
     next[0].complete = complete;
+    next[0].freq_ok = freq_ok;
     next[0].order = order;
     for (int t = 0; t < NumTerms; t++) begin
       next[0].term_low[t] = 24'(errors[t] * $signed({1'b0, coefs[t].k[7:0]}));
@@ -172,11 +175,16 @@ module lfg_loop_filter
     next[0].last_car = last_car;
     next[0].last_code = last_code;
 
-    // Products
+    // Products, the FLL terms zero without a frequency error. The select
+    // follows the multiply to keep it off the path from the CORDIC.
     next[1] = stage_q[0];
     for (int t = 0; t < NumTerms; t++) begin
       next[1].term[t] = 32'($signed(stage_q[0].term_low[t])) +
           (32'($signed(stage_q[0].term_high[t])) <<< 8);
+    end
+    if (!stage_q[0].freq_ok) begin
+      next[1].term[TERM_FLL1] = '0;
+      next[1].term[TERM_FLL2] = '0;
     end
 
     // Terms

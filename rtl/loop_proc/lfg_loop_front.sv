@@ -99,7 +99,7 @@ module lfg_loop_front
     s1_d.bank_change = (bank != state.last_bank);
     s1_d.bank = bank;
     s1_d.partial = dump.partial;
-    s1_d.offset = dump.period - bit_start + 32'd1;
+    s1_d.offset = dump.period - bit_start;
     s1_d.int_code = int_code;
     s1_d.bit_pos = mod_len(dump.period, cfg.loop.bit_len);
     s1_d.sign = dump.sums[PromptIdx][AccW-1];
@@ -147,7 +147,8 @@ module lfg_loop_front
     logic             boundary;
     logic             count;
     logic [HistW-1:0] bin;
-    boundary = (mod_len(s1_q.offset, s1_q.int_code) == 5'd0);
+    // p + 1 - S is a multiple of N exactly when p - S leaves N - 1
+    boundary = (mod_len(s1_q.offset, s1_q.int_code) == len_periods(s1_q.int_code) - 5'd1);
 
     s2_d.kind = s1_q.kind;
     s2_d.bank = s1_q.bank;
@@ -171,9 +172,11 @@ module lfg_loop_front
     s2_d.bs_phase = s1_q.old.bs_phase;
     // Bins past the bit length are never counted, and positions past the
     // last bin select none
-    bin = '0;
-    for (int b = 0; b < HistBins; b++) begin
-      if (s1_q.bit_pos == 5'(b)) bin = s1_q.old.hist[b];
+    begin
+      logic [31:0][HistW-1:0] padded;
+      padded = '0;
+      padded[HistBins-1:0] = s1_q.old.hist;
+      bin = padded[s1_q.bit_pos];
     end
     count = count && (s1_q.bit_pos < 5'(HistBins));
     if (count) begin

@@ -198,10 +198,10 @@ module lfg_loop_proc
   logic [            4:0]      integ_bs_phase;
 
   always_comb begin
-    integ_bs_phase = '0;
-    for (int c = 0; c < NumChannels; c++) begin
-      if (integ.chan == ChanW'(c)) integ_bs_phase = bs_phase_q[c];
-    end
+    logic [2**ChanW-1:0][4:0] padded;
+    padded = '0;
+    padded[NumChannels-1:0] = bs_phase_q;
+    integ_bs_phase = padded[integ.chan];
   end
 
   always_ff @(posedge clk) begin
@@ -416,7 +416,7 @@ module lfg_loop_proc
 
   assign state_b   = chan_flag(chan_valid_q, ctl_q[StageBack].chan) ? state_b_raw : '0;
   assign err_phase = phase_angle;
-  assign err_freq  = back_flags.fll_ok ? freq_angle : '0;
+  assign err_freq  = freq_angle;
 
   lfg_ram_2p #(
       .DEPTH(NumChannels),
@@ -450,6 +450,7 @@ module lfg_loop_proc
       .order      (back_cfg.order),
       .err_phase  (err_phase),
       .err_freq   (err_freq),
+      .freq_ok    (back_flags.fll_ok),
       .err_code   (code_disc_back),
       .cfg        (cfg_b.gain),
       .freq       (state_b.freq),

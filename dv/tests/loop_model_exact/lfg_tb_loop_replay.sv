@@ -124,6 +124,13 @@ module lfg_tb_loop_replay;
   longint last_progress = 0;
   bit stalled = 1'b0;
 
+  // Guard pulses wait for their dump's retire
+  localparam int unsigned GuardLead = 2;
+  longint guard_cycle[NumChannels];
+  logic guard_bank[NumChannels];
+  logic guard_locked[NumChannels];
+  logic [31:0] guard_period[NumChannels];
+
   int events_sent = 0;
   int updates_seen = 0;
   int latches_seen = 0;
@@ -716,12 +723,6 @@ module lfg_tb_loop_replay;
     ok = 1'b1;
   endtask
 
-  // Guard pulses wait for their dump's retire
-  localparam int unsigned GuardLead = 2;
-  longint guard_cycle[NumChannels];
-  logic guard_bank[NumChannels];
-  logic guard_locked[NumChannels];
-  logic [31:0] guard_period[NumChannels];
 
   task automatic guard_check(input int chan, input expect_t entry);
     bit expected = entry.kind inside {"U", "V"};

@@ -29,7 +29,7 @@ from lfg_model.engine import DumpEvent, signed  # noqa: E402
 from lfg_model.code import RATE_DOWN, RATE_UP  # noqa: E402
 from lfg_model.loop import (COMPONENT_DATA, COMPONENT_PILOT, PLL_K1, SOURCE_BIT_SYNC,  # noqa: E402
                             SOURCE_SECONDARY, SOURCE_SOFTWARE, LoopConfig, LoopProcessor, LoopState)
-from lfg_model.loopfiles import MASK24, MASK32, LoopStream, address  # noqa: E402
+from lfg_model.loopfiles import MASK24, MASK32, LoopStream  # noqa: E402
 from prepare import Channel, Synthetic, random_config, random_words  # noqa: E402
 
 SEED = int(os.environ.get("LFG_SEED", "1"))

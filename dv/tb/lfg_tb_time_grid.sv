@@ -54,6 +54,9 @@ module lfg_tb_time_grid;
   lfg_bank_if bank ();
   lfg_rec_if obs_rec ();
   lfg_rec_if snap_rec ();
+  lfg_loop_image_if loop_image ();
+  lfg_rcfg_seq_if rcfg ();
+  lfg_handover_if handover ();
   lfg_reg_if meas_bus ();
   lfg_reg_if time_bus ();
 
@@ -66,6 +69,9 @@ module lfg_tb_time_grid;
       .ctx            (ctx),
       .seek           (seek),
       .init           (init),
+      .image          (loop_image),
+      .rcfg           (rcfg),
+      .handover       (handover),
       .bank           (bank),
       .obs_rec        (obs_rec),
       .snap_rec       (snap_rec),
@@ -136,6 +142,25 @@ module lfg_tb_time_grid;
   assign seek.rsp_base        = '0;
   assign seek.rsp_err         = 1'b0;
   assign init.ack             = 1'b0;
+  assign ctx.rd_status        = '0;
+  assign loop_image.valid     = 1'b0;
+  assign loop_image.image     = '0;
+  assign rcfg.req             = 1'b0;
+  assign rcfg.kind            = RSEQ_SOFT_SNAP;
+  assign rcfg.chan            = '0;
+  assign rcfg.slot            = '0;
+  assign rcfg.to_ring         = 1'b0;
+  assign rcfg.block           = '0;
+  assign rcfg.bank            = 1'b0;
+  assign rcfg.cancel          = 1'b0;
+  assign rcfg.cancel_chan     = '0;
+  assign handover.req         = 1'b0;
+  assign handover.chan        = '0;
+  assign handover.src_tick    = '0;
+  assign handover.chip        = '0;
+  assign handover.code_frac   = '0;
+  assign handover.period      = '0;
+  assign handover.words       = '0;
   assign bank.active          = '0;
   assign bank.flip_valid      = 1'b0;
   assign bank.flip_chan       = '0;

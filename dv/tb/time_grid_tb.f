@@ -7,6 +7,9 @@ rtl/if/lfg_ctx_if.sv
 rtl/if/lfg_epoch_if.sv
 rtl/if/lfg_latch_if.sv
 rtl/if/lfg_loop_init_if.sv
+rtl/if/lfg_loop_image_if.sv
+rtl/if/lfg_rcfg_seq_if.sv
+rtl/if/lfg_handover_if.sv
 rtl/if/lfg_rec_if.sv
 rtl/if/lfg_reg_if.sv
 rtl/if/lfg_ring_status_if.sv

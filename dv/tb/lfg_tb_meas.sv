@@ -1602,6 +1602,36 @@ module lfg_tb_meas;
     end
   endtask
 
+  // A full queue holds off the reconfiguration unit but still takes SEQ_CMD
+  task automatic scenario_queue_full();
+    logic [31:0] status_word;
+    int unsigned order[$];
+    setup_snapshots();
+    for (int chan = 20; chan <= 30; chan++) random_channel(chan);
+    read_hold = 1'b1;
+    rcfg_send(RSEQ_SOFT_SNAP, 20, 0, 1'b0, '0, 1'b0);
+    repeat (30) @(posedge clk);
+    fork
+      for (int chan = 21; chan <= 30; chan++) rcfg_send(RSEQ_SOFT_SNAP, chan, 0, 1'b0, '0, 1'b0);
+    join_none
+    repeat (300) @(posedge clk);
+    if (!rcfg.req) fail("the queue took more than it holds");
+    // Seven snapshots wait, and the start still finds its place
+    write_image(wr_tick - 48'd5_000, 64'h0, 14'd100, 32'h0, 32'd7, 7'd0, 32'h0, 32'h0010_0000);
+    reg_write(GridPage + 20'h40, 32'd40);
+    read_hold = 1'b0;
+    wait_done(11);
+    do reg_read(GridPage + 20'h44, status_word); while (status_word[0]);
+    if (status_word[1])
+      fail($sformatf("start behind a full queue failed, cause %0d", status_word[4:2]));
+    for (int k = 0; k < 11; k++) check_done(k, RSEQ_SOFT_SNAP, 20 + k, 1'b0);
+    repeat (100) @(posedge clk);
+    for (int k = 0; k < snap_records.size(); k++) order.push_back(snap_records[k][0][14:8]);
+    if (order.size() != 11) fail($sformatf("%0d records, expected 11", order.size()));
+    foreach (order[k])
+      if (order[k] != 20 + k) fail($sformatf("records in channel order %p", order));
+  endtask
+
   // Watchdog
   initial begin
     if (!$value$plusargs("MAX_CYCLES=%d", max_cycles)) max_cycles = 2_000_000;
@@ -1672,6 +1702,7 @@ module lfg_tb_meas;
       "queue":         scenario_queue();
       "seq_reset":     scenario_seq_reset();
       "seq_time_lost": scenario_seq_time_lost();
+      "queue_full":    scenario_queue_full();
       default:         fail({"unknown test ", test_name});
     endcase
     if (errors == 0) begin

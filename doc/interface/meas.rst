@@ -266,8 +266,8 @@ snapshot, releases the channel, and then offers the record with source 2.
 ``handover.done`` follows the offer, whether the DMA took the record or not.
 A handover that fails writes no record.
 
-Snapshots
-^^^^^^^^^
+Serving a snapshot
+^^^^^^^^^^^^^^^^^^
 
 A software snapshot is stamped with kind snapshot when it is served. A
 guard snapshot is not stamped, since the commit has stamped the channel and
@@ -306,8 +306,8 @@ The eight guard slots hold one image each, as eight beats of four words in
 one RAM. A guard slot is written only by a guard snapshot and read only by a
 rollback of the same slot.
 
-Rollback
-^^^^^^^^
+Serving a rollback
+^^^^^^^^^^^^^^^^^^
 
 A rollback restores channel ``chan`` from guard slot ``slot`` at block
 ``block`` (b + 1 of the guard), where the reconfiguration unit's hold has

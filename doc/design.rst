@@ -118,6 +118,41 @@ the block after the deciding dump. One request runs at a time from a queue
 in which rollbacks go first, and a snapshot record is offered to the DMA as
 one unit and dropped rather than waited for.
 
+Changing a channel
+------------------
+
+A commit starts as a CMD write that the scheduler decides on the spot. It
+stamps the commit with B_eff and holds the channel before that block, just as
+it does for a sequencer request. ``lfg_reconfig`` then arms the commit once
+the channel stands at B_eff with every event of the block before retired. We
+read the window base from the context, ask the loop processor for the bit
+start and both integration lengths and the code generator for both code
+lengths, and find the target period p_t and its secondary index with two
+sequential reducers of one bit per cycle. That takes about 80 cycles, and a
+guarded commit also waits for the sequencer to write its guard snapshot
+before the hold is released. Commits are armed one at a time, which costs
+nothing that a record can show, since the hold only delays bursts.
+
+While the commit is armed, every burst of the channel carries the switch:
+the new bank, p_t, its secondary index, the new spacing and BOC flag and,
+for a change of chip rate, the code word converted by ten. The engines and
+the code generator switch inside the burst, so the scheduler never needs to
+know where p_t falls. It only watches the write-backs. The one whose switch
+dump mark is set moves the channel to the new bank's engine, and the one
+whose next window base reaches p_t completes the commit and flips the active
+bank. Since a channel is never in flight on two engines and the engines keep
+no channel state, the move is invisible in the records.
+
+A guarded commit keeps the old configuration in the shadow bank and watches
+the lock flag that the loop processor reports after each complete
+integration in the new bank. A clear flag is the deciding dump: we hold the
+channel before the next block, which we know from the scheduler's own lag
+bookkeeping because that dump's burst has issued and nothing else can issue
+before it retires, and ask the sequencer for a rollback there. When the
+sequencer has written the context back, the bank flips back and the channel
+runs on from the guard image. A halt ends any of this cleanly, and a
+rollback already asked for is allowed to finish.
+
 DMA and registers
 -----------------
 

@@ -265,7 +265,7 @@ ended. The channel stays in every epoch it belongs to.
 The block b comes from the scheduler's own bookkeeping. The burst of the
 deciding dump has issued and the channel cannot issue again before that dump
 retires, so the channel's next block is b + 1 when the guard pulse arrives.
-RESULT then counts the integrations that passed before the deciding one.
+RESULT and RCFG_STATE count the deciding integration with the others.
 
 The rolled-back state is an extrapolation with the words of the snapshot,
 so its carrier phase is only as good as those words over the guard window.

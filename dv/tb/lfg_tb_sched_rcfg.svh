@@ -668,7 +668,7 @@
       if (chan % 2 == 0) begin
         check_outcome(chan, 2, 1'b1, ref_guard_len[chan]);
       end else begin
-        check_outcome(chan, 3, 1'b1, 1);
+        check_outcome(chan, 3, 1'b1, 2);
         reg_expect(chan_addr(chan, 8'hf8), RegW'(ref_rb_block[chan]));
         reg_expect(chan_addr(chan, 8'hfc), RegW'(ref_rb_block[chan] >> 32));
       end

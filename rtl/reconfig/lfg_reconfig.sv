@@ -218,7 +218,8 @@ module lfg_reconfig
   end
 
   // Guard pulse: only complete integrations in the new bank of an open
-  // window count, and a halt in the same cycle wins over the decision
+  // window count, the deciding one included, and a halt in the same cycle
+  // wins over the decision
   always_comb begin
     g_window = 1'b0;
     g_bank   = 1'b0;
@@ -474,7 +475,7 @@ module lfg_reconfig
           slot_count_q[slot] <= '0;
           slot_len_q[slot]   <= accept_len;
           slot_ring_q[slot]  <= accept_ring;
-        end else if (guard.valid && g_counted && guard.locked && (g_slot == GuardSlotW'(slot))) begin
+        end else if (g_counted && (g_slot == GuardSlotW'(slot))) begin
           slot_count_q[slot] <= g_count_next;
         end
       end

@@ -159,7 +159,7 @@ PSLVERR until its copy is written. Software can then change one field at a
 time.
 
 The banked registers of a channel stay locked (``bank.lock``) from the
-acceptance until 255 cycles after the last copy-forward pulse of any channel,
+acceptance until 64 cycles after the last copy-forward pulse of any channel,
 which covers a unit that copies only once the channel's queued events have
 left its pipeline. A commit of the channel is refused while the lock holds.
 

@@ -511,7 +511,7 @@
                    32'hf);
         reg_expect(chan_addr(chan, 8'hec), RegW'(ref_pt[chan]));
         // Shadow writes wait for the copy-forward's tail
-        if (cycle - ref_done_cycle[chan] < 200) begin
+        if (cycle - ref_done_cycle[chan] < 30) begin
           reg_write(chan_addr(chan, 8'h14), 32'd8192, 1'b1);
         end
       end

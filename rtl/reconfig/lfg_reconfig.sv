@@ -29,10 +29,10 @@ module lfg_reconfig
   localparam int unsigned RbDepth = GuardSlots;
   localparam int unsigned RbPtrW = $clog2(RbDepth);
 
-  // Units copy a flipped bank within a few cycles, longer when events of the
-  // channel are still queued in the loop processor, so the lock outlasts the
-  // copy pulse by this many cycles after the last copy.
-  localparam logic [TailW-1:0] CopyTail = 8'd255;
+  // Units copy a flipped bank within a few cycles, and the loop processor once
+  // the channel's events have left its pipeline of about 53 cycles, so the
+  // lock outlasts the last copy pulse by this many cycles.
+  localparam logic [TailW-1:0] CopyTail = 8'd64;
 
   // Outcomes and causes as RESULT and STATUS show them
   localparam logic [2:0] OutCommitted = 3'd1;

@@ -128,7 +128,8 @@ Every stamp is answered, and an error stamp has no effect. A stamp answers
 An accepted stamp holds the channel before block B_eff. A start, a restore
 and a snapshot of a starting or tracking channel keep the hold until
 ``release_req``, so a snapshot can read the loop state after the context. A
-snapshot of any other channel raises no hold. The stamp is readable in STAMP_LO and STAMP_HI.
+snapshot of any other channel raises no hold. The stamp is readable in
+STAMP_LO and STAMP_HI.
 
 Context access
 ^^^^^^^^^^^^^^
@@ -145,8 +146,9 @@ alongside ``rd_valid``. The read port serves the prefetches first, then the
 sequencer, then the arming read of a commit, then register reads.
 
 With ``wr_start`` set on a channel whose start stamp is pending, the channel
-becomes starting, its active bank flips and ``bank.flip_valid`` pulses one
-cycle after ``wr_ack``. A ``wr_start`` on a channel without a pending start
+becomes starting, its active bank flips one cycle after ``wr_ack`` and
+``bank.flip_valid`` reports it one cycle later, or later when other flips are
+reported first. A ``wr_start`` on a channel without a pending start
 writes the context and starts nothing. The state becomes tracking when the
 first burst issues. A ``release_req`` for a channel whose start stamp is still
 pending (no start write came) drops the start and reports a halt to the

@@ -475,8 +475,8 @@ The link ``lfg_sched_rcfg_if`` carries:
    * - ``accept_valid``, ``accept_chan``, ``accept_guarded``,
        ``accept_block``
      - Scheduler
-     - A commit was accepted with its B_eff, in the cycle its register write
-       is answered
+     - A commit was accepted with its B_eff, one cycle before its register
+       write is answered
    * - ``refuse_commit``, ``refuse_restore``, ``slot_free``, ``pending``,
        ``guard_open``
      - Unit

@@ -176,8 +176,9 @@ Commit acceptance and the switch
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 A CMD write with bit 1 or 2 is decided by the control logic within a few
-cycles, against the conditions of `Commits`_. The shadow band is compared with
-the active band when the write is taken. An accepted commit is stamped like a
+cycles, against the conditions of the Commits subsection of
+`Reconfiguration`_. The shadow band is compared with the active band when the
+write is taken. An accepted commit is stamped like a
 sequencer request (B_eff is the last completed block plus 2, readable in
 STAMP_LO and STAMP_HI) and holds the channel before B_eff. The reconfiguration
 unit arms it once the channel is parked there and then releases the hold.
@@ -252,7 +253,8 @@ Channel window registers
      -
      - Bit 0 stop, bit 1 commit, bit 2 guarded commit. A commit write answers
        PSLVERR unless exactly one of the three bits is set and the conditions
-       of `Commits`_ hold. A stop of an idle or halted channel has no effect.
+       of the Commits subsection of `Reconfiguration`_ hold. A stop of an
+       idle or halted channel has no effect.
    * - 0x04
      - STATUS
      - RO, W1C

@@ -128,7 +128,8 @@ Every stamp is answered, and an error stamp has no effect. A stamp answers
 An accepted stamp holds the channel before block B_eff. A start, a restore
 and a snapshot of a starting or tracking channel keep the hold until
 ``release_req``, so a snapshot can read the loop state after the context. A
-snapshot of any other channel raises no hold. The stamp is readable in STAMP_LO and STAMP_HI.
+snapshot of any other channel raises no hold. The stamp is readable in
+STAMP_LO and STAMP_HI.
 
 Context access
 ^^^^^^^^^^^^^^
@@ -145,8 +146,9 @@ alongside ``rd_valid``. The read port serves the prefetches first, then the
 sequencer, then the arming read of a commit, then register reads.
 
 With ``wr_start`` set on a channel whose start stamp is pending, the channel
-becomes starting, its active bank flips and ``bank.flip_valid`` pulses one
-cycle after ``wr_ack``. A ``wr_start`` on a channel without a pending start
+becomes starting, its active bank flips one cycle after ``wr_ack`` and
+``bank.flip_valid`` reports it one cycle later, or later when other flips are
+reported first. A ``wr_start`` on a channel without a pending start
 writes the context and starts nothing. The state becomes tracking when the
 first burst issues. A ``release_req`` for a channel whose start stamp is still
 pending (no start write came) drops the start and reports a halt to the
@@ -174,8 +176,9 @@ Commit acceptance and the switch
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 A CMD write with bit 1 or 2 is decided by the control logic within a few
-cycles, against the conditions of `Commits`_. The shadow band is compared with
-the active band when the write is taken. An accepted commit is stamped like a
+cycles, against the conditions of the Commits subsection of
+`Reconfiguration`_. The shadow band is compared with the active band when the
+write is taken. An accepted commit is stamped like a
 sequencer request (B_eff is the last completed block plus 2, readable in
 STAMP_LO and STAMP_HI) and holds the channel before B_eff. The reconfiguration
 unit arms it once the channel is parked there and then releases the hold.
@@ -250,7 +253,8 @@ Channel window registers
      -
      - Bit 0 stop, bit 1 commit, bit 2 guarded commit. A commit write answers
        PSLVERR unless exactly one of the three bits is set and the conditions
-       of `Commits`_ hold. A stop of an idle or halted channel has no effect.
+       of the Commits subsection of `Reconfiguration`_ hold. A stop of an
+       idle or halted channel has no effect.
    * - 0x04
      - STATUS
      - RO, W1C

@@ -159,7 +159,7 @@ PSLVERR until its copy is written. Software can then change one field at a
 time.
 
 The banked registers of a channel stay locked (``bank.lock``) from the
-acceptance until 255 cycles after the last copy-forward pulse of any channel,
+acceptance until 64 cycles after the last copy-forward pulse of any channel,
 which covers a unit that copies only once the channel's queued events have
 left its pipeline. A commit of the channel is refused while the lock holds.
 
@@ -265,7 +265,7 @@ ended. The channel stays in every epoch it belongs to.
 The block b comes from the scheduler's own bookkeeping. The burst of the
 deciding dump has issued and the channel cannot issue again before that dump
 retires, so the channel's next block is b + 1 when the guard pulse arrives.
-RESULT then counts the integrations that passed before the deciding one.
+RESULT and RCFG_STATE count the deciding integration with the others.
 
 The rolled-back state is an extrapolation with the words of the snapshot,
 so its carrier phase is only as good as those words over the guard window.
@@ -475,8 +475,8 @@ The link ``lfg_sched_rcfg_if`` carries:
    * - ``accept_valid``, ``accept_chan``, ``accept_guarded``,
        ``accept_block``
      - Scheduler
-     - A commit was accepted with its B_eff, in the cycle its register write
-       is answered
+     - A commit was accepted with its B_eff, one cycle before its register
+       write is answered
    * - ``refuse_commit``, ``refuse_restore``, ``slot_free``, ``pending``,
        ``guard_open``
      - Unit

@@ -219,7 +219,8 @@ def run_burst(burst):
 def make_latch(burst, split=-1):
     """State applied to sample L; the chip counts from a flagged period start once the prompt has passed it.
 
-    A sample of the target period carries the new bank, and after a chip-rate switch dump the word V2."""
+    A new sample of a switched burst carries the new bank and the switch's code word, which is V2 in the burst
+    of a chip-rate switch dump and the burst's own word after it."""
     state = burst.state
     sample = burst.latch_off
     carrier = (state.carrier + sample * sign_extend_64(burst.car_fw)) & MASK64
@@ -227,9 +228,7 @@ def make_latch(burst, split=-1):
     offset = prompt >> 32
     bank, code_fw = burst.bank, burst.code_fw
     if burst.window.switched and offset >= burst.window.wrap_off:
-        bank = burst.sw.bank
-        if switch_dump_sample(burst, split) >= 0 and burst.sw.rate != RATE_SAME:
-            code_fw = burst.sw.code_fw
+        bank, code_fw = burst.sw.bank, burst.sw.code_fw
     if burst.window.wrap and offset >= burst.window.wrap_off:
         chip = offset - burst.window.wrap_off
         period = (state.code.period + 1) & MASK32

@@ -1,5 +1,6 @@
 """Commits, guarded commits and rollbacks of one tracking channel, block by block."""
 
+from copy import deepcopy
 from dataclasses import dataclass, replace
 
 from . import regs
@@ -91,6 +92,7 @@ class CommitReport:
     decide_period: int = None
     rollback_block: int = None
     image: StateImage = None
+    loop_image: object = None
 
     @property
     def guarded(self):
@@ -99,6 +101,16 @@ class CommitReport:
     def result_word(self):
         return (self.outcome | (self.cause << 4) | (int(self.guarded) << 8)
                 | ((self.counted & 0xFF) << 16 if self.guarded and self.outcome != OUTCOME_COMMITTED else 0))
+
+
+def full_init(image, car_fw, code_fw):
+    """Loop init with the full flag: the image's state with the sums and both history flags cleared."""
+    state = deepcopy(image)
+    state.acc, state.cnt, state.acc_ok = [0] * 10, 0, False
+    state.prev_ok = False
+    state.sign_ok = False
+    state.last_car, state.last_code = car_fw & 0xFFFFFFFF, code_fw & 0xFFFFFFFF
+    return state
 
 
 class CommitRun:
@@ -143,6 +155,7 @@ class CommitRun:
         generator = CodeGenerator(commit.config.code, self.chain.ram)
         if commit.guarded:
             report.image = self.guard_image(state, car_fw, code_fw, commit, report, generator)
+            report.loop_image = deepcopy(loop_state)
         self.pending = (commit, report, generator, BankSwitch(report.target, report.sec))
         self.reports.append(report)
 
@@ -166,12 +179,14 @@ class CommitRun:
                          self.config.boc, latch, latch_off, window, samples)
         commit, report, generator, switch = self.pending
         new = commit.config
-        sw = BurstSwitch(1 - self.bank, new.spacing, new.boc, report.rate, convert_code_word(code_fw, report.rate))
+        # The rate change rides only on bursts up to the switch dump; later ones already run at the new rate.
+        rate = report.rate if report.switch_block is None else RATE_SAME
+        sw = BurstSwitch(1 - self.bank, new.spacing, new.boc, rate, convert_code_word(code_fw, rate))
         probe_window = switched_window(self.generator, generator, state.code, 0, switch)
         probe = Burst(self.chan, self.bank, block & BLOCK_MASK, state, car_fw, code_fw, self.config.spacing,
                       self.config.boc, latch, latch_off, probe_window, samples, sw)
         split = dump_sample(probe)
-        if probe_window.switched and split >= 0 and report.rate != RATE_SAME:
+        if probe_window.switched and split >= 0 and rate != RATE_SAME:
             _, advance = switch_advance(state.code_frac, code_fw, sw.code_fw, split)
         else:
             advance = chips_advanced(state.code_frac, code_fw)
@@ -199,12 +214,13 @@ class CommitRun:
         commit, report = self.guard
         if event.bank != self.bank or not answer.complete:
             return
-        report.counted += 1
         if not self.loop.states[self.chan].phase_lock:
             report.decide_period = event.period
             report.rollback_block = (block + 1) & BLOCK_MASK
             self.rollback_at = block + 1
-        elif report.counted == commit.guard_len:
+            return
+        report.counted += 1
+        if report.counted == commit.guard_len:
             report.decide_period = event.period
             report.outcome = OUTCOME_PASSED
             self.sticky |= STATUS_PASSED
@@ -220,7 +236,7 @@ class CommitRun:
         self.loop.banks[self.chan][1 - self.bank] = replace(self.loop.banks[self.chan][self.bank])
         moved = propagate(image, block)
         base = self.generator.seek(image.chip, image.sec, image.period, moved.advance)
-        self.loop.init(self.chan, image.car_fw, image.code_fw)
+        self.loop.states[self.chan] = full_init(report.loop_image, image.car_fw, image.code_fw)
         report.outcome = OUTCOME_ROLLED_BACK
         self.sticky |= STATUS_ROLLBACK
         self.guard = None

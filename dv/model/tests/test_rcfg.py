@@ -150,7 +150,8 @@ def test_guarded_commit_to_a_wrong_code_rolls_back(signal):
     guarded = CommitPlan(1800, replace(same_bank(channel), code=wrong), guarded=True, guard_len=20)
     committed = run(signal, replace(channel, commits=[guarded]), 2400)
     report = committed.commits[0]
-    assert report.outcome == OUTCOME_ROLLED_BACK and 1 <= report.counted < 20
+    assert report.outcome == OUTCOME_ROLLED_BACK and report.counted < 20
+    assert report.decide_period - report.target == report.counted
     assert committed.status & STATUS_ROLLBACK and committed.status & STATUS_DONE
     assert report.rollback_block > report.switch_block
     decide = [block for block, _, period in committed.dumps if period == report.decide_period][0]
@@ -174,3 +175,19 @@ def test_halt_in_the_guard_window_aborts(signal):
     assert committed.status & STATUS_ABORTED and committed.status & 7 == 3
     assert committed.status & STATUS_BANK == 0
 
+
+
+def test_rollback_restores_the_loop_state_of_the_guard_image(signal):
+    channel = locked(plan(signal))
+    wrong = codes.gold_config(np.random.default_rng(99))
+    guarded = CommitPlan(1800, replace(same_bank(channel), code=wrong), guarded=True, guard_len=20)
+    words, ram, _ = signal
+    chain = Chain(words, ram, EpochGrid(first=45000, period=40920), [replace(channel, commits=[guarded])])
+    committed = chain.run(2400)[channel.chan]
+    report = committed.commits[0]
+    assert report.loop_image.phase_lock
+    # The first records after the rollback report phase lock at once, from the image
+    grid = EpochGrid(first=45000, period=40920)
+    after = [record for index, record in sorted(committed.observables.items())
+             if grid.tick(index) >= 512 * report.rollback_block]
+    assert after and after[0]["lock"] & 1

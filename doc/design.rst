@@ -81,6 +81,15 @@ an eight-sample group. Latches happen at the epoch tick that the scheduler
 places into the burst. Both go to the loop processor as events in sample
 order.
 
+A commit changes a channel's bank at the first sample of its target period,
+which is usually in the middle of a burst. The window generator makes that
+burst's window in two passes, old bank up to the period start and new bank
+from there, and tells the engine the first sample of the new period. The
+engine picks spacing, BOC flag and, at a chip-rate change, the code word
+sample by sample from that index, so a dump never mixes the two banks. Only
+the switching burst pays for the second pass, about 10 cycles more for its
+window, or about 40 at a chip-rate change, once per commit.
+
 Loops and measurements
 ----------------------
 
@@ -97,11 +106,17 @@ when every member has latched (or halted) the whole epoch goes to the DMA as
 one unit. Latch records never wait, so AXI backpressure cannot reach the
 engines; if the slots run out, whole epochs are dropped and counted.
 
-Starting a channel is a restore from a state that software wrote into the
-restore slot. The sequencer stamps it with B_eff, propagates the carrier and
-code phases from the source tick to the first sample of block B_eff, has the
-code generator seek its LFSRs there, initialises the loop state and releases
-the channel.
+Starting a channel is a restore from a state image that software wrote into
+the restore slot or that acquisition built from a peak. The sequencer stamps
+it with B_eff, propagates the carrier and code phases from the source tick to
+the first sample of block B_eff, has the code generator seek its LFSRs
+there, initialises the loop state and releases the channel. A snapshot runs
+the other way: the sequencer reads the parked channel's context and loop
+state into the same image layout, and sends it to the snapshot ring or keeps
+it in one of eight guard slots. A rollback is a restore from a guard slot at
+the block after the deciding dump. One request runs at a time from a queue
+in which rollbacks go first, and a snapshot record is offered to the DMA as
+one unit and dropped rather than waited for.
 
 DMA and registers
 -----------------

@@ -20,22 +20,25 @@ cycle at most, taken from the two FIFO heads in round-robin order. An event
 issues only when no earlier event of its channel is still in the pipeline, so
 the events of one channel are handled strictly in the order the engines
 emitted them, and a latch always sees the state written by the dump before
-it. Every event retires exactly 44 cycles after the cycle in which it
+it. Every event retires exactly 53 cycles after the cycle in which it
 issues. In its retire cycle a dump pulses ``retire_valid`` and, if it
-completed an integration, also ``upd_valid`` with the new words; a latch pulses ``retire_valid`` and the
-latch record on ``lfg_latch_if``. A channel's next event can issue in the
+completed an integration or changed the chip rate, also ``upd_valid`` with
+the new words. A latch pulses ``retire_valid`` and the latch record on
+``lfg_latch_if``. A channel's next event can issue in the
 cycle after the retire.
 
 The FIFOs cannot fill. An engine emits at most one dump and one latch per
 burst, a burst takes at least 64 cycles, and a channel's first event of a
 burst never waits for the scoreboard (the scheduler issues the burst only
 after the previous one retired). The second event of a burst waits at most
-44 cycles plus a few cycles of arbitration, so a FIFO holds at most four
+53 cycles plus a few cycles of arbitration, so a FIFO holds at most four
 events. A checker assertion holds this in simulation.
 
-A loop init (``lfg_loop_init_if``) takes the same path. It issues when the
-channel has no event queued or in the pipeline, and ``ack`` pulses in its
-retire cycle. Inits issue ahead of waiting events.
+A loop init (``lfg_loop_init_if``) and an image read
+(``lfg_loop_image_if``) take the same path. Each issues when the channel has
+no event queued or in the pipeline, and ``ack`` or ``valid`` pulses in its
+retire cycle. Inits issue ahead of image reads, and both ahead of waiting
+events.
 
 State per channel
 ~~~~~~~~~~~~~~~~~
@@ -103,6 +106,9 @@ State per channel
    * - ``cn0``
      - 16
      - Last C/N0 estimate, dB-Hz times 256
+   * - ``last_car``, ``last_code``
+     - 32, 32
+     - Carrier and code words of the channel's last loop update or loop init
 
 A channel that was never initialized since reset reads as all zeros.
 
@@ -111,10 +117,12 @@ Configuration registers
 
 Each channel has two banks of these registers. APB reads and writes reach
 the shadow bank (the one not active in ``lfg_bank_if``). Every event uses the
-bank it carries. When ``flip_valid`` names a channel, the new active bank is
+bank it carries. When ``copy_valid`` names a channel, the active bank is
 copied into the shadow once none of that channel's events is queued or in the
-pipeline; until the copy is written, writes to that channel's loop registers
-answer PSLVERR. Unlisted bits read as zero and ignore writes. A write whose
+pipeline. Until the copy is written, and while ``lock`` is set for the
+channel, writes to its loop registers answer PSLVERR. A flip alone copies
+nothing, so after a guarded commit the shadow keeps the old configuration
+for a rollback. Unlisted bits read as zero and ignore writes. A write whose
 merged value breaks a rule in the table answers PSLVERR and changes nothing.
 Offsets 0xc0-0xdf answer PSLVERR.
 
@@ -475,17 +483,147 @@ integration, ``cn0``, the four lock flags and ``slips``, all as left by the
 channel's earlier events. A dump and a latch on the same sample are seen in
 that order, so the latch includes that dump.
 
-Loop init and snapshots
-~~~~~~~~~~~~~~~~~~~~~~~
+Commits
+~~~~~~~
 
-A loop init for channel c with words (car_fw, code_fw) sets
-``F = car_fw * 2^8``, ``C = code_fw * 2^8``, ``base = car_fw``, ``pli = 16384``
-and clears every other field. The first dump after a start or restore is
-partial, so the loops restart on the first whole integration.
+Three ports serve the reconfiguration unit. Their timing is part of the
+contract, and the Reconfiguration section states how they are used.
 
-The loop state image carried in the restore slot and in snapshot records is
-the pair of words alone, which the channel state image already holds. A
-restore or rollback rebuilds the integrators from them through the loop
-init. The rate integrator, the sums, lock state, bit sync and C/N0 start from
-zero again, so a restored channel reports no phase lock until its indicator
-settles.
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Behaviour
+   * - ``lfg_guard_if``
+     - For every dump that completes an integration, ``valid`` pulses exactly
+       two cycles before that dump's retire cycle, with the channel, the
+       dump's bank and period, and ``locked``, the phase-lock flag (lock bit
+       0) as that integration left it
+   * - ``lfg_integ_if``
+     - ``req`` is held until ``ack``, which pulses once, at most a few
+       cycles later unless copy-forwards are waiting. ``bit_start`` and
+       ``len_old`` are S and N that the next dump of the channel would use in
+       the active bank (S = 0 and N = 1 before bit sync is found under the
+       bit sync source). ``len_new`` is the shadow bank's length, and 1 when
+       the shadow bank uses the bit sync source and bit sync is not found
+   * - ``lfg_loop_image_if``
+     - ``req`` is held until ``valid``, which pulses once, in the retire
+       cycle of the read, with the image of the channel
+
+A switch dump whose event carries ``sw`` and a rate of up or down is first
+processed as any dump with the bank it carries. Then the code integrator is
+converted and a loop update is issued whether or not the dump completed an
+integration:
+
+.. code-block:: text
+
+   up:       C = sat40(10 * C)
+   down:     C = (C * 0x1999_999A) >>> 32
+   car_fw  = complete ? the new carrier word : last_car
+   code_fw = conv(complete ? the new code word : last_code)
+   conv(w) = min(10 * w, 0x4400_0000) going up, (w * 0x1999_999A) >> 32 going down
+
+Every update sets ``last_car`` and ``last_code`` to the words it issued.
+For example, a switch dump up on a channel whose last update gave a code
+word of 0x0010_0000, and that completes no integration, issues its last
+carrier word with code word 0x00A0_0000 and multiplies C by ten.
+
+Loop init
+~~~~~~~~~
+
+A loop init for channel c with words (car_fw, code_fw) and ``full`` clear
+sets ``F = car_fw * 2^8``, ``C = code_fw * 2^8``, ``base = car_fw``,
+``pli = 16384``, ``last_car = car_fw`` and ``last_code = code_fw``, and
+clears every other field. With ``full`` set the loop state comes from the
+image instead, as the next subsection states. The first dump after a start
+or restore is partial, so the loops restart on the first whole integration.
+
+Loop state image
+~~~~~~~~~~~~~~~~
+
+The loop state image carries a channel's loop state through a snapshot and
+back in through a restore or rollback. It holds every field of the state
+table except the coherent sums (``acc``, ``cnt``, ``acc_ok``) and the last
+words, which the carrier and code words of the state image already hold. In
+the restore slot and in snapshot records the image takes words 12 to 31 of
+the state image, and in ``loop_image_t`` word 12 + i occupies bits
+32 i + 31 to 32 i. Signed fields keep their two's complement bits, and the
+lock flags sit as in latch records. Bits not listed read as zero and are
+ignored by a load.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+   * - 12
+     - 31:0
+     - ``F`` bits 31:0
+   * - 13
+     - 31:0
+     - ``R`` bits 31:0
+   * - 14
+     - 31:0
+     - ``C`` bits 31:0
+   * - 15
+     - 7:0, 15:8, 23:16, 31:24
+     - ``F``, ``R`` and ``C`` bits 39:32, and ``n``
+   * - 16
+     - 31:0
+     - ``base``
+   * - 17
+     - 15:0, 31:16
+     - ``pli`` and ``cn0``
+   * - 18
+     - 15:0, 19:16, 24:20, 25
+     - ``slips``, ``sp_cnt``, ``bs_phase`` and ``bs_found``
+   * - 18
+     - 26, 27, 28
+     - Phase lock, signal present and side peak (``lock``)
+   * - 18
+     - 29, 30, 31
+     - ``last_bank``, ``sign`` and ``sign_ok``
+   * - 19
+     - 15:0, 31:16
+     - ``prev_i`` and ``prev_q``
+   * - 20
+     - 23:0, 24
+     - ``prompt_i`` and ``prev_ok``
+   * - 21
+     - 23:0
+     - ``prompt_q``
+   * - 22
+     - 23:0, 31:24
+     - ``s2`` and ``s4`` bits 39:32
+   * - 23
+     - 31:0
+     - ``s4`` bits 31:0
+   * - 24 to 28
+     - 8 i + 7 to 8 i
+     - ``hist[4 j + i]`` in word 24 + j, for i = 0 to 3
+   * - 29 to 31
+     -
+     - Zero
+
+An image read (``lfg_loop_image_if``) returns the fields as they stand after
+the channel's last retired event. The sequencer asks only for a channel
+with no event queued or in the pipeline, so the image is that of the start
+of the snapshot's block. The read takes the init's path through the
+pipeline and ``valid`` pulses in its retire cycle. A channel never
+initialized since reset reads as all zeros.
+
+A loop init with ``full`` set loads every image field except ``prev_ok`` and
+``sign_ok``, which it clears together with ``acc``, ``cnt`` and ``acc_ok``.
+``last_car`` and ``last_code`` come from the init words, as without
+``full``. The history flags are cleared because the restored channel
+resumes at another sample than the one the image was taken at, and the
+first dump after it is partial: the first whole integration then runs with
+``e_f = 0``, and bit sync compares no sign across the gap. The integrators,
+the phase-lock indicator and lock flags, the side-peak counter, the slip
+count, bit sync, the open C/N0 window and the last prompt carry on from the
+image, so a restored channel reports phase lock at once and its slip count
+continues. For example, a rollback loads the guard image, and its first
+complete integration runs the old bank's loops from the integrators that
+the snapshot held, with no FLL term.
+

@@ -1,7 +1,7 @@
 // Llanfyllin-GNSS top level: two sample ports, two correlator engines under one
-// scheduler, the shared loop processor, the measurement unit, the acquisition
-// unit and the DMA, with APB control and an AXI4 write master. Units talk through interfaces; the
-// ports here are flat.
+// scheduler, the shared loop processor, the measurement unit, reconfiguration,
+// the acquisition unit and the DMA, with APB control and an AXI4 write master.
+// Units talk through interfaces; the ports here are flat.
 module lfg_top #(
     parameter logic [lfg_pkg::TickW-1:0] TickStart = '0
 ) (
@@ -79,6 +79,10 @@ module lfg_top #(
   lfg_fill_if fill ();
   lfg_handover_if handover ();
   lfg_loop_init_if loop_init ();
+  lfg_loop_image_if loop_image ();
+  lfg_guard_if guard ();
+  lfg_integ_if integ ();
+  lfg_rcfg_seq_if rcfg_seq ();
   lfg_bank_if bank ();
   lfg_rec_if rec_obs ();
   lfg_rec_if rec_snap ();
@@ -91,6 +95,9 @@ module lfg_top #(
   lfg_reg_if sched_reg ();
   lfg_reg_if code_reg ();
   lfg_reg_if loop_reg ();
+  lfg_reg_if rcfg_reg ();
+  lfg_sched_rcfg_if sched_rcfg ();
+  lfg_code_query_if code_query ();
 
   logic [            2:0]            sample_err_set;
   logic [      TickW-1:0]            smp_tick;
@@ -115,7 +122,6 @@ module lfg_top #(
   logic                              tap_valid;
   logic [   NumBands-1:0][WordW-1:0] tap_words;
   logic [           31:0]            acq_irq_set;
-  logic                              handover_done_q;
 
   // Sample input and rings
   lfg_sample_in #(
@@ -148,7 +154,8 @@ module lfg_top #(
       .seek   (seek),
       .fill   (fill),
       .bank   (bank),
-      .reg_bus(code_reg)
+      .reg_bus(code_reg),
+      .query  (code_query)
   );
 
   // Correlator engines
@@ -186,6 +193,7 @@ module lfg_top #(
       .ctx            (ctx),
       .bank           (bank),
       .reg_bus        (sched_reg),
+      .rcfg           (sched_rcfg),
       .chan_irq_set   (chan_irq_set),
       .lock_lost_valid(lock_lost_valid),
       .lock_lost_chan (lock_lost_chan)
@@ -200,6 +208,9 @@ module lfg_top #(
       .upd            (loop_upd),
       .latch          (latch),
       .init           (loop_init),
+      .image          (loop_image),
+      .guard          (guard),
+      .integ          (integ),
       .bank           (bank),
       .reg_bus        (loop_reg),
       .lock_lost_valid(lock_lost_valid),
@@ -216,6 +227,9 @@ module lfg_top #(
       .ctx            (ctx),
       .seek           (seek),
       .init           (loop_init),
+      .image          (loop_image),
+      .rcfg           (rcfg_seq),
+      .handover       (handover),
       .bank           (bank),
       .obs_rec        (rec_obs),
       .snap_rec       (rec_snap),
@@ -258,22 +272,18 @@ module lfg_top #(
       .irq_set  (acq_irq_set)
   );
 
-  // The sequencer takes no handover in this build, so every request is
-  // acknowledged and then fails with the refusal cause.
-  localparam logic [2:0] HandoverRefused = 3'd1;
-
-  always_ff @(posedge clk) begin
-    if (!core_rst_n) begin
-      handover_done_q <= 1'b0;
-    end else begin
-      handover_done_q <= handover.req;
-    end
-  end
-
-  assign handover.ack   = handover.req;
-  assign handover.done  = handover_done_q;
-  assign handover.err   = handover_done_q;
-  assign handover.cause = handover_done_q ? HandoverRefused : '0;
+  // Reconfiguration
+  lfg_reconfig u_reconfig (
+      .clk    (clk),
+      .rst_n  (core_rst_n),
+      .sched  (sched_rcfg),
+      .bank   (bank),
+      .guard  (guard),
+      .integ  (integ),
+      .query  (code_query),
+      .seq    (rcfg_seq),
+      .reg_bus(rcfg_reg)
+  );
 
   // DMA
   lfg_dma u_dma (
@@ -352,6 +362,7 @@ module lfg_top #(
       .sched_reg   (sched_reg),
       .code_reg    (code_reg),
       .loop_reg    (loop_reg),
+      .rcfg_reg    (rcfg_reg),
       .epoch_set   (epoch_set),
       .snap_set    (snap_set),
       .acq_set     (acq_set),

@@ -154,18 +154,19 @@ class CommitRun:
         self.loop.banks[chan][new_bank] = replace(new_loop)
         generator = CodeGenerator(commit.config.code, self.chain.ram)
         if commit.guarded:
-            report.image = self.guard_image(state, car_fw, code_fw, commit, report, generator)
+            report.image = self.guard_image(state, car_fw, code_fw, commit)
             report.loop_image = deepcopy(loop_state)
         self.pending = (commit, report, generator, BankSwitch(report.target, report.sec))
         self.reports.append(report)
 
-    def guard_image(self, state, car_fw, code_fw, commit, report, generator):
+    def guard_image(self, state, car_fw, code_fw, commit):
+        """The prompt is two chips ahead of the base, found in the active bank even when it enters p_t."""
         base = state.code
         chip, period, sec = base.chip + WINDOW_LEAD, base.period, base.sec
         if chip >= self.generator.config.length:
             chip -= self.generator.config.length
             period = (period + 1) & 0xFFFFFFFF
-            sec = report.sec if period == report.target else (sec + 1) % self.generator.config.sec_len
+            sec = (sec + 1) % self.generator.config.sec_len
         return StateImage(t_src=(512 * commit.block) & TICK_MASK, car_phase=state.car_phase,
                           car_cycles=state.car_cycles, chip=chip, code_frac=state.code_frac, period=period, sec=sec,
                           car_fw=car_fw, code_fw=code_fw, next_epoch=state.next_epoch)

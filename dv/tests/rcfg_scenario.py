@@ -11,7 +11,9 @@ from lfg_model.loop import gain_register
 from lfg_model.rcfg import (CMD_COMMIT, CMD_GUARDED, CMD_STOP, DECIDE_PERIOD, GUARD_CFG, OUTCOME_PASSED,
                             OUTCOME_ROLLED_BACK, RCFG_STATE, RESULT, ROLLBACK_HI, ROLLBACK_LO, STATUS_CHECKED,
                             TARGET, ChannelConfig, CommitPlan)
-from lfg_model.ring import BLOCK_MASK
+from lfg_model.ring import BLOCK_MASK, TICK_MASK
+
+READY_MARGIN = 2
 
 SAMPLE_RATE = 40.92e6
 RECORD_FILE = "records.txt"
@@ -105,7 +107,7 @@ def run_model(words, truth, scenario, with_commits):
     return chain, plans, last_index, last_tick
 
 
-def write_script(path, scenario, chain, plans, last_tick, truth, with_commits):
+def write_script(path, scenario, chain, plans, last_tick, truth, with_commits, ready):
     script = Script()
     script.add("I")
     script.add("G", scenario.apb_gap)
@@ -140,6 +142,9 @@ def write_script(path, scenario, chain, plans, last_tick, truth, with_commits):
         events.append((stop.block, 2, stop.chan, 0, None, stop))
     for block, kind, chan, index, plan, item in sorted(events, key=lambda event: event[:4]):
         if kind == 1:
+            # Banked writes answer PSLVERR until the channel's previous commit has ended and been copied forward
+            if (chan, index) in ready:
+                script.add("T", (512 * ready[(chan, index)]) & TICK_MASK)
             load(item.config.code)
             shadow = replace(plan, engine=item.config.engine, mode=item.config.mode, spacing=item.config.spacing,
                              code=item.config.code, loop=item.config.loop)
@@ -191,6 +196,7 @@ def build(out, seed, scenario, runs=("with", "without")):
     out = Path(out)
     first = out / runs[0]
     words, truth = make_samples(first, seed, milliseconds_for(scenario.grid, scenario.epochs))
+    ready = ready_blocks(run_model(words, truth, scenario, True)[0], scenario)
     for run in runs:
         folder = out / run
         if folder != first:
@@ -207,7 +213,7 @@ def build(out, seed, scenario, runs=("with", "without")):
         else:
             save_units(folder / "expect.txt", chain.epoch_units(last_index))
         (folder / "model_trace.txt").write_text("\n".join(chain.trace) + "\n")
-        write_script(folder / "script.txt", scenario, chain, plans, last_tick, truth, with_commits)
+        write_script(folder / "script.txt", scenario, chain, plans, last_tick, truth, with_commits, ready)
         for chan, result in sorted(chain.runs.items()):
             for report in getattr(result, "commits", []):
                 print(f"{run}: channel {chan} stamp {report.stamp} p0 {report.p0} target {report.target} "
@@ -217,5 +223,16 @@ def build(out, seed, scenario, runs=("with", "without")):
     return words, truth
 
 
-def changed_channels(scenario):
-    return ",".join(str(chan) for chan in sorted(scenario.commits))
+def ready_blocks(chain, scenario):
+    """For each later commit of a channel, the block from which its shadow bank can be written."""
+    ready = {}
+    for chan, commits in scenario.commits.items():
+        reports = chain.runs[chan].commits
+        for index in range(1, len(commits)):
+            done = reports[index - 1].last_block()
+            if done is None:
+                raise ValueError(f"channel {chan}: commit {index - 1} has not ended before commit {index}")
+            if done + READY_MARGIN >= commits[index].block - 1:
+                raise ValueError(f"channel {chan}: commit {index} stamped too soon after block {done}")
+            ready[(chan, index)] = done + READY_MARGIN
+    return ready

@@ -90,6 +90,7 @@ class CommitReport:
     cause: int = 0
     counted: int = 0
     decide_period: int = None
+    decide_block: int = None
     rollback_block: int = None
     image: StateImage = None
     loop_image: object = None
@@ -97,6 +98,14 @@ class CommitReport:
     @property
     def guarded(self):
         return self.image is not None
+
+    def last_block(self):
+        """The block in which the commit's last step happened, or None while it runs."""
+        if self.rollback_block is not None:
+            return self.rollback_block
+        if self.guarded:
+            return self.decide_block
+        return self.complete_block
 
     def result_word(self):
         return (self.outcome | (self.cause << 4) | (int(self.guarded) << 8)
@@ -216,13 +225,13 @@ class CommitRun:
         if event.bank != self.bank or not answer.complete:
             return
         if not self.loop.states[self.chan].phase_lock:
-            report.decide_period = event.period
+            report.decide_period, report.decide_block = event.period, block
             report.rollback_block = (block + 1) & BLOCK_MASK
             self.rollback_at = block + 1
             return
         report.counted += 1
         if report.counted == commit.guard_len:
-            report.decide_period = event.period
+            report.decide_period, report.decide_block = event.period, block
             report.outcome = OUTCOME_PASSED
             self.sticky |= STATUS_PASSED
             self.loop.banks[self.chan][1 - self.bank] = replace(self.loop.banks[self.chan][self.bank])

@@ -45,7 +45,7 @@ def scenario(words, truth):
     chain, _, _, _ = run_model(words, truth, first, True)
     done = chain.runs[5].commits[0].complete_block
     own_code = component_bank(truth, plans[0], "L1CA-A", 0)
-    commits[5].append(CommitPlan(late_stamp(chain.runs[5].dumps, done + 3), own_code))
+    commits[5].append(CommitPlan(late_stamp(chain.runs[5].dumps, done + 4), own_code))
     return replace(first, commits=commits)
 
 

@@ -36,10 +36,21 @@ Simulation tests
        time wrapping at 2^48; a 5 ms AXI stall and an error response in
        mid-epoch; each reset alone in mid-traffic with an access in the first
        cycle after it; every register address of the built units
+   * - Reconfiguration
+     - ``top_iso_small``, ``top_iso_modes``, ``top_rcfg_dump_cycle``,
+       ``top_rcfg_edge_switch``, ``top_rcfg_guard_pass``,
+       ``top_rcfg_guard_rollback``, ``top_rcfg_guard_slots``
+     - Commits of every change kind against the model with the change at
+       the predicted dump, and the other channels bit-identical to a run
+       without the commits; commits around the dump cycle; target periods
+       in the last 80 samples of a block; guarded commits that pass, roll
+       back, are aborted by halts or are refused for want of a slot
    * - Long runs
-     - ``top_throughput`` (``make throughput``), ``top_ordering_full``
+     - ``top_throughput`` (``make throughput``), ``top_ordering_full``,
+       ``top_iso_full`` (``make isolation``)
      - 96 channels over 20 ms with engine busy and lag; latch on a dump
-       sample under full load
+       sample under full load; isolation under change at 96 channels with a
+       migration there and back
    * - Engine and code generator
      - ``engine_model``, ``engine_period_edge``, ``engine_reset``,
        ``code_gen_model``, ``corr_engine_smoke``, ``code_gen_window``,
@@ -104,6 +115,121 @@ model's own NCO words. The testbench replays the same event stream into the
 RTL and compares every update, so the RTL follows the same path and its
 error is the model's.
 
+Reconfiguration
+---------------
+
+The model places a commit from its stamp alone. At B_eff it fixes p0, the
+target period and its secondary index from the context and loop state at
+the start of that block, builds the windows of the pending bursts from both
+banks, switches tap spacing, BOC and, for a chip-rate change, the code word
+sample by sample, and flips the bank at the write-back named in the
+specification. A guarded commit keeps the guard image taken at B_eff, loop
+state included, and rolls back by propagating it to the block after the
+deciding dump and loading the loop state with the full init. The
+pytest suite checks each of these steps, including the worked example of the
+target period and a sample-by-sample form of the switch burst that takes
+every chip from its own bank's code rather than from the window.
+
+Note that a commit changes the changed channel's records even when the new
+bank equals the old one, because the first new-bank dump clears the FLL
+history. The model tests show this, and the identical-commit cases there run
+with the FLL gains at zero.
+
+The testbench writes each commit while the ring writer is early in the block
+before the planned B_eff (script command ``CB``), so the script knows the
+stamp, and it checks STAMP_LO and STAMP_HI after the write. At the end of a
+run the script reads STATUS (bits 0 to 14), STAMP, TARGET, RESULT,
+DECIDE_PERIOD, ROLLBACK_LO, ROLLBACK_HI and RCFG_STATE of every changed
+channel and compares them with the model.
+
+An isolation pair is one test with two runs, ``with`` and ``without``, from
+the same samples and script. Both runs write the same shadow banks, and only
+the first issues the commits. Each run checks its records against the model
+of that run and writes every unit it receives to ``records.txt`` (script
+command ``RF``). The compare step, ``dv/tests/compare_records.py``, then
+compares every epoch header and every record of every unchanged channel
+between the two files. A missing file, a unit it cannot parse or a
+comparison with no records fails it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Channels
+     - Cases
+   * - ``top_iso_small``
+     - 6, 3 changed
+     - Loop bandwidth 10 to 5 Hz, loop order 3 to 1, integration 1 to
+       10 ms on a 10.23 Mchip/s data channel
+   * - ``top_iso_modes``
+     - 11, 8 changed
+     - BPSK 1.023 to BOC(1,1), BPSK 10.23 data to pilot, 1,023 chips at
+       1.023 to 10,230 chips at 10.23 Mchip/s and back, engine 0 to 1 and
+       back, integration 1 to 20 ms on the bit boundaries, order 3 to 2 to 1
+       to 3, and spacing, bandwidth, order, integration and engine in one
+       commit
+   * - ``top_iso_full``
+     - 96, 9 changed
+     - One channel of each kind above, and a migration from engine 0 to
+       engine 1 and back with 48 channels on each engine
+   * - ``top_rcfg_dump_cycle``
+     - 3, 2 changed
+     - 24 commits, each written in the block after one that holds a dump of
+       the channel, with the acceptance moved in 8-cycle steps over the
+       first 184 cycles of the block. Whether a given commit met the dump
+       or its retirement in exactly one cycle is not visible at the ports
+   * - ``top_rcfg_edge_switch``
+     - 3, 2 changed
+     - Code changes whose target period starts at samples 502, 462 and 511
+       of a block, on 1.023 and 10.23 Mchip/s, each completing one burst
+       after the switch dump
+   * - ``top_rcfg_guard_pass``
+     - 2, 1 changed
+     - Two guarded commits after phase lock, each passing after four
+       integrations, the second on the other engine in the slot the first
+       freed
+   * - ``top_rcfg_guard_rollback``
+     - 3, 1 changed
+     - A guarded commit to a wrong code that rolls back at its second
+       complete integration and tracks on from the propagated guard image
+   * - ``top_rcfg_guard_slots``
+     - 9, 9 changed
+     - Eight guard windows open at once, a ninth guarded commit refused, a
+       stop of each of the eight inside its window, and a guarded commit
+       accepted afterwards
+
+The guarded tests use a lock indicator smoothed over four integrations
+(LOCK_CFG = 2), so phase lock is set about 17 ms after the start and the
+guards can be armed at 22 ms.
+
+A script writes a channel's next shadow bank only from the block the model
+gives for the end of its previous commit plus two, because banked writes
+answer PSLVERR from a commit's acceptance until it ends and is copied
+forward.
+
+Isolation under change is measured by the compare step of each pair. The
+table gives the runs we made on the merged RTL, seed 1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Pair
+     - Make target
+     - Records compared
+     - Result
+   * - ``top_iso_small``
+     - ``make test``
+     - 90 records of 3 unchanged channels over 30 epochs
+     - Pass, none differ. The 3 changed channels match the model
+   * - ``top_iso_modes``
+     - ``make test``
+     - 90 records of 3 unchanged channels over 30 epochs
+     - Pass, none differ. The 8 changed channels match the model
+   * - ``top_iso_full``
+     - ``make isolation``
+     - 845 records of 87 unchanged channels over 10 epochs
+     - Pass, none differ. The 9 changed channels match the model
+
 Planted faults
 --------------
 
@@ -126,25 +252,21 @@ These cases are written into the specification and wait for their units.
      - Planned test
    * - A code change whose target period starts in the last 80 samples of a
        block, so the next window base lies in the old period (R2-2)
-     - Commit from a 1,023-chip to a 10,230-chip code at every target offset
-       in the last 80 samples of a block, records against the model, no loss
-       of lock
-   * - A commit that changes the chip rate (R2-3)
-     - BPSK 1.023 to BPSK 10.23 with the target period at sample 100 of a
-       block, no slip against the model
+     - ``top_rcfg_edge_switch`` covers three offsets. Still planned: every
+       target offset in the last 80 samples
    * - A halt with a commit pending or a guard window open (R2-4)
-     - Sample-domain reset, overrun and stop with a commit pending and with
-       a guard open; the commit reported aborted, the guard slot freed and
-       nine guarded commits in a row accepted afterwards
+     - ``top_rcfg_guard_slots`` covers stops inside open guard windows.
+       Still planned: sample-domain reset and overrun as the halt, and halts
+       with a commit pending before its target period
    * - Snapshots during a 5 ms AXI stall (R2-5)
      - Six snapshot requests during the stall; records dropped and counted,
        no held channel overruns
-   * - Isolation under change
-     - The same commit with 1 and with 48 other channels on the engine; the
-       other channels' records bit-identical to a run without the commit
-   * - A commit on the dump cycle, a restore while the other engine migrates
-       the channel
-     - Directed top-level cases against the model
+   * - Isolation under change with 1 and with 48 other channels on the
+       engine
+     - The same commit at both loads, the changed channel's records
+       identical between the two
+   * - A restore while the other engine migrates the channel
+     - Directed top-level case against the model
    * - Acquisition handover
      - A handover from the best peak, the started channel's first records
        against the model

@@ -224,12 +224,12 @@ class CommitRun:
         commit, report = self.guard
         if event.bank != self.bank or not answer.complete:
             return
+        report.counted += 1
         if not self.loop.states[self.chan].phase_lock:
             report.decide_period, report.decide_block = event.period, block
             report.rollback_block = (block + 1) & BLOCK_MASK
             self.rollback_at = block + 1
             return
-        report.counted += 1
         if report.counted == commit.guard_len:
             report.decide_period, report.decide_block = event.period, block
             report.outcome = OUTCOME_PASSED

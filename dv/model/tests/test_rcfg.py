@@ -150,8 +150,8 @@ def test_guarded_commit_to_a_wrong_code_rolls_back(signal):
     guarded = CommitPlan(1800, replace(same_bank(channel), code=wrong), guarded=True, guard_len=20)
     committed = run(signal, replace(channel, commits=[guarded]), 2400)
     report = committed.commits[0]
-    assert report.outcome == OUTCOME_ROLLED_BACK and report.counted < 20
-    assert report.decide_period - report.target == report.counted
+    assert report.outcome == OUTCOME_ROLLED_BACK and 1 <= report.counted < 20
+    assert report.decide_period - report.target + 1 == report.counted
     assert committed.status & STATUS_ROLLBACK and committed.status & STATUS_DONE
     assert report.rollback_block > report.switch_block
     decide = [block for block, _, period in committed.dumps if period == report.decide_period][0]

@@ -91,7 +91,7 @@ and the sample generator.
 | `dv/formal/` | Proof harnesses |
 | `dv/mutants/` | Planted-fault table and runner |
 | `doc/` | Design, interface specification, review and verification notes |
-| `syn/` | Constraints |
+| `syn/` | Constraints and synthesis notes |
 | `tools/` | Tool-specific make include and synthesis script |
 
 ## Measured results
@@ -105,9 +105,9 @@ build unless the row says otherwise.
 | Full search of a 1,023-chip code, 2,046 half-chip phases by 21 bins, 1 ms x 4 | 520,000 cycles or fewer | 449,122 cycles, acquisition unit on its own (test `acq_search`) | `make test` |
 | Carrier-phase RMS error, 45 dB-Hz, 10 Hz PLL, 1 ms, 2,000 epochs | 1.3 times the thermal jitter with one-bit loss (0.00467 cycles) | 0.00328 and 0.00354 cycles (0.91 and 0.99 times the jitter), seeds 1 and 2, measured after 3,000 epochs of pull-in with the specification's third-order coefficients | `make accuracy` |
 | Isolation under change | Other channels bit-identical, no slip | Not measured: reconfiguration is not built | |
-| Core clock 450 MHz, full size, slow corner | Timing met | Met by the synthesis layout estimate with 26 ps to spare after a 111 ps margin; the ideal-clock report before repair still shows -447 ps, mostly in the loop processor | `make synth` |
+| Core clock 450 MHz, full size, slow corner | Timing met | Not met: the synthesis layout estimate misses by 1 ps, and the ideal-clock report shows -244.7 ps (loop processor -202.7 ps); runs and worst paths in `syn/README.rst` | `make synth` |
 | Same, reduced build | Timing met | Met by the estimate with 13 ps to spare; ideal-clock report -260 ps | `make synth-reduced` |
-| Size, full build | | 363,461 cells, 84,498 registers, 98,922 um2 with macros | `make synth` |
+| Size, full build | | 672,398 cells, 146,939 registers, 180,061 um2 with macros | `make synth` |
 
 Bit-exact agreement with the transaction model is checked end to end in the
 top-level tests (`top_one_channel`, `top_multi`, `top_ordering`,

@@ -48,6 +48,11 @@ module lfg_corr_front
   localparam int unsigned NcoW = 32;
   localparam int unsigned WindowSpan = 2 ** PosIntW;
 
+  // Wipe dither of 64 levels, the tick's lane and low group bits
+  localparam int unsigned DitherW = 6;
+  localparam int unsigned DitherGroupW = DitherW - LaneW;
+  localparam int unsigned WipeTopW = WipeIdxW + DitherW;
+
   // Stage 1: group bases
   logic [       NcoW-1:0] car_phase_q;
   logic                   car_carry_q;
@@ -128,14 +133,14 @@ module lfg_corr_front
   end
 
   // Stage 2: sample phases and the latch lane
-  function automatic logic [WipeIdxW-1:0] wipe_index(input logic [NcoW-1:0] base,
-                                                     input logic [NcoW-1:0] offset);
-    return WipeIdxW'((base + offset) >> (NcoW - WipeIdxW));
+  function automatic logic [WipeTopW-1:0] wipe_top(input logic [NcoW-1:0] base,
+                                                   input logic [NcoW-1:0] offset);
+    return WipeTopW'((base + offset) >> (NcoW - WipeTopW));
   endfunction
 
   logic [SamplesPerCycle-1:0][    NcoW-1:0] code_sample;
   logic [SamplesPerCycle-1:0]               code_sample_carry;
-  logic [SamplesPerCycle-1:0][WipeIdxW-1:0] wipe2;
+  logic [SamplesPerCycle-1:0][WipeTopW-1:0] wipe_top2;
   logic                                     latch2;
   logic [          LaneW-1:0]               lane2;
   logic [           NcoW-1:0]               latch_phase2;
@@ -143,7 +148,7 @@ module lfg_corr_front
 
   always_comb begin
     for (int lane = 0; lane < SamplesPerCycle; lane++) begin
-      wipe2[lane] = wipe_index(s2_phase_q, consts[s2_tag_q].car_lo[lane]);
+      wipe_top2[lane] = wipe_top(s2_phase_q, consts[s2_tag_q].car_lo[lane]);
       {code_sample_carry[lane], code_sample[lane]} =
           {1'b0, s2_frac_q} + {1'b0, consts[s2_tag_q].code_lo[lane]};
     end
@@ -158,7 +163,8 @@ module lfg_corr_front
   logic                                     s3_last_q;
   logic                                     s3_tag_q;
   logic [     GroupBitsW-1:0]               s3_samples_q;
-  logic [SamplesPerCycle-1:0][WipeIdxW-1:0] s3_wipe_q;
+  logic [SamplesPerCycle-1:0][WipeTopW-1:0] s3_wipe_top_q;
+  logic [   DitherGroupW-1:0]               s3_dither_group_q;
   logic [SamplesPerCycle-1:0][    NcoW-1:0] s3_code_q;
   logic [SamplesPerCycle-1:0]               s3_code_carry_q;
   logic [        PosIntW-1:0]               s3_int_q;
@@ -182,7 +188,8 @@ module lfg_corr_front
       s3_last_q <= s2_last_q;
       s3_tag_q <= s2_tag_q;
       s3_samples_q <= s2_samples_q;
-      s3_wipe_q <= wipe2;
+      s3_wipe_top_q <= wipe_top2;
+      s3_dither_group_q <= s2_group_q[DitherGroupW-1:0];
       s3_code_q <= code_sample;
       s3_code_carry_q <= code_sample_carry;
       s3_int_q <= code_int_q;
@@ -194,7 +201,24 @@ module lfg_corr_front
     end
   end
 
-  // Stage 3: chip index of each sample, tap fractions, latch carrier
+  // Stage 3: chip index of each sample, tap fractions, latch carrier, wipe index
+  //
+  // The wipe index takes a dither of one table bin from the sample tick
+  // modulo 64 (the group and lane, as a block starts on a multiple of 512),
+  // bit-reversed and centred on zero. Without it a slowly turning carrier
+  // keeps every sample of an integration in one bin, and the loop locks to
+  // the table rather than to the signal. Only the top bits of the phase take
+  // the dither, because its low 23 bits are zero.
+  function automatic logic [WipeTopW-1:0] wipe_dither(input logic [DitherW-1:0] level);
+    logic [DitherW-1:0] reversed;
+    for (int position = 0; position < DitherW; position++) begin
+      reversed[position] = level[DitherW-1-position];
+    end
+    return WipeTopW'($signed({~reversed[DitherW-1], reversed[DitherW-2:0]}));
+  endfunction
+
+  logic [SamplesPerCycle-1:0][  WipeTopW-1:0] wipe_sum3;
+  logic [SamplesPerCycle-1:0][  WipeIdxW-1:0] wipe3;
   logic [SamplesPerCycle-1:0][   PosIntW-1:0] prompt3;
   logic [SamplesPerCycle-1:0][NumOffsets-1:0] tap_carry3;
   logic [SamplesPerCycle-1:0][   NumTaps-1:0] half3;
@@ -205,6 +229,8 @@ module lfg_corr_front
 
   always_comb begin
     for (int lane = 0; lane < SamplesPerCycle; lane++) begin
+      wipe_sum3[lane] = s3_wipe_top_q[lane] + wipe_dither({s3_dither_group_q, LaneW'(lane)});
+      wipe3[lane] = wipe_sum3[lane][WipeTopW-1-:WipeIdxW];
       prompt3[lane] = s3_int_q + PosIntW'(consts[s3_tag_q].code_hi[lane])
           + PosIntW'(s3_code_carry_q[lane]);
       for (int off = 0; off < NumOffsets; off++) begin
@@ -247,7 +273,7 @@ module lfg_corr_front
       s4_last_q <= s3_last_q;
       s4_tag_q <= s3_tag_q;
       s4_samples_q <= s3_samples_q;
-      s4_wipe_q <= s3_wipe_q;
+      s4_wipe_q <= wipe3;
       s4_prompt_q <= prompt3;
       s4_tap_carry_q <= tap_carry3;
       s4_half_q <= half3;

@@ -26,8 +26,11 @@ package lfg_corr_pkg;
   localparam int unsigned OffLate = 2;
   localparam int unsigned OffVeryLate = 3;
 
-  // Product and partial sum widths of the eight-sample adder trees
-  localparam int unsigned ProdW = 3;
+  // Product and partial sum widths of the eight-sample adder trees. A wiped
+  // part is 7 or 17 in magnitude, and eight of them stay within 136.
+  localparam int unsigned ProdW = 6;
+  localparam logic signed [ProdW-1:0] WipeLarge = ProdW'(12);
+  localparam logic signed [ProdW-1:0] WipeSmall = ProdW'(5);
   localparam int unsigned PairW = ProdW + 1;
   localparam int unsigned GroupSumW = ProdW + 3;
 
@@ -80,7 +83,7 @@ package lfg_corr_pkg;
     logic [CodeFracW-1:0] code_frac;
   } latch_part_t;
 
-  // Wiped sample for one carrier phase eighth, both parts in {-3, -1, 1, 3}
+  // Wiped sample for one carrier phase eighth, cos and sin of its centre times 13
   function automatic logic [1:0][ProdW-1:0] wipe(input logic sign_i, input logic sign_q,
                                                  input logic [WipeIdxW-1:0] index);
     logic signed [ProdW-1:0] cos_v;
@@ -93,36 +96,36 @@ package lfg_corr_pkg;
     logic signed [ProdW-1:0] wiped_q;
     case (index)
       3'd0: begin
-        cos_v = 3'sd2;
-        sin_v = 3'sd1;
+        cos_v = WipeLarge;
+        sin_v = WipeSmall;
       end
       3'd1: begin
-        cos_v = 3'sd1;
-        sin_v = 3'sd2;
+        cos_v = WipeSmall;
+        sin_v = WipeLarge;
       end
       3'd2: begin
-        cos_v = -3'sd1;
-        sin_v = 3'sd2;
+        cos_v = -WipeSmall;
+        sin_v = WipeLarge;
       end
       3'd3: begin
-        cos_v = -3'sd2;
-        sin_v = 3'sd1;
+        cos_v = -WipeLarge;
+        sin_v = WipeSmall;
       end
       3'd4: begin
-        cos_v = -3'sd2;
-        sin_v = -3'sd1;
+        cos_v = -WipeLarge;
+        sin_v = -WipeSmall;
       end
       3'd5: begin
-        cos_v = -3'sd1;
-        sin_v = -3'sd2;
+        cos_v = -WipeSmall;
+        sin_v = -WipeLarge;
       end
       3'd6: begin
-        cos_v = 3'sd1;
-        sin_v = -3'sd2;
+        cos_v = WipeSmall;
+        sin_v = -WipeLarge;
       end
       default: begin
-        cos_v = 3'sd2;
-        sin_v = -3'sd1;
+        cos_v = WipeLarge;
+        sin_v = -WipeSmall;
       end
     endcase
     i_cos   = sign_i ? -cos_v : cos_v;

@@ -19,8 +19,10 @@ CODE_WORD_MAX = 0x4400_0000
 SPACING_MIN = 3277
 SPACING_MAX = 32768
 
-WIPE_COS = (2, 1, -1, -2, -2, -1, 1, 2)
-WIPE_SIN = (1, 2, 2, 1, -1, -2, -2, -1)
+WIPE_COS = (12, 5, -5, -12, -12, -5, 5, 12)
+WIPE_SIN = (5, 12, 12, 5, -5, -12, -12, -5)
+DITHER_STEP = 1 << 23
+DITHER_LEVELS = 64
 
 # Tap order VE, E, P, L, VL and their multiples of the spacing
 TAP_STEPS = (2, 1, 0, -1, -2)
@@ -136,6 +138,23 @@ def dump_sample(burst):
     return -1
 
 
+def wipe_dither(ticks):
+    """Dither of the wipe index, one table bin wide and centred on zero, from the sample tick."""
+    level = ticks.astype(np.int64) % DITHER_LEVELS
+    reversed_level = np.zeros_like(level)
+    for bit in range(6):
+        reversed_level |= ((level >> bit) & 1) << (5 - bit)
+    return (reversed_level - DITHER_LEVELS // 2) * DITHER_STEP
+
+
+def wipe_index(carrier, ticks):
+    """Table index of each sample: bits 31:29 of the carrier phase plus the dither, modulo 2^32.
+
+    A block starts on a multiple of 512 ticks, so the sample number within the block stands for the tick."""
+    phase = (carrier & np.uint64(MASK32)).astype(np.int64)
+    return ((phase + wipe_dither(ticks)) & MASK32) >> 29
+
+
 def tap_sums(burst, split):
     """Sums of the ten products over the samples before the split and from it on (all before for -1)."""
     state = burst.state
@@ -146,7 +165,7 @@ def tap_sums(burst, split):
     q_values = 1 - 2 * bits[1::2]
 
     carrier = np.uint64(state.carrier) + samples * np.uint64(sign_extend_64(burst.car_fw))
-    index = ((carrier & np.uint64(MASK32)) >> np.uint64(29)).astype(np.int64)
+    index = wipe_index(carrier, samples)
     cos = np.array(WIPE_COS)[index]
     sin = np.array(WIPE_SIN)[index]
     wiped_i = i_values * cos + q_values * sin

@@ -4,7 +4,7 @@ The correlator sums of each code period come from the true carrier and code phas
 engine's NCOs, which run on the loop's own words at sample resolution and take a new word from the block after
 the dump that produced it. Noise is Gaussian and correlated across the five taps as the code autocorrelation
 says. One-bit sampling is a loss of 2/pi in C/N0, and the sums are scaled like the engine's (a wiped one-bit
-sample has a noise variance of 5 per component).
+sample has a noise variance of 169 per component).
 """
 
 import math
@@ -16,7 +16,7 @@ from .engine import DumpEvent, LatchEvent
 
 SAMPLE_RATE = 40.92e6
 ONE_BIT_LOSS = 2 / math.pi
-SAMPLE_NOISE = math.sqrt(5.0)
+SAMPLE_NOISE = 13.0
 SAMPLES_PER_BLOCK = 512
 CHUNK = 64
 TAP_STEPS = np.array((2, 1, 0, -1, -2), dtype=float)

@@ -14,8 +14,8 @@ from lfg_model.ring import pack_words
 def scalar_sums(burst, split):
     """Sample-by-sample form of the correlator sums, kept apart from the model: (before split, from split on)."""
     state = burst.state
-    cos_table = (2, 1, -1, -2, -2, -1, 1, 2)
-    sin_table = (1, 2, 2, 1, -1, -2, -2, -1)
+    cos_table = (12, 5, -5, -12, -12, -5, 5, 12)
+    sin_table = (5, 12, 12, 5, -5, -12, -12, -5)
     step = burst.car_fw - (1 << 32) if burst.car_fw >> 31 else burst.car_fw
     before = [0] * 10
     after = [0] * 10
@@ -24,7 +24,9 @@ def scalar_sums(burst, split):
         i = -1 if (word >> (2 * (n % 64))) & 1 else 1
         q = -1 if (word >> (2 * (n % 64) + 1)) & 1 else 1
         phase = ((state.car_cycles << 32) + state.car_phase + n * step) % (1 << 64) % (1 << 32)
-        index = phase >> 29
+        tick = 512 * burst.block + n
+        level = int(format(tick % 64, "06b")[::-1], 2)
+        index = ((phase + (level - 32) * (1 << 23)) % (1 << 32)) >> 29
         wi = i * cos_table[index] + q * sin_table[index]
         wq = q * cos_table[index] - i * sin_table[index]
         prompt = (2 << 32) + state.code_frac + n * burst.code_fw
@@ -83,8 +85,9 @@ def test_wipe_table_matches_rounded_rotation():
     from lfg_model.engine import WIPE_COS, WIPE_SIN
     for index in range(8):
         angle = (index + 0.5) * math.pi / 4
-        assert WIPE_COS[index] == round(2.2 * math.cos(angle))
-        assert WIPE_SIN[index] == round(2.2 * math.sin(angle))
+        assert WIPE_COS[index] == round(13 * math.cos(angle))
+        assert WIPE_SIN[index] == round(13 * math.sin(angle))
+        assert WIPE_COS[index] ** 2 + WIPE_SIN[index] ** 2 == 169
 
 
 def test_dump_split_and_period(generator):
@@ -202,8 +205,8 @@ def test_prompt_correlates_with_generated_signal(tmp_path):
         total_i += signed(state.acc[4], 24)
         total_q += signed(state.acc[5], 24)
         prompt_power.append(total_i ** 2 + total_q ** 2)
-    # 60 dB-Hz over 6,144 samples: about 0.35 per sample after one-bit loss and wipe gain
-    expected = (0.35 * 6144) ** 2
+    # 60 dB-Hz over 6,144 samples: about 2.0 per sample after one-bit loss and wipe gain
+    expected = (2.0 * 6144) ** 2
     assert 0.5 * expected < prompt_power[0] < 2 * expected
     assert prompt_power[1] < 0.05 * prompt_power[0]
 

@@ -2,8 +2,8 @@ import math
 
 import numpy as np
 
-from lfg_model.floatloop import (ONE_BIT_LOSS, Component, Signal, Tracker, cell_changes, effective_cn0,
-                                 thermal_jitter, tracking_error)
+from lfg_model.floatloop import (ONE_BIT_LOSS, SAMPLE_NOISE, Component, Signal, Tracker, cell_changes,
+                                 effective_cn0, thermal_jitter, tracking_error)
 from lfg_model.loop import COMPONENT_PILOT, LoopConfig, LoopProcessor, gain_register
 
 SAMPLE_RATE = 40.92e6
@@ -37,7 +37,7 @@ def test_prompt_snr_matches_cn0_with_one_bit_loss():
     prompts, tracker = open_loop_prompts(45.0)
     # The rounding of the start words leaves a small frequency error, so compare powers, not phases
     power = np.abs(prompts) ** 2
-    noise = 2 * 5 * 40920
+    noise = 2 * SAMPLE_NOISE ** 2 * 40920
     snr = (power.mean() - noise) / noise
     assert abs(10 * math.log10(snr / 1e-3) - 10 * math.log10(effective_cn0(45.0))) < 0.5
     assert all(abs(truth.code_error) < 0.01 for truth in tracker.truths)

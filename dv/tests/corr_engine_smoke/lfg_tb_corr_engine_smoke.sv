@@ -76,19 +76,29 @@ module lfg_tb_corr_engine_smoke;
   int       latches_checked;
 
   function automatic int wipe_cos(input int index);
-    int table_cos[8] = '{2, 1, -1, -2, -2, -1, 1, 2};
+    int table_cos[8] = '{12, 5, -5, -12, -12, -5, 5, 12};
     return table_cos[index];
   endfunction
 
   function automatic int wipe_sin(input int index);
-    int table_sin[8] = '{1, 2, 2, 1, -1, -2, -2, -1};
+    int table_sin[8] = '{5, 12, 12, 5, -5, -12, -12, -5};
     return table_sin[index];
+  endfunction
+
+  // Dither of sample n of a block, whose tick is n modulo 64
+  function automatic logic [31:0] wipe_dither(input int n);
+    logic [5:0] level;
+    logic [5:0] reversed;
+    level = 6'(n % 64);
+    for (int k = 0; k < 6; k++) reversed[k] = level[5-k];
+    return 32'((int'(reversed) - 32) * (1 << 23));
   endfunction
 
   // Straight per-sample loop over the burst, in the order the specification gives
   function automatic void model(input job_t job, output evt_exp_t evts[$], output wb_exp_t w);
     burst_desc_t d;
     logic [63:0] carrier;
+    logic [31:0] dithered;
     logic [63:0] car_step;
     logic [63:0] prompt;
     logic [63:0] previous;
@@ -170,7 +180,8 @@ module lfg_tb_corr_engine_smoke;
 
       i_value = job.samples[n/64][2*(n%64)] ? -1 : 1;
       q_value = job.samples[n/64][2*(n%64)+1] ? -1 : 1;
-      index   = int'(carrier[31:29]);
+      dithered = carrier[31:0] + wipe_dither(n);
+      index = int'(dithered[31:29]);
       wiped_i = i_value * wipe_cos(index) + q_value * wipe_sin(index);
       wiped_q = q_value * wipe_cos(index) - i_value * wipe_sin(index);
       for (int tap = 0; tap < NumTaps; tap++) begin

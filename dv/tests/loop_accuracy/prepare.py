@@ -68,12 +68,17 @@ def dll_gains(bandwidth, integration, spacing=SPACING):
     return dict(dll_k1=gain_register(1.414 * w * q * U * 2), dll_k2=gain_register(w * w * integration * q * U * 2))
 
 
+def cn0_shift(integration):
+    """Prompt shift that keeps a 55 dB-Hz prompt below 2^12 for the C/N0 powers."""
+    return 3 + max(0, math.ceil(math.log2(round(integration * 1e3))))
+
+
 def loop_config(order=2, bandwidth=10.0, periods=1, period=1e-3, fll=0.0, component=COMPONENT_DATA, bit=20,
                 ratio=1540.0):
     integration = periods * period
     return LoopConfig(order=order, component=component, int_code=LENGTH_CODES[periods],
                       bit_code=LENGTH_CODES[bit], aid=gain_register(2 ** 8 / ratio),
-                      cn0_shift=max(0, math.ceil(math.log2(periods))), cn0_window=4, lock_on=LOCK_ON,
+                      cn0_shift=cn0_shift(integration), cn0_window=4, lock_on=LOCK_ON,
                       lock_off=LOCK_OFF,
                       cn0_offset=round(-10 * math.log10(integration) * 256) & 0xFFFF,
                       **pll_gains(order, bandwidth, integration), **fll_gains(order, fll, integration),

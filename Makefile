@@ -32,7 +32,7 @@ endif
 VERILATOR_LINT := verilator --lint-only -Wall --timing $(WAIVERS)
 SLANG_LINT     := slang --quiet
 
-.PHONY: all lint test throughput accuracy elab synth synth-reduced coverage formal mutants pnr format clean
+.PHONY: all lint test throughput throughput-fast ordering-full accuracy elab synth synth-reduced coverage formal mutants pnr format clean
 all: lint test elab
 
 $(BUILD)/lint/%.f: FORCE
@@ -59,6 +59,15 @@ test:
 throughput:
 	python3 dv/run.py --long top_throughput
 	@grep -h "engine busy:" $(BUILD)/tests/top_throughput/s*/sim.log
+
+# The same with every channel at 10.23 Mchip/s
+throughput-fast:
+	python3 dv/run.py --long top_throughput_fast
+	@grep -h "engine busy:" $(BUILD)/tests/top_throughput_fast/s*/sim.log
+
+# The ordering scenario under full load
+ordering-full:
+	python3 dv/run.py --long top_ordering_full
 
 # Carrier-phase accuracy of the loop processor, also part of the test target
 accuracy:

@@ -24,15 +24,20 @@ module lfg_ram_2p
 
   if (!UseMacro) begin : g_flops
 
+    localparam logic [AddrWidth-1:0] LastAddr = AddrWidth'(DEPTH - 1);
+
     logic [WIDTH-1:0] mem[DEPTH];
     logic [WIDTH-1:0] rd_data_q;
 
+    // A read past the last word returns zero, like an empty row of tiles.
+    // Without the bound an address above a depth that is not a power of two
+    // reads X in simulation and an arbitrary word in the netlist.
     always_ff @(posedge clk) begin
       if (wr_en) begin
         mem[wr_addr] <= wr_data;
       end
       if (rd_en) begin
-        rd_data_q <= mem[rd_addr];
+        rd_data_q <= (rd_addr <= LastAddr) ? mem[rd_addr] : '0;
       end
     end
 

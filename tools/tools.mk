@@ -18,11 +18,18 @@ tool-sim:
 	cd $(RUN_DIR) && $(SIM) sim $(SIM_FLAGS) -f $(SIM_FILES) --top $(SIM_TOP) --seed $(SIM_SEED) $(SIM_ARGS)
 
 # Elaboration of the whole design with the chip rules. The macro models are
-# trusted and not judged.
+# trusted and not judged. The run also fails on SV-276, an index that can read
+# past the end of its array, which gatesyn only warns of.
+ELAB_LOG ?= build/elab/$(basename $(notdir $(ELAB_LIST))).log
+
 .PHONY: tool-elab
 tool-elab:
-	$(SYNTH) lint --top $(ELAB_TOP) $(ELAB_RULES) \
-	  $(foreach model,$(shell cat $(MACRO_LIST)),--ours $(model)) -f $(ELAB_LIST)
+	@mkdir -p $(dir $(ELAB_LOG))
+	set -o pipefail; $(SYNTH) lint --top $(ELAB_TOP) $(ELAB_RULES) \
+	  $(foreach model,$(shell cat $(MACRO_LIST)),--ours $(model)) -f $(ELAB_LIST) \
+	  2>&1 | tee $(ELAB_LOG)
+	@if grep -q '\[SV-276\]' $(ELAB_LOG); then \
+	  echo "elab: an index can read past the end of its array (SV-276)"; exit 1; fi
 
 # Synthesis with timing. The run passes only where the FLOW-040 note, the
 # estimate of the layout that gatesyn builds against, says the clocks are met.

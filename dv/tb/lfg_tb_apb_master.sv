@@ -20,6 +20,7 @@ module lfg_tb_apb_master (
   int unsigned accesses = 0;
   int unsigned failures = 0;
   int unsigned last_wait = 0;
+  logic [RegW-1:0] last_prdata;
   semaphore bus_lock = new(1);
 
   initial begin
@@ -64,6 +65,7 @@ module lfg_tb_apb_master (
       end
     end while (!pready);
     rdata = prdata;
+    last_prdata = prdata;
     err = pslverr;
     last_wait = waited;
     psel    <= 1'b0;
@@ -126,7 +128,9 @@ module lfg_tb_apb_master (
     bit err;
     access (1'b1, addr, wdata, strb, rdata, err);
     if (!err) fail($sformatf("write 0x%08h to 0x%05h did not answer PSLVERR", wdata, addr));
-    if (rdata != '0) fail($sformatf("refused write to 0x%05h returned PRDATA 0x%08h", addr, rdata));
+    if (last_prdata !== '0) begin
+      fail($sformatf("refused write to 0x%05h returned PRDATA 0x%08h", addr, last_prdata));
+    end
   endtask
 
   task automatic read_error(input bit [ApbAddrW-1:0] addr);
@@ -134,7 +138,9 @@ module lfg_tb_apb_master (
     bit err;
     access (1'b0, addr, '0, '0, rdata, err);
     if (!err) fail($sformatf("read of 0x%05h did not answer PSLVERR", addr));
-    if (rdata != '0) fail($sformatf("refused read of 0x%05h returned PRDATA 0x%08h", addr, rdata));
+    if (last_prdata !== '0) begin
+      fail($sformatf("refused read of 0x%05h returned PRDATA 0x%08h", addr, last_prdata));
+    end
   endtask
 
 endmodule

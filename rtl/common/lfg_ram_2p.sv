@@ -24,9 +24,7 @@ module lfg_ram_2p
 
   if (!UseMacro) begin : g_flops
 
-    localparam logic [AddrWidth-1:0] LastAddr = AddrWidth'(DEPTH - 1);
-
-    logic [WIDTH-1:0] mem[DEPTH];
+    logic [WIDTH-1:0] mem       [DEPTH];
     logic [WIDTH-1:0] rd_data_q;
 
     // A read past the last word returns zero, like an empty row of tiles.
@@ -37,7 +35,7 @@ module lfg_ram_2p
         mem[wr_addr] <= wr_data;
       end
       if (rd_en) begin
-        rd_data_q <= (rd_addr <= LastAddr) ? mem[rd_addr] : '0;
+        rd_data_q <= ({1'b0, rd_addr} < (AddrWidth + 1)'(DEPTH)) ? mem[rd_addr] : '0;
       end
     end
 

@@ -69,10 +69,12 @@ throughput-fast:
 ordering-full:
 	python3 dv/run.py --long top_ordering_full
 
-# Carrier-phase accuracy of the loop processor, also part of the test target
+# Carrier-phase accuracy of the loop processor, also part of the test target,
+# then through the engine arithmetic on one-bit samples at held Doppler values
 accuracy:
 	python3 dv/run.py loop_accuracy
 	@grep -h "loop accuracy:" $(BUILD)/tests/loop_accuracy/s*/sim.log
+	python3 dv/tests/loop_accuracy/engine_loop.py
 
 elab:
 	$(MAKE) -s -f tools/tools.mk tool-elab ELAB_TOP=$(TOP) ELAB_LIST=$(FULL_LIST)

@@ -34,9 +34,12 @@ Simulation tests
        mid-epoch; each reset alone in mid-traffic with an access in the first
        cycle after it; every register address of the built units
    * - Long runs
-     - ``top_throughput`` (``make throughput``), ``top_ordering_full``
-     - 96 channels over 20 ms with engine busy and lag; latch on a dump
-       sample under full load
+     - ``top_throughput`` (``make throughput``), ``top_throughput_fast``
+       (``make throughput-fast``), ``top_ordering_full`` (``make
+       ordering-full``)
+     - 96 channels over 20 ms with engine busy and lag, every record of every
+       channel against the model, mixed bands and rates or every channel at
+       10.23 Mchip/s; latch on a dump sample under full load
    * - Engine and code generator
      - ``engine_model``, ``engine_period_edge``, ``engine_reset``,
        ``code_gen_model``, ``corr_engine_smoke``, ``code_gen_window``,
@@ -63,6 +66,19 @@ bit-exact model, with correlator sums made by the float model from the
 model's own NCO words. The testbench replays the same event stream into the
 RTL and compares every update, so the RTL follows the same path and its
 error is the model's.
+
+The float sums cannot show what the wipe table does to the phase, so ``make
+accuracy`` also closes the loop through the engine arithmetic itself
+(``dv/tests/loop_accuracy/engine_loop.py``). One satellite at 45 dB-Hz with
+data bits is made as one-bit samples, as the sample generator makes them,
+with its Doppler held at 0, 2, 20, 60 and 120 Hz and at 1 kHz. The script
+runs the wipe, code NCO, taps and dump split on those samples with the words
+of the bit-exact loop model, each word from the block after its dump. At
+every epoch tick it takes the carrier value a latch would carry and compares
+it with the generator's true phase over 2,000 epochs after 1,000 of pull-in.
+The arithmetic is vectorised over the samples between two loop updates, and
+before the closed loops the script checks it dump by dump against the engine
+model's bursts. The run takes about three minutes.
 
 Planted faults
 --------------

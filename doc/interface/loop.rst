@@ -435,6 +435,12 @@ closes the window with all n powers, using the new w (from window 7 down to
 1, n = 128 and m2 = s2 >> 1). Every step above is exact for such a window,
 where s2 stays below 2^23, m2 below 2^22 and X below 2^45.
 
+The power saturates once ``a*a + b*b`` reaches 2^24, so software chooses c
+to keep the strongest expected prompt below 2^12. A wiped sample adds about
+1.2 to the prompt of a 55 dB-Hz signal (13 times its one-bit amplitude), so
+a 1 ms prompt reaches about 2^15.6 and needs c = 4, and every doubling of
+the integration time adds one. The testbenches follow that rule.
+
 ``SQRT16(X)`` is 16 sqrt(X) from a table with linear interpolation. Let k =
 len(X) - 1 and j = floor((k - 14) / 2); ``y = X >> 2j`` (or ``X << -2j``) lies in
 2^14 to 2^16 - 1. With i = y[15:10] and f = y[9:0],

@@ -358,9 +358,31 @@ early, prompt, late, very late), where d is the 16-bit spacing in units of
 2^-16 chip (3,277 to 32,768, that is 0.05 to 0.5 chip). A tap at position x uses
 chip ``window[x >> 32]``; in BOC(1,1) mode its value is XORed with bit 31 of x.
 
-The wipe index is the top three bits of the carrier phase at sample n. The
-wipe table gives the rotation by the phase at the middle of each eighth of a
-cycle:
+The wipe index of sample n is bits 31:29 of ``(phase(n) + D(t)) mod 2^32``,
+where ``phase(n)`` is the low 32 bits of the carrier applied to sample n and
+``D(t)`` is a dither of one table bin that depends only on the sample tick t:
+
+.. code-block:: text
+
+   D(t) = (bitrev6(t mod 64) - 32) * 2^23     (signed 32 bits)
+
+``bitrev6`` reverses six bits (bit 0 with bit 5, 1 with 4, 2 with 3). A block
+starts on a multiple of 512 ticks, so ``t mod 64`` is ``n mod 64``. The 64
+levels of 2^23 span exactly one eighth of a cycle and are centred on zero.
+The dither acts on the index only, and the carrier NCO, its cycles, latch
+values and write-back never see it. For example, sample 1 of a block has
+``bitrev6(1) = 32`` and no dither, and sample 2 has ``bitrev6(2) = 16``, so its
+index is taken from ``phase(2) - 2^27``.
+
+We dither because a carrier that turns by less than about 1/8 cycle over an
+integration (below 125 Hz of Doppler at 1 ms) would otherwise keep every
+sample in one bin. The loop would then lock the bin's fixed replica rather
+than the NCO to the signal, and the latched phase would carry a slowly
+varying error of up to 1/16 cycle.
+
+The table gives 13 times the cosine and sine of the angle at the centre of
+each eighth of a cycle (22.62, 67.38 degrees and so on, since 12^2 + 5^2 =
+13^2):
 
 .. list-table::
    :header-rows: 1
@@ -375,29 +397,31 @@ cycle:
      - 6
      - 7
    * - cos
-     - 2
-     - 1
-     - -1
-     - -2
-     - -2
-     - -1
-     - 1
-     - 2
+     - 12
+     - 5
+     - -5
+     - -12
+     - -12
+     - -5
+     - 5
+     - 12
    * - sin
-     - 1
-     - 2
-     - 2
-     - 1
-     - -1
-     - -2
-     - -2
-     - -1
+     - 5
+     - 12
+     - 12
+     - 5
+     - -5
+     - -12
+     - -12
+     - -5
 
 With sample values i and q of +1 or -1, the wiped sample is
-``wi = i * cos + q * sin`` and ``wq = q * cos - i * sin``. Each tap adds
-``wi * r`` to its I accumulator and ``wq * r`` to its Q accumulator, where r is
-the tap's replica value (+1 or -1). Accumulators are 24-bit two's complement
-and never saturate (a 10 ms period cannot reach 2^23).
+``wi = i * cos + q * sin`` and ``wq = q * cos - i * sin``, so ``|wi|`` and
+``|wq|`` are 7 or 17. Each tap adds ``wi * r`` to its I accumulator and
+``wq * r`` to its Q accumulator, where r is the tap's replica value (+1 or
+-1). Accumulators are 24-bit two's complement and never saturate, because a
+period lasts at most 409,200 samples (10,230 chips at 1.023 Mchip/s) and
+409,200 x 17 = 6,956,400 is below 2^23.
 
 Dump
 ~~~~

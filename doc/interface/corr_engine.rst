@@ -177,18 +177,20 @@ is added one stage after its low word, from the registered carry. The full
      - Group issue, carrier phase and code fraction step by 8 x word, cycle
        offset and chip index follow from the carry
    * - 2
-     - Eight sample carrier phases (wipe index is the top three bits) and
-       code fractions, latch carrier phase
+     - Eight sample carrier phases (their top nine bits kept for the wipe)
+       and code fractions, latch carrier phase
    * - 3
-     - Sample chip indices, 32 tap fractions, latch cycle offset
+     - Sample chip indices, 32 tap fractions, latch cycle offset, wipe index
+       from the phase's top nine bits plus the dither
    * - 4
      - Tap chip indices, window chip select, BOC half-chip, period-start
        compare (for the dump split only when the burst may dump), latch
        cycle count, chip and period
    * - 5
-     - Wipe, 80 products, split at the dump sample, first adder level
+     - Wipe, 80 products (6 bits, magnitude 7 or 17), split at the dump
+       sample, first adder level (7-bit pair sums)
    * - 6
-     - Rest of the 20 adder trees (6-bit sums)
+     - Rest of the 20 adder trees (9-bit sums, magnitude at most 136)
    * - 7
      - 24-bit accumulators and dump sums
    * - Output

@@ -26,13 +26,15 @@ Simulation tests
    * - Top level
      - ``top_one_channel``, ``top_multi``, ``top_ordering``,
        ``top_tick_wrap``, ``top_axi_stress``, ``top_resets``,
-       ``top_regs_smoke``, ``regs_header_top``
+       ``top_regs_smoke``, ``top_regs_windows``, ``top_regs_windows_reduced``,
+       ``regs_header_top``
      - Samples from the NumPy generator through the whole block to AXI
        records, compared with the model; dumps early, mid and late in a
        block; a latch on a dump sample; a start long after reset; receiver
        time wrapping at 2^48; a 5 ms AXI stall and an error response in
        mid-epoch; each reset alone in mid-traffic with an access in the first
-       cycle after it; every register address of the built units
+       cycle after it; every register address of the built units; every
+       word of the channel windows above the last built channel
    * - Long runs
      - ``top_throughput`` (``make throughput``), ``top_throughput_fast``
        (``make throughput-fast``), ``top_ordering_full`` (``make

@@ -177,11 +177,11 @@ is added one stage after its low word, from the registered carry. The full
      - Group issue, carrier phase and code fraction step by 8 x word, cycle
        offset and chip index follow from the carry
    * - 2
-     - Eight sample carrier phases (their top nine bits kept for the wipe)
-       and code fractions, latch carrier phase
+     - Eight sample carrier phases (their top nine bits kept, to which the
+       next stage adds the dither for the wipe index) and code fractions,
+       latch carrier phase
    * - 3
-     - Sample chip indices, 32 tap fractions, latch cycle offset, wipe index
-       from the phase's top nine bits plus the dither
+     - Sample chip indices, 32 tap fractions, latch cycle offset
    * - 4
      - Tap chip indices, window chip select, BOC half-chip, period-start
        compare (for the dump split only when the burst may dump), latch

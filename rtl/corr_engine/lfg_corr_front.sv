@@ -133,14 +133,15 @@ module lfg_corr_front
   end
 
   // Stage 2: sample phases and the latch lane
-  function automatic logic [WipeTopW-1:0] wipe_top(input logic [NcoW-1:0] base,
-                                                   input logic [NcoW-1:0] offset);
+  // The index comes with the six phase bits below it, where the dither lands
+  function automatic logic [WipeTopW-1:0] wipe_index(input logic [NcoW-1:0] base,
+                                                     input logic [NcoW-1:0] offset);
     return WipeTopW'((base + offset) >> (NcoW - WipeTopW));
   endfunction
 
   logic [SamplesPerCycle-1:0][    NcoW-1:0] code_sample;
   logic [SamplesPerCycle-1:0]               code_sample_carry;
-  logic [SamplesPerCycle-1:0][WipeTopW-1:0] wipe_top2;
+  logic [SamplesPerCycle-1:0][WipeTopW-1:0] wipe2;
   logic                                     latch2;
   logic [          LaneW-1:0]               lane2;
   logic [           NcoW-1:0]               latch_phase2;
@@ -148,7 +149,7 @@ module lfg_corr_front
 
   always_comb begin
     for (int lane = 0; lane < SamplesPerCycle; lane++) begin
-      wipe_top2[lane] = wipe_top(s2_phase_q, consts[s2_tag_q].car_lo[lane]);
+      wipe2[lane] = wipe_index(s2_phase_q, consts[s2_tag_q].car_lo[lane]);
       {code_sample_carry[lane], code_sample[lane]} =
           {1'b0, s2_frac_q} + {1'b0, consts[s2_tag_q].code_lo[lane]};
     end
@@ -163,7 +164,7 @@ module lfg_corr_front
   logic                                     s3_last_q;
   logic                                     s3_tag_q;
   logic [     GroupBitsW-1:0]               s3_samples_q;
-  logic [SamplesPerCycle-1:0][WipeTopW-1:0] s3_wipe_top_q;
+  logic [SamplesPerCycle-1:0][WipeTopW-1:0] s3_wipe_q;
   logic [   DitherGroupW-1:0]               s3_dither_group_q;
   logic [SamplesPerCycle-1:0][    NcoW-1:0] s3_code_q;
   logic [SamplesPerCycle-1:0]               s3_code_carry_q;
@@ -188,7 +189,7 @@ module lfg_corr_front
       s3_last_q <= s2_last_q;
       s3_tag_q <= s2_tag_q;
       s3_samples_q <= s2_samples_q;
-      s3_wipe_top_q <= wipe_top2;
+      s3_wipe_q <= wipe2;
       s3_dither_group_q <= s2_group_q[DitherGroupW-1:0];
       s3_code_q <= code_sample;
       s3_code_carry_q <= code_sample_carry;
@@ -217,8 +218,16 @@ module lfg_corr_front
     return WipeTopW'($signed({~reversed[DitherW-1], reversed[DitherW-2:0]}));
   endfunction
 
-  logic [SamplesPerCycle-1:0][  WipeTopW-1:0] wipe_sum3;
-  logic [SamplesPerCycle-1:0][  WipeIdxW-1:0] wipe3;
+  logic [SamplesPerCycle-1:0][WipeTopW-1:0] wipe_sum3;
+  logic [SamplesPerCycle-1:0][WipeIdxW-1:0] wipe3;
+
+  always_comb begin
+    for (int lane = 0; lane < SamplesPerCycle; lane++) begin
+      wipe_sum3[lane] = s3_wipe_q[lane] + wipe_dither({s3_dither_group_q, LaneW'(lane)});
+      wipe3[lane] = wipe_sum3[lane][WipeTopW-1-:WipeIdxW];
+    end
+  end
+
   logic [SamplesPerCycle-1:0][   PosIntW-1:0] prompt3;
   logic [SamplesPerCycle-1:0][NumOffsets-1:0] tap_carry3;
   logic [SamplesPerCycle-1:0][   NumTaps-1:0] half3;
@@ -229,8 +238,6 @@ module lfg_corr_front
 
   always_comb begin
     for (int lane = 0; lane < SamplesPerCycle; lane++) begin
-      wipe_sum3[lane] = s3_wipe_top_q[lane] + wipe_dither({s3_dither_group_q, LaneW'(lane)});
-      wipe3[lane] = wipe_sum3[lane][WipeTopW-1-:WipeIdxW];
       prompt3[lane] = s3_int_q + PosIntW'(consts[s3_tag_q].code_hi[lane])
           + PosIntW'(s3_code_carry_q[lane]);
       for (int off = 0; off < NumOffsets; off++) begin

@@ -75,6 +75,15 @@ module lfg_tb_corr_engine_smoke;
   int       dumps_checked;
   int       latches_checked;
 
+  // Dither of sample n of a block, whose tick is n modulo 64
+  function automatic logic [31:0] wipe_dither(input int n);
+    logic [5:0] level;
+    logic [5:0] reversed;
+    level = 6'(n % 64);
+    for (int k = 0; k < 6; k++) reversed[k] = level[5-k];
+    return 32'((int'(reversed) - 32) * (1 << 23));
+  endfunction
+
   function automatic int wipe_cos(input int index);
     int table_cos[8] = '{12, 5, -5, -12, -12, -5, 5, 12};
     return table_cos[index];
@@ -83,15 +92,6 @@ module lfg_tb_corr_engine_smoke;
   function automatic int wipe_sin(input int index);
     int table_sin[8] = '{5, 12, 12, 5, -5, -12, -12, -5};
     return table_sin[index];
-  endfunction
-
-  // Dither of sample n of a block, whose tick is n modulo 64
-  function automatic logic [31:0] wipe_dither(input int n);
-    logic [5:0] level;
-    logic [5:0] reversed;
-    level = 6'(n % 64);
-    for (int k = 0; k < 6; k++) reversed[k] = level[5-k];
-    return 32'((int'(reversed) - 32) * (1 << 23));
   endfunction
 
   // Straight per-sample loop over the burst, in the order the specification gives

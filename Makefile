@@ -32,7 +32,7 @@ endif
 VERILATOR_LINT := verilator --lint-only -Wall --timing $(WAIVERS)
 SLANG_LINT     := slang --quiet
 
-.PHONY: all lint test throughput throughput-fast ordering-full accuracy elab synth synth-reduced coverage formal mutants pnr format clean
+.PHONY: all lint test throughput accuracy elab synth synth-reduced coverage formal mutants pnr format clean
 all: lint test elab
 
 $(BUILD)/lint/%.f: FORCE
@@ -60,7 +60,15 @@ throughput:
 	python3 dv/run.py --long top_throughput
 	@grep -h "engine busy:" $(BUILD)/tests/top_throughput/s*/sim.log
 
-# The same with every channel at 10.23 Mchip/s
+# Carrier-phase accuracy of the loop processor, also part of the test target
+accuracy:
+	python3 dv/run.py loop_accuracy
+	@grep -h "loop accuracy:" $(BUILD)/tests/loop_accuracy/s*/sim.log
+	python3 dv/tests/loop_accuracy/engine_loop.py
+
+.PHONY: throughput-fast ordering-full synth-unit
+
+# The throughput run with every channel at 10.23 Mchip/s
 throughput-fast:
 	python3 dv/run.py --long top_throughput_fast
 	@grep -h "engine busy:" $(BUILD)/tests/top_throughput_fast/s*/sim.log
@@ -68,13 +76,6 @@ throughput-fast:
 # The ordering scenario under full load
 ordering-full:
 	python3 dv/run.py --long top_ordering_full
-
-# Carrier-phase accuracy of the loop processor, also part of the test target,
-# then through the engine arithmetic on one-bit samples at held Doppler values
-accuracy:
-	python3 dv/run.py loop_accuracy
-	@grep -h "loop accuracy:" $(BUILD)/tests/loop_accuracy/s*/sim.log
-	python3 dv/tests/loop_accuracy/engine_loop.py
 
 elab:
 	$(MAKE) -s -f tools/tools.mk tool-elab ELAB_TOP=$(TOP) ELAB_LIST=$(FULL_LIST)
@@ -91,6 +92,13 @@ synth-reduced:
 	@mkdir -p $(BUILD)/synth
 	$(MAKE) -s -f tools/tools.mk tool-synth SYNTH_LIST=$(REDUCED_LIST) SYNTH_TOP=$(TOP) \
 	  SYNTH_SDC=syn/lfg_top.sdc SYNTH_DIR=$(BUILD)/synth/reduced
+
+# One unit on its own at full size, for example make synth-unit UNIT=acq
+synth-unit: $(if $(UNIT),$(BUILD)/lint/$(UNIT).f)
+	@test -n "$(UNIT)" || { echo "synth-unit: name the unit with UNIT="; exit 1; }
+	@mkdir -p $(BUILD)/synth
+	$(MAKE) -s -f tools/tools.mk tool-synth SYNTH_LIST=$(BUILD)/lint/$(UNIT).f SYNTH_TOP=lfg_$(UNIT) \
+	  SYNTH_SDC=syn/lfg_unit.sdc SYNTH_DIR=$(BUILD)/synth/$(UNIT)
 
 coverage:
 	rm -rf $(BUILD)/coverage

@@ -24,9 +24,12 @@ module lfg_acq_array
   localparam int unsigned Branches = 8;
   localparam int unsigned RowsPerBranch = LaneRows / Branches;
 
+  // Synthesis would join the equal registers of each level into one with a
+  // fan-out of 128 rows, so every branch and leaf is kept as its own copy.
   lane_op_t  root_q;
-  lane_op_t  branch_q[Branches];
-  lane_op_t  leaf_q  [LaneRows];
+  (* keep *)lane_op_t  branch_q[Branches];
+  (* keep *)lane_op_t  leaf_q  [LaneRows];
+
   logic      code_low[LaneRows];
   lane_acc_t acc_i   [LaneRows] [RowLanes];
   lane_acc_t acc_q   [LaneRows] [RowLanes];

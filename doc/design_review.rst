@@ -4,8 +4,9 @@ Design review
 The architecture was reviewed before design work by reviewers who had only
 the requirements and the plan. They worked concrete cases through it and
 reported the faults they could show. A second reading of the plan added the
-cases marked R2. Each fault below was fixed in the plan, and the table names
-the test or run that covers it. A row whose test does not exist yet says so.
+cases marked R2, and a review of the built design the cases marked R3. Each
+fault below was fixed, and the table names the test or run that covers it. A
+row whose test does not exist yet says so.
 
 .. list-table::
    :header-rows: 1
@@ -62,8 +63,9 @@ the test or run that covers it. A row whose test does not exist yet says so.
      - High
      - Per-channel scoreboard in the loop processor.
      - ``top_ordering`` (latch on a dump sample and on the next, light load),
-       ``loop_proc_basic`` (two events of one channel back to back). The full
-       load variant is ``make throughput`` territory and runs outside CI.
+       ``loop_proc_basic`` (two events of one channel back to back), and
+       ``top_ordering_full`` at 96 channels (``make ordering-full``, outside
+       CI).
    * - DR-07
      - Four events per 64 cycles, not two, load the loop processor to 100%.
      - Medium
@@ -100,9 +102,9 @@ the test or run that covers it. A row whose test does not exist yet says so.
      - High
      - One window generator per engine at eight chips per cycle, and a third
        for seeks and fills.
-     - ``code_gen_window`` (both window ports and register traffic at once).
-       A throughput run with every channel at 10.23 Mchip/s has not been
-       made.
+     - ``code_gen_window`` (both window ports and register traffic at once),
+       ``top_throughput_fast`` (96 channels at 10.23 Mchip/s, ``make
+       throughput-fast``, outside CI).
    * - DR-12
      - 5 ms of AXI stall at 96 channels and 1 kHz needs eight epoch slots,
        not four.
@@ -155,3 +157,52 @@ the test or run that covers it. A row whose test does not exist yet says so.
      - The next target waits in a second register until the armed pulse has
        fired or been cancelled.
      - ``time_1hz`` (1 Hz epochs with a +10 ms offset).
+   * - R3-1
+     - One satellite at 45 dB-Hz held at 0 or 2 Hz of Doppler, 10 Hz PLL,
+       1 ms. Every sample of an integration falls in one bin of the
+       eight-phase wipe table, the loop locks the bin's replica instead of
+       the NCO, and the latched carrier phase is off by about 0.024 cycles
+       (RMS 0.0242 and 0.0267 cycles, 6.7 and 7.4 times the thermal jitter).
+       The table's (2, 1) entries also sit 4 degrees from the bin centre.
+     - High
+     - The wipe index takes a dither of one bin from the sample tick, and the
+       table holds 13 times the cosine and sine of each bin centre. Products
+       grow to 17, the adder trees widen, the accumulators stay 24 bits, and
+       the C/N0 prompt shift of a 1 ms integration goes up by three bits.
+     - ``make accuracy`` runs one-bit samples at 0, 2, 20, 60 and 120 Hz and
+       1 kHz through the engine arithmetic and the loop model and compares
+       each latched phase with the generator's. ``engine_model``,
+       ``corr_engine_smoke`` and the top-level tests check the RTL bit for
+       bit.
+   * - R3-2
+     - A read of a flop array whose depth is not a power of two (96 contexts,
+       20 histogram bins) with an index past its end gives X in simulation
+       and an arbitrary value in the netlist. Elaboration only warned.
+     - Medium
+     - The two-port RAM wrapper reads zero past its last word, the scheduler
+       and the loop processor bound their own indexes, and ``make elab``
+       fails on the warning.
+     - ``make elab``. ``top_regs_windows`` and ``top_regs_windows_reduced``
+       read and write every word of the windows above the last channel and
+       check PSLVERR, a PRDATA of zero without X, and every built channel's
+       reset values afterwards.
+   * - R3-3
+     - Synthesis joins the equal registers of the acquisition array's
+       broadcast tree into one register with a fan-out of 128. In a
+       synthesis of the unit alone that net is the latest path and leaves no
+       time to spare by the layout estimate.
+     - Medium
+     - Every branch and leaf register of the tree carries a keep attribute,
+       so each keeps its own copy.
+     - ``make synth-unit UNIT=acq``: 11 ps to spare with no broadcast net
+       above 16 loads, against 0 ps before. ``acq_*`` tests and
+       ``top_acq_smoke``.
+   * - R3-4
+     - The 96-channel throughput run compared the records of only 4 channels
+       with the model, so a record fault under full load on any other channel
+       went unseen, and no run loaded every channel at 10.23 Mchip/s.
+     - Medium
+     - The run compares every record of every channel, and a variant runs all
+       96 channels at 10.23 Mchip/s on data and pilot.
+     - ``make throughput``, ``make throughput-fast`` and ``make
+       ordering-full``, outside CI.

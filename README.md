@@ -72,8 +72,11 @@ make lint test elab mutants formal
 | `make formal` | SymbiYosys proofs in `dv/formal` |
 | `make mutants` | Each planted fault of `dv/mutants/mutants.tsv` (deliberate test bugs) applied to a copy of the tree and run against its test |
 | `make throughput` | The 96-channel, 20 ms throughput run (outside CI) |
-| `make accuracy` | The carrier-phase accuracy run (also part of `make test`) |
+| `make throughput-fast` | The same with every channel at 10.23 Mchip/s (outside CI) |
+| `make ordering-full` | The ordering scenario at 96 channels (outside CI) |
+| `make accuracy` | The carrier-phase accuracy runs, the loop processor's (also part of `make test`) and the one through the engine arithmetic |
 | `make synth` | Full-size synthesis with timing at the slow corner |
+| `make synth-unit UNIT=acq` | One unit synthesized on its own at full size |
 | `make coverage` | The tests in Verilator with line and branch coverage |
 
 The tools used for each step, with their versions, are listed in
@@ -101,13 +104,17 @@ build unless the row says otherwise.
 
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
-| Engine busy, 96 channels (48 per engine, bands mixed, 1 ms, 1 kHz epochs) | 70% or less, no overrun over 20 ms | 55% on each engine, maximum lag 1 block, no overrun, over 20.7 ms of signal | `make throughput` |
+| Engine busy, 96 channels (48 per engine, bands mixed, 1 ms, 1 kHz epochs) | 70% or less, no overrun over 20 ms | 55% on each engine, maximum lag 1 block, no overrun, over 20.7 ms of signal; all 22 epochs and 2,084 records bit-identical to the model | `make throughput` |
+| Same, every channel at 10.23 Mchip/s (data and pilot) | 70% or less, no overrun over 20 ms | 55% on each engine, maximum lag 1 block, no overrun; all 22 epochs and 2,084 records bit-identical to the model | `make throughput-fast` |
+| Latch on a dump sample and on the next sample, 96 channels | Records bit-identical to the model | All 6 epochs identical, every record; engine busy 54.6% on each engine, largest lag 1 block | `make ordering-full` |
 | Full search of a 1,023-chip code, 2,046 half-chip phases by 21 bins, 1 ms x 4 | 520,000 cycles or fewer | 449,122 cycles, acquisition unit on its own (test `acq_search`) | `make test` |
 | Carrier-phase RMS error, 45 dB-Hz, 10 Hz PLL, 1 ms, 2,000 epochs | 1.3 times the thermal jitter with one-bit loss (0.00467 cycles) | 0.00328 and 0.00354 cycles (0.91 and 0.99 times the jitter), seeds 1 and 2, measured after 3,000 epochs of pull-in with the specification's third-order coefficients | `make accuracy` |
+| Same, through the engine arithmetic on one-bit samples, latched phase against the true phase, Doppler held at 0, 2, 20, 60, 120 Hz and 1 kHz | 0.00467 cycles | 0.00459, 0.00400, 0.00355, 0.00378, 0.00423 and 0.00379 cycles (1.28, 1.12, 0.99, 1.05, 1.18 and 1.05 times the jitter), no slip, seed 1, after 1,000 epochs of pull-in; the earlier undithered table gave 0.0242 cycles at 0 Hz and 0.0267 at 2 Hz | `make accuracy` |
 | Isolation under change | Other channels bit-identical, no slip | Not measured: reconfiguration is not built | |
 | Core clock 450 MHz, full size, slow corner | Timing met | Met by the synthesis layout estimate with 26 ps to spare after a 111 ps margin; the ideal-clock report before repair still shows -447 ps, mostly in the loop processor | `make synth` |
 | Same, reduced build | Timing met | Met by the estimate with 13 ps to spare; ideal-clock report -260 ps | `make synth-reduced` |
 | Size, full build | | 363,461 cells, 84,498 registers, 98,922 um2 with macros | `make synth` |
+| Core clock, acquisition unit alone | Timing met | Met by the layout estimate with 11 ps to spare, latest path in the wipe unit; every broadcast register drives at most 16 others. Before the broadcast fix: 0 ps to spare through one merged register driving 128 rows. 282,572 cells, 52,730 registers (278,034 and 51,242 before). The ideal-clock report shows -131 ps at the register bus inputs, which carry 40% of the period as input delay when the unit stands alone, and -100 ps inside the drain's sums (-146 and -133 ps before) | `make synth-unit UNIT=acq` |
 
 Bit-exact agreement with the transaction model is checked end to end in the
 top-level tests (`top_one_channel`, `top_multi`, `top_ordering`,
@@ -141,16 +148,16 @@ Failing checks and misses:
   mostly in loop processor stages (CORDIC iterations, normalisation,
   16x16 multiply stages) that already hold one add or one multiply each.
   Nothing has been through layout, and hold is not timed.
-- The acquisition array's broadcast tree is merged by synthesis into one
-  register with a fan-out of 128, which misses the layout estimate by 29 ps
-  in a synthesis of the unit alone.
 
 Weaknesses found by review or by running the model:
 
-- The 3-bit wipe table leaves the carrier phase up to about 1/16 cycle off
-  the signal phase when the Doppler times the integration time is below about
-  1/8 cycle (under 125 Hz at 1 ms). The accuracy target uses the float
-  model's sums, so it does not show this.
+- The dithered wipe table still bends the phase a little between two bin
+  centres, by up to 0.0028 cycles (0.0013 from the interpolation between
+  neighbouring entries, 0.0003 from the table angles and 0.001 because the
+  dither's mean is half a level below zero). It shows only when the carrier
+  holds still against the table, at a Doppler of a few hertz or less, where
+  the engine accuracy run measures 1.28 and 1.10 times the jitter at 0 Hz
+  (seeds 1 and 2) against the limit of 1.3.
 - The register block has no time-out on a unit's acknowledge; a unit that
   never answers would hang APB. Only a checker assertion catches it.
 - The sample FIFO proof is bounded at 48 steps and the DMA no-loss proof at
@@ -160,10 +167,8 @@ Weaknesses found by review or by running the model:
   fixed epochs, which holds for the specification's epoch rates.
 - Raw resets must last at least 16 cycles of the slower clock with both
   clocks running; the reset synchronizers are synchronous only.
-- The 96-channel throughput test checks the records of 4 channels bit for bit
-  and the headers and framing of all of them. The full-load latch-on-dump
-  test (`top_ordering_full`) runs outside CI.
-- No throughput run has every channel at 10.23 Mchip/s.
+- The full-load runs (`make throughput`, `make throughput-fast`,
+  `make ordering-full`) take a few minutes each and run outside CI.
 - The first draw of the planted-fault table was run before it was first
   committed. Rows are anchored by line number, so after an RTL edit
   `python3 dv/mutants/draw.py --reanchor` must run before `make mutants`.

@@ -89,7 +89,8 @@ def main():
     script.read(0x428, 0)
     script.read(regs.ring(0, "DROPS"), 0)
     script.save(args.out / "script.txt")
-    print(f"scenario: {CHANNELS} channels ({args.signals} signals, {len(checked)} checked against the model) started on blocks {FIRST_START_BLOCK} to {last_start}, "
+    print(f"scenario: {CHANNELS} channels ({args.signals} signals, {len(checked)} checked against the model) "
+          f"started on blocks {FIRST_START_BLOCK} to {last_start}, "
           f"{args.span_ms} ms measured from tick {measure_from}, epochs {grid.first_index} to {last_index} "
           f"(last tick {last_tick}), {len(units)} headers expected")
 

@@ -171,9 +171,11 @@ row whose test does not exist yet says so.
        the C/N0 prompt shift of a 1 ms integration goes up by three bits.
      - ``make accuracy`` runs one-bit samples at 0, 2, 20, 60 and 120 Hz and
        1 kHz through the engine arithmetic and the loop model and compares
-       each latched phase with the generator's. ``engine_model``,
-       ``corr_engine_smoke`` and the top-level tests check the RTL bit for
-       bit.
+       each latched phase with the generator's: 0.99 to 1.28 times the
+       jitter. A static error of up to 0.0032 cycles is left at 0 Hz, and
+       one seed of three misses the limit there (README, known issues).
+       ``engine_model``, ``corr_engine_smoke`` and the top-level tests check
+       the RTL bit for bit.
    * - R3-2
      - A read of a flop array whose depth is not a power of two (96 contexts,
        20 histogram bins) with an index past its end gives X in simulation

@@ -148,16 +148,16 @@ Failing checks and misses:
   mostly in loop processor stages (CORDIC iterations, normalisation,
   16x16 multiply stages) that already hold one add or one multiply each.
   Nothing has been through layout, and hold is not timed.
+- With the dithered wipe table, a carrier that holds still against the
+  table keeps a static phase error of up to 0.0032 cycles, by calculation
+  over one cycle: the mean of two neighbouring entries does not turn exactly
+  with the phase, and the dither's mean sits half a level below zero. At
+  0 Hz the engine accuracy run gives 1.28, 1.10 and 1.32 times the jitter
+  for seeds 1, 2 and 3, so seed 3 misses the 1.3 limit. At 2 Hz (1.12, 1.07
+  and 1.22) and above, every run is within it. `make accuracy` runs seed 1.
 
 Weaknesses found by review or by running the model:
 
-- The dithered wipe table still bends the phase a little between two bin
-  centres, by up to 0.0028 cycles (0.0013 from the interpolation between
-  neighbouring entries, 0.0003 from the table angles and 0.001 because the
-  dither's mean is half a level below zero). It shows only when the carrier
-  holds still against the table, at a Doppler of a few hertz or less, where
-  the engine accuracy run measures 1.28 and 1.10 times the jitter at 0 Hz
-  (seeds 1 and 2) against the limit of 1.3.
 - The register block has no time-out on a unit's acknowledge; a unit that
   never answers would hang APB. Only a checker assertion catches it.
 - The sample FIFO proof is bounded at 48 steps and the DMA no-loss proof at

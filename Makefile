@@ -69,6 +69,18 @@ isolation:
 accuracy:
 	python3 dv/run.py loop_accuracy
 	@grep -h "loop accuracy:" $(BUILD)/tests/loop_accuracy/s*/sim.log
+	python3 dv/tests/loop_accuracy/engine_loop.py
+
+.PHONY: throughput-fast ordering-full synth-unit
+
+# The throughput run with every channel at 10.23 Mchip/s
+throughput-fast:
+	python3 dv/run.py --long top_throughput_fast
+	@grep -h "engine busy:" $(BUILD)/tests/top_throughput_fast/s*/sim.log
+
+# The ordering scenario under full load
+ordering-full:
+	python3 dv/run.py --long top_ordering_full
 
 # Snapshot requests during a 5 ms AXI stall at 96 channels, outside the test target
 snap-stall:
@@ -95,6 +107,13 @@ synth-reduced:
 	@mkdir -p $(BUILD)/synth
 	$(MAKE) -s -f tools/tools.mk tool-synth SYNTH_LIST=$(REDUCED_LIST) SYNTH_TOP=$(TOP) \
 	  SYNTH_SDC=syn/lfg_top.sdc SYNTH_DIR=$(BUILD)/synth/reduced
+
+# One unit on its own at full size, for example make synth-unit UNIT=acq
+synth-unit: $(if $(UNIT),$(BUILD)/lint/$(UNIT).f)
+	@test -n "$(UNIT)" || { echo "synth-unit: name the unit with UNIT="; exit 1; }
+	@mkdir -p $(BUILD)/synth
+	$(MAKE) -s -f tools/tools.mk tool-synth SYNTH_LIST=$(BUILD)/lint/$(UNIT).f SYNTH_TOP=lfg_$(UNIT) \
+	  SYNTH_SDC=syn/lfg_unit.sdc SYNTH_DIR=$(BUILD)/synth/$(UNIT)
 
 coverage:
 	rm -rf $(BUILD)/coverage

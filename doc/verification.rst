@@ -29,13 +29,15 @@ Simulation tests
    * - Top level
      - ``top_one_channel``, ``top_multi``, ``top_ordering``,
        ``top_tick_wrap``, ``top_axi_stress``, ``top_resets``,
-       ``top_regs_smoke``, ``regs_header_top``
+       ``top_regs_smoke``, ``top_regs_windows``, ``top_regs_windows_reduced``,
+       ``regs_header_top``
      - Samples from the NumPy generator through the whole block to AXI
        records, compared with the model; dumps early, mid and late in a
        block; a latch on a dump sample; a start long after reset; receiver
        time wrapping at 2^48; a 5 ms AXI stall and an error response in
        mid-epoch; each reset alone in mid-traffic with an access in the first
-       cycle after it; every register address of the built units
+       cycle after it; every register address of the built units; every
+       word of the channel windows above the last built channel
    * - Reconfiguration
      - ``top_iso_small``, ``top_iso_modes``, ``top_rcfg_dump_cycle``,
        ``top_rcfg_edge_switch``, ``top_rcfg_guard_pass``,
@@ -46,11 +48,13 @@ Simulation tests
        in the last 80 samples of a block; guarded commits that pass, roll
        back, are aborted by halts or are refused for want of a slot
    * - Long runs
-     - ``top_throughput`` (``make throughput``), ``top_ordering_full``,
-       ``top_iso_full`` (``make isolation``)
-     - 96 channels over 20 ms with engine busy and lag; latch on a dump
-       sample under full load; isolation under change at 96 channels with a
-       migration there and back
+     - ``top_throughput`` (``make throughput``), ``top_throughput_fast``
+       (``make throughput-fast``), ``top_ordering_full`` (``make
+       ordering-full``), ``top_iso_full`` (``make isolation``)
+     - 96 channels over 20 ms with engine busy and lag, every record of every
+       channel against the model, mixed bands and rates or every channel at
+       10.23 Mchip/s; latch on a dump sample under full load; isolation
+       under change at 96 channels with a migration there and back
    * - Snapshots and handover
      - ``top_snap_restore``, ``top_snap_migrate``, ``top_snap_stall``
        (``make snap-stall``), ``top_handover``, ``top_acq_speed``
@@ -125,6 +129,19 @@ bit-exact model, with correlator sums made by the float model from the
 model's own NCO words. The testbench replays the same event stream into the
 RTL and compares every update, so the RTL follows the same path and its
 error is the model's.
+
+The float sums cannot show what the wipe table does to the phase, so ``make
+accuracy`` also closes the loop through the engine arithmetic itself
+(``dv/tests/loop_accuracy/engine_loop.py``). One satellite at 45 dB-Hz with
+data bits is made as one-bit samples, as the sample generator makes them,
+with its Doppler held at 0, 2, 20, 60 and 120 Hz and at 1 kHz. The script
+runs the wipe, code NCO, taps and dump split on those samples with the words
+of the bit-exact loop model, each word from the block after its dump. At
+every epoch tick it takes the carrier value a latch would carry and compares
+it with the generator's true phase over 2,000 epochs after 1,000 of pull-in.
+The arithmetic is vectorised over the samples between two loop updates, and
+before the closed loops the script checks it dump by dump against the engine
+model's bursts. The run takes about three minutes.
 
 Reconfiguration
 ---------------

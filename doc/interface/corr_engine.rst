@@ -207,8 +207,9 @@ is added one stage after its low word, from the registered carry. The full
        switch step or 8 x V2), cycle offset and chip index follow from the
        carry
    * - 2
-     - Eight sample carrier phases (wipe index is the top three bits) and
-       code fractions, latch carrier phase
+     - Eight sample carrier phases (their top nine bits kept, to which the
+       next stage adds the dither for the wipe index) and code fractions,
+       latch carrier phase
    * - 3
      - Sample chip indices, 32 tap fractions with each sample's bank's
        offsets, latch cycle offset
@@ -218,9 +219,10 @@ is added one stage after its low word, from the registered carry. The full
        split only when the burst may dump), latch cycle count, chip and
        period
    * - 5
-     - Wipe, 80 products, split at the dump sample, first adder level
+     - Wipe, 80 products (6 bits, magnitude 7 or 17), split at the dump
+       sample, first adder level (7-bit pair sums)
    * - 6
-     - Rest of the 20 adder trees (6-bit sums)
+     - Rest of the 20 adder trees (9-bit sums, magnitude at most 136)
    * - 7
      - 24-bit accumulators and dump sums
    * - Output

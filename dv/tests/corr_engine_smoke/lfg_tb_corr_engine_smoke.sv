@@ -75,13 +75,22 @@ module lfg_tb_corr_engine_smoke;
   int       dumps_checked;
   int       latches_checked;
 
+  // Dither of sample n of a block, whose tick is n modulo 64
+  function automatic logic [31:0] wipe_dither(input int n);
+    logic [5:0] level;
+    logic [5:0] reversed;
+    level = 6'(n % 64);
+    for (int k = 0; k < 6; k++) reversed[k] = level[5-k];
+    return 32'((int'(reversed) - 32) * (1 << 23));
+  endfunction
+
   function automatic int wipe_cos(input int index);
-    int table_cos[8] = '{2, 1, -1, -2, -2, -1, 1, 2};
+    int table_cos[8] = '{12, 5, -5, -12, -12, -5, 5, 12};
     return table_cos[index];
   endfunction
 
   function automatic int wipe_sin(input int index);
-    int table_sin[8] = '{1, 2, 2, 1, -1, -2, -2, -1};
+    int table_sin[8] = '{5, 12, 12, 5, -5, -12, -12, -5};
     return table_sin[index];
   endfunction
 
@@ -106,6 +115,7 @@ module lfg_tb_corr_engine_smoke;
     logic [63:0] switch_prompt;
     logic [63:0] new_spacing_step;
     logic [63:0] carrier;
+    logic [31:0] dithered;
     logic [63:0] car_step;
     logic [63:0] prompt;
     logic [63:0] previous;
@@ -204,7 +214,8 @@ module lfg_tb_corr_engine_smoke;
 
       i_value = job.samples[n/64][2*(n%64)] ? -1 : 1;
       q_value = job.samples[n/64][2*(n%64)+1] ? -1 : 1;
-      index   = int'(carrier[31:29]);
+      dithered = carrier[31:0] + wipe_dither(n);
+      index = int'(dithered[31:29]);
       wiped_i = i_value * wipe_cos(index) + q_value * wipe_sin(index);
       wiped_q = q_value * wipe_cos(index) - i_value * wipe_sin(index);
       chips   = d.window.chips;

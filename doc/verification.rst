@@ -114,6 +114,18 @@ bugs: ``make mutants`` applies each to a copy of the tree under
 killed only when that test fails in simulation. At most two rows may be
 waived, each with its reason in the table.
 
+Later draws only add rows, and the table keeps each one's command on a
+``# draw:`` line. A unit that joins later gets its part of the 30 in
+proportion to its candidate lines, rounded up to an even number so that half
+of its rows are control. The reconfiguration unit came to 2.85 and drew four.
+The commit, switch, snapshot, restore and rollback lines that the scheduler,
+code generator, engine, loop processor and sequencer grew were drawn with
+``--since``, which takes only lines added or changed after the commit that
+this work started from and names the tests of those features. Every one of
+these parts came to less than two and drew one control and one datapath
+row. A row whose line was rewritten leaves the table on a ``# removed:``
+line and is replaced by a draw of the same unit and class.
+
 Test plan for parts not built yet
 ---------------------------------
 

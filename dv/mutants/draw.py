@@ -30,6 +30,18 @@ UNITS = {
     "regs": ("regs_sweep", {"lfg_regs_global.sv": "regs_globals"}),
     "time": ("time_pps_out", {"lfg_time_regs.sv": "time_regs"}),
     "acq": ("acq_reduced", {}),
+    "reconfig": ("chan_sched_commit", {"lfg_reconfig_regs.sv": "chan_sched_rcfg_regs"}),
+}
+
+# Tests for lines drawn with --since, which hold the bank switch, commits, snapshots and restores
+SINCE_TESTS = {
+    "chan_sched": ("chan_sched_commit", {"lfg_chan_sched_regs.sv": "chan_sched_rcfg_regs"}),
+    "code_gen": ("code_gen_switch", {"lfg_code_gen_regs.sv": "code_gen_regs"}),
+    "corr_engine": ("engine_model_switch", {}),
+    "loop_proc": ("loop_bank_flip", {"lfg_loop_filter.sv": "loop_rate_change",
+                                     "lfg_loop_status.sv": "loop_guard"}),
+    "meas": ("meas_rollback", {"lfg_meas_queue.sv": "meas_queue"}),
+    "reconfig": UNITS["reconfig"],
 }
 
 HEADER = """\
@@ -49,6 +61,9 @@ HEADER = """\
 # with its reason, so that no later draw takes the line again. The note holds
 # "waived: reason" for a survivor that no test can kill, and otherwise the
 # history of the row.
+# A later draw adds rows with --extra and is kept on a "# draw:" line. With --since
+# it draws only from lines added or changed after the given commit, and names the
+# tests that exercise those lines.
 """
 
 SKIP_START = re.compile(
@@ -321,6 +336,20 @@ def mutate(file, number, line, options):
     return operator, new.strip()
 
 
+def changed_lines(entry, since):
+    """Line numbers of a file that were added or changed after the given commit."""
+    known = subprocess.run(["git", "cat-file", "-e", f"{since}:{entry}"], cwd=REPO, capture_output=True)
+    if known.returncode != 0:
+        return None
+    diff = subprocess.run(["git", "diff", "-U0", since, "--", entry], cwd=REPO, check=True,
+                          capture_output=True, text=True).stdout
+    lines = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, flags=re.M):
+        start, count = int(match.group(1)), int(match.group(2) or "1")
+        lines.update(range(start, start + count))
+    return lines
+
+
 def read_table():
     rows, header = [], []
     if TABLE.is_file():
@@ -398,6 +427,8 @@ def main():
     parser.add_argument("--extra", nargs=3, action="append", default=[], metavar=("UNIT", "CLASS", "N"),
                         help="add N more rows of one class to a unit, for a row that left the table")
     parser.add_argument("--list", action="store_true", help="print pool sizes and shares only")
+    parser.add_argument("--since", metavar="COMMIT",
+                        help="draw only from lines added or changed after COMMIT, with the tests of SINCE_TESTS")
     parser.add_argument("--reanchor", action="store_true",
                         help="move each row whose line shifted to the one line that now holds its text")
     args = parser.parse_args()
@@ -411,8 +442,10 @@ def main():
             path = REPO / entry
             if path.parent.name != unit:
                 continue
+            fresh = changed_lines(entry, args.since) if args.since else None
             for number, line, line_class, options in candidates(path, unit):
-                pools[unit][line_class].append((entry, number, line, options))
+                if fresh is None or number in fresh:
+                    pools[unit][line_class].append((entry, number, line, options))
 
     header, rows = read_table()
     fixed = [line for line in header if line.startswith("# shares:")]
@@ -423,9 +456,12 @@ def main():
         split = shares(pools)
     if args.list:
         for unit in UNITS:
+            share = "/".join(map(str, split[unit])) if unit in split else "none"
             print(f"{unit:12} control {len(pools[unit]['control']):4}  datapath "
-                  f"{len(pools[unit]['datapath']):4}  share {split[unit][0]}/{split[unit][1]}")
+                  f"{len(pools[unit]['datapath']):4}  share {share}")
         return 0
+    if args.since and args.units:
+        sys.exit("draw: --since draws only with --extra")
 
     wanted = []
     drawn_units = {row["unit"] for row in rows}
@@ -436,7 +472,7 @@ def main():
             sys.exit(f"draw: {unit} already has rows; later draws only add rows with --extra")
         wanted += [(unit, "control", split[unit][0]), (unit, "datapath", split[unit][1])]
     for unit, line_class, count in args.extra:
-        if unit not in UNITS or line_class not in ("control", "datapath"):
+        if unit not in (SINCE_TESTS if args.since else UNITS) or line_class not in ("control", "datapath"):
             sys.exit(f"draw: bad --extra {unit} {line_class}")
         wanted.append((unit, line_class, int(count)))
 
@@ -447,7 +483,7 @@ def main():
     added = []
     with tempfile.TemporaryDirectory() as work:
         for unit, line_class, count in wanted:
-            default, overrides = UNITS[unit]
+            default, overrides = SINCE_TESTS[unit] if args.since else UNITS[unit]
             for entry, number, line, options in shuffled(pools[unit][line_class], unit, line_class, work):
                 if count == 0:
                     break
@@ -469,6 +505,8 @@ def main():
     if not fixed:
         header = HEADER.splitlines() + ["# shares: " + " ".join(f"{unit}={split[unit][0]}/{split[unit][1]}"
                                                                 for unit in UNITS)]
+    if added:
+        header.append("# draw: " + " ".join(["draw.py", *sys.argv[1:]]))
     write_table(header, rows + added)
     for row in added:
         print(f"{row['id']} {row['unit']:11} {row['class']:8} {row['operator']:17} "

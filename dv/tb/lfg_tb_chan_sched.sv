@@ -958,6 +958,7 @@ module lfg_tb_chan_sched;
       "reset": test_reset();
       "regs": test_regs();
       "commit": test_commit();
+      "commit_len": test_commit_len();
       "commit_refuse": test_commit_refuse();
       "commit_halt": test_commit_halt();
       "guard": test_guard();

@@ -66,8 +66,13 @@
     return !diff[PeriodW-1];
   endfunction
 
+  // Outside the legal lengths the product takes the place of the least
+  // common multiple
   function automatic longint unsigned lcm_ref(input int a, input int b);
     longint unsigned value;
+    if (!(a inside {1, 2, 4, 5, 10, 20}) || !(b inside {1, 2, 4, 5, 10, 20})) begin
+      return longint'(a) * longint'(b);
+    end
     value = 1;
     while ((value % a) != 0 || (value % b) != 0) value++;
     return value;
@@ -528,6 +533,42 @@
       $error("no commit moved its channel at a switch dump before completing");
       errors++;
     end
+  endtask
+
+  // Commits whose integration lengths come from outside the legal set, paired
+  // with legal ones and with each other
+  task automatic test_commit_len();
+    int odd[5] = '{3, 6, 7, 9, 15};
+    int legal[6] = '{1, 2, 4, 5, 10, 20};
+    u_ring.word_period = 50;
+    wait_blocks(2);
+    for (int chan = 0; chan < 8; chan++) start_channel(chan, chan % 2, (chan / 2) % 2);
+    wait_blocks(4);
+    for (int round = 0; round < 3; round++) begin
+      for (int chan = 0; chan < 8; chan++) begin
+        int len_old;
+        int len_new;
+        len_old = odd[$urandom_range(4)];
+        len_new = legal[1+$urandom_range(4)];
+        if (chan % 3 == 1) begin
+          len_old = legal[1+$urandom_range(4)];
+          len_new = odd[$urandom_range(4)];
+        end else if (chan % 3 == 2) begin
+          len_new = odd[$urandom_range(4)];
+        end
+        set_lengths(chan, $urandom, len_old, len_new);
+        commit(chan, 1'b0, chan_engine[chan], chan_mode[chan],
+               SpacingW'(3277 + $urandom_range(29491)));
+      end
+      for (int chan = 0; chan < 8; chan++) begin
+        wait_commit(chan);
+        check_outcome(chan, 1, 1'b0, 0);
+        reg_expect(chan_addr(chan, 8'hec), RegW'(ref_pt[chan]));
+      end
+      repeat (300) @(posedge clk);
+    end
+    drain();
+    check_quiet_lags();
   endtask
 
   // Every acceptance condition of a commit

@@ -25,7 +25,13 @@ module lfg_corr_engine_checker
     input logic        [FreqW-1:0] run_car_fw,
     input logic        [FreqW-1:0] run_code_fw,
     input logic        [FreqW-1:0] slot_car_fw,
-    input logic        [FreqW-1:0] slot_code_fw
+    input logic        [FreqW-1:0] slot_code_fw,
+    input logic                    group_valid,
+    input logic                    group_first,
+    input logic                    group_switched,
+    input logic                    group_armed,
+    input logic        [      7:0] group_new,
+    input logic        [      7:0] group_dump_side
 );
 
   localparam int unsigned Depth = 2;
@@ -233,6 +239,33 @@ module lfg_corr_engine_checker
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       evt_valid && owned && evt.kind == EVT_DUMP |-> evt.p.dump.sw == switched_q[owner])
   else $error("engine %0d: dump switch flag wrong", EngineId);
+
+  // Bank of each sample in the tap stage. The new bank starts at the switch
+  // sample and holds to the end of the burst, and when the burst makes the
+  // switch dump, exactly the samples after it are summed past the dump.
+  logic last_new_q;
+
+  always_ff @(posedge clk) begin
+    if (group_valid) begin
+      last_new_q <= group_new[7];
+    end
+  end
+
+  a_bank_split :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      group_valid && group_switched && group_armed |-> group_new == group_dump_side)
+  else $error("engine %0d: switch dump mixes samples of the old and new bank", EngineId);
+
+  a_bank_unswitched :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      group_valid && !group_switched |-> group_new == '0)
+  else $error("engine %0d: new bank in a burst without a switch", EngineId);
+
+  a_bank_monotonic :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      group_valid |-> ((8'(group_new << 1) & ~group_new) == '0)
+          && (group_first || !last_new_q || group_new[0]))
+  else $error("engine %0d: a sample returns to the old bank after the switch", EngineId);
 
   // Write-back, exactly one per descriptor and after its events
   a_wb_owner :

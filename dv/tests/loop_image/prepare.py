@@ -258,6 +258,24 @@ def rate_change(stream, rng):
     stream.image(channels[2].chan)
 
 
+def rate_floor(stream, rng):
+    """Chip rate going up with the code integrator far below zero, so that ten times it stops at the
+    negative limit, and once just above the point where it would."""
+    channels = tracking(stream, rng, range(4))
+    run(channels, rng, 40)
+    for index, (high, low) in enumerate(((0xF0, 0x0000_0001), (0x80, 0x0000_0000), (0xF3, 0x3333_3334))):
+        words = [0] * 20
+        field_put(words, 14, 0, 32, low)
+        field_put(words, 15, 16, 8, high)
+        channel = channels[index]
+        stream.init_full(channel.chan, 0x0100_0000, 0x0010_0000, words)
+        channel.partial = True
+        channel.switch(index % 2, RATE_UP)
+    run(channels, rng, 80)
+    for channel in channels[:3]:
+        stream.image(channel.chan)
+
+
 def guard(stream, rng):
     """Phase lock gained and lost under traffic, so the guard pulses carry both values."""
     config = LoopConfig(order=2, component=COMPONENT_PILOT, int_code=1, bit_code=1, pll_k1=(40000, 12),
@@ -371,6 +389,7 @@ CASES = {
     "--rate": ("loop_rate_change", rate_change, 5000,
                ("rate up complete", "rate down complete", "rate up forced", "rate down forced",
                 "rate up saturated")),
+    "--rate-floor": ("loop_rate_floor", rate_floor, 9000, ("rate up saturated",)),
     "--guard": ("loop_guard", guard, 6000, ("lock lost",)),
     "--integ": ("loop_integ_query", integration_query, 7000, ("bit sync found",)),
     "--image": ("loop_image", image, 8000, ("bit sync found", "side peak set")),

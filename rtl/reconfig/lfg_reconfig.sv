@@ -29,10 +29,10 @@ module lfg_reconfig
   localparam int unsigned RbDepth = GuardSlots;
   localparam int unsigned RbPtrW = $clog2(RbDepth);
 
-  // Units copy a flipped bank within a few cycles, longer when events of the
-  // channel are still queued in the loop processor, so the lock outlasts the
-  // copy pulse by this many cycles after the last copy.
-  localparam logic [TailW-1:0] CopyTail = 8'd255;
+  // Units copy a flipped bank within a few cycles, and the loop processor once
+  // the channel's events have left its pipeline of about 53 cycles, so the
+  // lock outlasts the last copy pulse by this many cycles.
+  localparam logic [TailW-1:0] CopyTail = 8'd64;
 
   // Outcomes and causes as RESULT and STATUS show them
   localparam logic [2:0] OutCommitted = 3'd1;
@@ -218,7 +218,8 @@ module lfg_reconfig
   end
 
   // Guard pulse: only complete integrations in the new bank of an open
-  // window count, and a halt in the same cycle wins over the decision
+  // window count, the deciding one included, and a halt in the same cycle
+  // wins over the decision
   always_comb begin
     g_window = 1'b0;
     g_bank   = 1'b0;
@@ -474,7 +475,7 @@ module lfg_reconfig
           slot_count_q[slot] <= '0;
           slot_len_q[slot]   <= accept_len;
           slot_ring_q[slot]  <= accept_ring;
-        end else if (guard.valid && g_counted && guard.locked && (g_slot == GuardSlotW'(slot))) begin
+        end else if (g_counted && (g_slot == GuardSlotW'(slot))) begin
           slot_count_q[slot] <= g_count_next;
         end
       end

@@ -5,10 +5,9 @@ from lfg_model import codes
 from lfg_model.code import (RATE_DOWN, RATE_SAME, RATE_UP, BankSwitch, CodeGenerator, CodeRam, convert_code_word,
                             first_switch_period, rate_change, switch_advance, switched_window, target_period,
                             target_sec)
-from lfg_model.engine import DUMP, LATCH, Burst, BurstSwitch, dump_sample, run_burst, signed, start_state
+from lfg_model.engine import (DUMP, LATCH, WIPE_COS, WIPE_SIN, Burst, BurstSwitch, dump_sample, run_burst, signed,
+                              start_state, wipe_index)
 
-COS = (2, 1, -1, -2, -2, -1, 1, 2)
-SIN = (1, 2, 2, 1, -1, -2, -2, -1)
 
 
 # Target period and secondary index
@@ -135,10 +134,10 @@ def scalar_switch_sums(burst, split, old, new, switch):
         word = burst.samples[n // 64]
         i = -1 if (word >> (2 * (n % 64))) & 1 else 1
         q = -1 if (word >> (2 * (n % 64) + 1)) & 1 else 1
-        phase = ((state.car_cycles << 32) + state.car_phase + n * step) % (1 << 32)
-        index = phase >> 29
-        wi = i * COS[index] + q * SIN[index]
-        wq = q * COS[index] - i * SIN[index]
+        carrier = ((state.car_cycles << 32) + state.car_phase + n * step) % (1 << 64)
+        index = int(wipe_index(np.array([carrier], dtype=np.uint64), np.array([n], dtype=np.uint64))[0])
+        wi = i * WIPE_COS[index] + q * WIPE_SIN[index]
+        wq = q * WIPE_COS[index] - i * WIPE_SIN[index]
         later = (position >> 32) >= start
         spacing = burst.sw.spacing if later else burst.spacing
         boc = burst.sw.boc if later else burst.boc

@@ -364,15 +364,18 @@ where ``phase(n)`` is the low 32 bits of the carrier applied to sample n and
 
 .. code-block:: text
 
-   D(t) = (bitrev6(t mod 64) - 32) * 2^23     (signed 32 bits)
+   D(t) = (2 * bitrev6(t mod 64) - 63) * 2^22     (signed 32 bits)
 
 ``bitrev6`` reverses six bits (bit 0 with bit 5, 1 with 4, 2 with 3). A block
 starts on a multiple of 512 ticks, so ``t mod 64`` is ``n mod 64``. The 64
-levels of 2^23 span exactly one eighth of a cycle and are centred on zero.
-The dither acts on the index only, and the carrier NCO, its cycles, latch
-values and write-back never see it. For example, sample 1 of a block has
-``bitrev6(1) = 32`` and no dither, and sample 2 has ``bitrev6(2) = 16``, so its
-index is taken from ``phase(2) - 2^27``.
+levels are the odd multiples of 2^22 from -63 to +63, 2^23 apart, and span
+one eighth of a cycle. Their mean is zero, because an offset mean would move
+every bin edge and leave a static phase error on a carrier that holds still
+against the table. The dither acts on the index only, and the carrier NCO,
+its cycles, latch values and write-back never see it. For example, sample 1
+of a block has ``bitrev6(1) = 32``, so its index is taken from
+``phase(1) + 2^22``, and sample 2 has ``bitrev6(2) = 16``, so its index is
+taken from ``phase(2) - 31 * 2^22``.
 
 We dither because a carrier that turns by less than about 1/8 cycle over an
 integration (below 125 Hz of Doppler at 1 ms) would otherwise keep every

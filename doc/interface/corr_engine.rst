@@ -177,7 +177,7 @@ is added one stage after its low word, from the registered carry. The full
      - Group issue, carrier phase and code fraction step by 8 x word, cycle
        offset and chip index follow from the carry
    * - 2
-     - Eight sample carrier phases (their top nine bits kept, to which the
+     - Eight sample carrier phases (their top ten bits kept, to which the
        next stage adds the dither for the wipe index) and code fractions,
        latch carrier phase
    * - 3

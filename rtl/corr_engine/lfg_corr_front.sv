@@ -51,7 +51,7 @@ module lfg_corr_front
   // Wipe dither of 64 levels, the tick's lane and low group bits
   localparam int unsigned DitherW = 6;
   localparam int unsigned DitherGroupW = DitherW - LaneW;
-  localparam int unsigned WipeTopW = WipeIdxW + DitherW;
+  localparam int unsigned WipeTopW = WipeIdxW + DitherW + 1;
 
   // Stage 1: group bases
   logic [       NcoW-1:0] car_phase_q;
@@ -133,7 +133,7 @@ module lfg_corr_front
   end
 
   // Stage 2: sample phases and the latch lane
-  // The index comes with the six phase bits below it, where the dither lands
+  // The index comes with the seven phase bits below it, where the dither lands
   function automatic logic [WipeTopW-1:0] wipe_index(input logic [NcoW-1:0] base,
                                                      input logic [NcoW-1:0] offset);
     return WipeTopW'((base + offset) >> (NcoW - WipeTopW));
@@ -206,16 +206,17 @@ module lfg_corr_front
   //
   // The wipe index takes a dither of one table bin from the sample tick
   // modulo 64 (the group and lane, as a block starts on a multiple of 512),
-  // bit-reversed and centred on zero. Without it a slowly turning carrier
-  // keeps every sample of an integration in one bin, and the loop locks to
-  // the table rather than to the signal. Only the top bits of the phase take
-  // the dither, because its low 23 bits are zero.
+  // bit-reversed and spread over the odd multiples of 2^22 from -63 to +63,
+  // so its mean is zero. Without it a slowly turning carrier keeps every
+  // sample of an integration in one bin, and the loop locks to the table
+  // rather than to the signal. Only the top bits of the phase take the
+  // dither, because its low 22 bits are zero.
   function automatic logic [WipeTopW-1:0] wipe_dither(input logic [DitherW-1:0] level);
     logic [DitherW-1:0] reversed;
     for (int position = 0; position < DitherW; position++) begin
       reversed[position] = level[DitherW-1-position];
     end
-    return WipeTopW'($signed({~reversed[DitherW-1], reversed[DitherW-2:0]}));
+    return WipeTopW'($signed({~reversed[DitherW-1], reversed[DitherW-2:0], 1'b1}));
   endfunction
 
   logic [SamplesPerCycle-1:0][WipeTopW-1:0] wipe_sum3;

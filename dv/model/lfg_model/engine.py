@@ -21,7 +21,7 @@ SPACING_MAX = 32768
 
 WIPE_COS = (12, 5, -5, -12, -12, -5, 5, 12)
 WIPE_SIN = (5, 12, 12, 5, -5, -12, -12, -5)
-DITHER_STEP = 1 << 23
+DITHER_STEP = 1 << 22
 DITHER_LEVELS = 64
 
 # Tap order VE, E, P, L, VL and their multiples of the spacing
@@ -139,12 +139,12 @@ def dump_sample(burst):
 
 
 def wipe_dither(ticks):
-    """Dither of the wipe index, one table bin wide and centred on zero, from the sample tick."""
+    """Dither of the wipe index from the sample tick: odd multiples of 2^22 from -63 to +63, one table bin wide."""
     level = ticks.astype(np.int64) % DITHER_LEVELS
     reversed_level = np.zeros_like(level)
     for bit in range(6):
         reversed_level |= ((level >> bit) & 1) << (5 - bit)
-    return (reversed_level - DITHER_LEVELS // 2) * DITHER_STEP
+    return (2 * reversed_level - (DITHER_LEVELS - 1)) * DITHER_STEP
 
 
 def wipe_index(carrier, ticks):

@@ -26,7 +26,7 @@ def scalar_sums(burst, split):
         phase = ((state.car_cycles << 32) + state.car_phase + n * step) % (1 << 64) % (1 << 32)
         tick = 512 * burst.block + n
         level = int(format(tick % 64, "06b")[::-1], 2)
-        index = ((phase + (level - 32) * (1 << 23)) % (1 << 32)) >> 29
+        index = ((phase + (2 * level - 63) * (1 << 22)) % (1 << 32)) >> 29
         wi = i * cos_table[index] + q * sin_table[index]
         wq = q * cos_table[index] - i * sin_table[index]
         prompt = (2 << 32) + state.code_frac + n * burst.code_fw

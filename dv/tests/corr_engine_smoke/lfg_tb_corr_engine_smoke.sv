@@ -81,7 +81,7 @@ module lfg_tb_corr_engine_smoke;
     logic [5:0] reversed;
     level = 6'(n % 64);
     for (int k = 0; k < 6; k++) reversed[k] = level[5-k];
-    return 32'((int'(reversed) - 32) * (1 << 23));
+    return 32'((2 * int'(reversed) - 63) * (1 << 22));
   endfunction
 
   function automatic int wipe_cos(input int index);

@@ -165,15 +165,17 @@ row whose test does not exist yet says so.
        (RMS 0.0242 and 0.0267 cycles, 6.7 and 7.4 times the thermal jitter).
        The table's (2, 1) entries also sit 4 degrees from the bin centre.
      - High
-     - The wipe index takes a dither of one bin from the sample tick, and the
-       table holds 13 times the cosine and sine of each bin centre. Products
-       grow to 17, the adder trees widen, the accumulators stay 24 bits, and
-       the C/N0 prompt shift of a 1 ms integration goes up by three bits.
+     - The wipe index takes a dither of one bin from the sample tick, on odd
+       multiples of 2^22 so that its mean is zero, and the table holds 13
+       times the cosine and sine of each bin centre. Products grow to 17,
+       the adder trees widen, the accumulators stay 24 bits, and the C/N0
+       prompt shift of a 1 ms integration goes up by three bits.
      - ``make accuracy`` runs one-bit samples at 0, 2, 20, 60 and 120 Hz and
        1 kHz through the engine arithmetic and the loop model and compares
-       each latched phase with the generator's: 0.99 to 1.28 times the
-       jitter. A static error of up to 0.0032 cycles is left at 0 Hz, and
-       one seed of three misses the limit there (README, known issues).
+       each latched phase with the generator's: 0.95 to 1.14 times the
+       jitter for seed 1. The same script with seeds 2 and 3 gives 0.84 to
+       1.20 times, so every case is within the limit. A static error of up to
+       0.0025 cycles, by calculation, is left at 0 Hz.
        ``engine_model``, ``corr_engine_smoke`` and the top-level tests check
        the RTL bit for bit.
    * - R3-2

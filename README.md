@@ -109,7 +109,7 @@ build unless the row says otherwise.
 | Latch on a dump sample and on the next sample, 96 channels | Records bit-identical to the model | All 6 epochs identical, every record; engine busy 54.6% on each engine, largest lag 1 block | `make ordering-full` |
 | Full search of a 1,023-chip code, 2,046 half-chip phases by 21 bins, 1 ms x 4 | 520,000 cycles or fewer | 449,122 cycles, acquisition unit on its own (test `acq_search`) | `make test` |
 | Carrier-phase RMS error, 45 dB-Hz, 10 Hz PLL, 1 ms, 2,000 epochs | 1.3 times the thermal jitter with one-bit loss (0.00467 cycles) | 0.00328 and 0.00354 cycles (0.91 and 0.99 times the jitter), seeds 1 and 2, measured after 3,000 epochs of pull-in with the specification's third-order coefficients | `make accuracy` |
-| Same, through the engine arithmetic on one-bit samples, latched phase against the true phase, Doppler held at 0, 2, 20, 60, 120 Hz and 1 kHz | 0.00467 cycles | 0.00459, 0.00400, 0.00355, 0.00378, 0.00423 and 0.00379 cycles (1.28, 1.12, 0.99, 1.05, 1.18 and 1.05 times the jitter), no slip, seed 1, after 1,000 epochs of pull-in; the earlier undithered table gave 0.0242 cycles at 0 Hz and 0.0267 at 2 Hz | `make accuracy` |
+| Same, through the engine arithmetic on one-bit samples, latched phase against the true phase, Doppler held at 0, 2, 20, 60, 120 Hz and 1 kHz | 0.00467 cycles | 0.00410, 0.00386, 0.00340, 0.00382, 0.00401 and 0.00382 cycles (1.14, 1.08, 0.95, 1.06, 1.12 and 1.06 times the jitter), no slip, seed 1, after 1,000 epochs of pull-in. Seeds 2 and 3 (`python3 dv/tests/loop_accuracy/engine_loop.py --seed N`, which `make accuracy` does not run) give 0.99 to 1.13 and 0.84 to 1.20 times the jitter, no slip. The earlier undithered table gave 0.0242 cycles at 0 Hz and 0.0267 at 2 Hz | `make accuracy` |
 | Isolation under change | Other channels bit-identical, no slip | Not measured: reconfiguration is not built | |
 | Core clock 450 MHz, full size, slow corner | Timing met | Met by the synthesis layout estimate with 26 ps to spare after a 111 ps margin; the ideal-clock report before repair still shows -447 ps, mostly in the loop processor | `make synth` |
 | Same, reduced build | Timing met | Met by the estimate with 13 ps to spare; ideal-clock report -260 ps | `make synth-reduced` |
@@ -148,13 +148,6 @@ Failing checks and misses:
   mostly in loop processor stages (CORDIC iterations, normalisation,
   16x16 multiply stages) that already hold one add or one multiply each.
   Nothing has been through layout, and hold is not timed.
-- With the dithered wipe table, a carrier that holds still against the
-  table keeps a static phase error of up to 0.0032 cycles, by calculation
-  over one cycle: the mean of two neighbouring entries does not turn exactly
-  with the phase, and the dither's mean sits half a level below zero. At
-  0 Hz the engine accuracy run gives 1.28, 1.10 and 1.32 times the jitter
-  for seeds 1, 2 and 3, so seed 3 misses the 1.3 limit. At 2 Hz (1.12, 1.07
-  and 1.22) and above, every run is within it. `make accuracy` runs seed 1.
 
 Weaknesses found by review or by running the model:
 

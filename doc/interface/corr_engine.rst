@@ -207,7 +207,7 @@ is added one stage after its low word, from the registered carry. The full
        switch step or 8 x V2), cycle offset and chip index follow from the
        carry
    * - 2
-     - Eight sample carrier phases (their top nine bits kept, to which the
+     - Eight sample carrier phases (their top ten bits kept, to which the
        next stage adds the dither for the wipe index) and code fractions,
        latch carrier phase
    * - 3

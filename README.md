@@ -107,7 +107,7 @@ build unless the row says otherwise.
 | Engine busy, 96 channels (48 per engine, bands mixed, 1 ms, 1 kHz epochs) | 70% or less, no overrun over 20 ms | 55% on each engine, maximum lag 1 block, no overrun, over 20.7 ms of signal | `make throughput` |
 | Full search of a 1,023-chip code, 2,046 half-chip phases by 21 bins, 1 ms x 4 | 520,000 cycles or fewer | 449,122 cycles, acquisition unit on its own (test `acq_search`) | `make test` |
 | Carrier-phase RMS error, 45 dB-Hz, 10 Hz PLL, 1 ms, 2,000 epochs | 1.3 times the thermal jitter with one-bit loss (0.00467 cycles) | 0.00328 and 0.00354 cycles (0.91 and 0.99 times the jitter), seeds 1 and 2, measured after 3,000 epochs of pull-in with the specification's third-order coefficients | `make accuracy` |
-| Isolation under change | Other channels bit-identical, no slip | Six channels, three of them committing bandwidth, order and integration time changes: every record equal to the model in both runs, and the other channels' records identical with and without the commits (test `top_iso_small`) | `make test` |
+| Isolation under change | Other channels bit-identical, no slip | Pass on the pairs `top_iso_small` (6 channels, 3 changed) and `top_iso_modes` (11 channels, 8 changed): unchanged channels' records identical with and without the commits, changed channels' records equal to the model; the 96-channel pair is listed in `doc/verification.rst` | `make test` |
 | Core clock 450 MHz, full size, slow corner | Timing met | Met by the synthesis layout estimate with 26 ps to spare after a 111 ps margin; the ideal-clock report before repair still shows -447 ps, mostly in the loop processor | `make synth` |
 | Same, reduced build | Timing met | Met by the estimate with 13 ps to spare; ideal-clock report -260 ps | `make synth-reduced` |
 | Size, full build | | 363,461 cells, 84,498 registers, 98,922 um2 with macros | `make synth` |
@@ -134,12 +134,6 @@ Features not built yet:
   test plan's cover points are not written.
 
 Failing checks and misses:
-
-- Top-level reconfiguration tests listed in `dv/tests/known_failures.txt`
-  fail for the reasons given there. Three of their scripts write the next
-  commit's shadow bank while the previous commit is still pending, which the
-  specification refuses, and in the rollback test the model and the
-  sequencer start the loop state differently after the rollback.
 
 - Synthesis timing: the full build meets the clock only by the tool's layout
   estimate. Its ideal-clock report before repair shows -447 ps worst slack,

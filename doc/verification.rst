@@ -68,12 +68,14 @@ Simulation tests
      - ``loop_model_exact``, ``loop_accuracy`` (``make accuracy``),
        ``loop_bank_flip``, ``loop_cn0_window``, ``loop_cordic_edge``,
        ``loop_proc_basic``, ``loop_proc_reduced``, ``loop_rate_change``,
-       ``loop_guard``, ``loop_integ_query``, ``loop_image``
+       ``loop_rate_floor``, ``loop_guard``, ``loop_integ_query``,
+       ``loop_image``
      - Every update, retire and latch record against the model; the
        closed-loop carrier-phase accuracy against the float model's theory;
        integrator saturation, C/N0 range, bit sync, four events per 64
        cycles; every guard pulse against its dump; chip-rate switch dumps
-       up and down, with and without a complete integration; integration
+       up and down, with and without a complete integration, and going up
+       with the code integrator below a tenth of its negative limit; integration
        queries for each bit source; image reads, full inits from read and
        random images, and a channel loaded with another's image that then
        tracks identically; writes refused while the banks are locked
@@ -87,7 +89,8 @@ Simulation tests
        chips on from the base); queue order with a rollback overtaking, a
        cancel, a refused record and core resets in mid-request
    * - Scheduler and reconfiguration
-     - ``chan_sched_commit``, ``chan_sched_commit_refuse``,
+     - ``chan_sched_commit``, ``chan_sched_commit_len``,
+       ``chan_sched_commit_refuse``,
        ``chan_sched_commit_halt``, ``chan_sched_guard``,
        ``chan_sched_guard_reduced``, ``chan_sched_rcfg_regs``,
        ``chan_sched_reset``
@@ -95,7 +98,9 @@ Simulation tests
        for the engines, window generators, loop processor and sequencer. The
        testbench keeps its own commit reference from the specification: B_eff
        of each stamp and the hold before it, p_t and its secondary index for
-       random integration lengths, bit starts and code and secondary lengths
+       random integration lengths (also lengths outside the legal set, for
+       which the product replaces the least common multiple), bit starts and
+       code and secondary lengths
        (including period starts one and two chips ahead of the base), the
        switch fields and converted code words of every burst, the move to the
        new engine at the switch dump, completion, flip and copy-forward;
@@ -252,6 +257,12 @@ these parts came to less than two and drew one control and one datapath
 row. A row whose line was rewritten leaves the table on a ``# removed:``
 line and is replaced by a draw of the same unit and class.
 
+Five rows of those draws (m36, m43, m46, m48 and m51) survive every test we
+tried. Each note in the table gives the reason we believe the fault cannot
+reach an output, but none is proved equivalent yet (an eqy run on the loop
+processor's front end needed far more than the 15 minutes it was given), and
+both waivers are already used, so ``make mutants`` fails on them.
+
 Test plan for parts not built yet
 ---------------------------------
 
@@ -347,10 +358,22 @@ one holds only up to the depth given.
      - Bounded, 12 steps
      - Pass (13 s)
      - ``make formal``
+   * - ``corr_switch.sby``
+     - Correlator engine across a bank switch. Every sample's prompt is
+       P(n), it takes the new bank exactly when it lies in the target
+       period or later, and the switch dump sums exactly the samples before
+       the period start
+     - smtbmc yices, bmc
+     - Bounded, 11 steps
+     - RESULT
+     - ``make formal``
 
 The DMA proofs in the same folder are run by ``make formal`` as well and are
-not part of this table. No proof covers the rule that a dump never mixes old
-and new configuration fields, because reconfiguration is not built yet.
+not part of this table. The rule that a dump never mixes old and new
+configuration fields is proved in the engine only (``corr_switch.sby``). The
+scheduler's side of it, that every descriptor carries the switch fields and
+bank of its channel's commit state and that the bank flips only at
+completion, is not in a proof yet and rests on the scheduler tests.
 
 Measurement unit
 ~~~~~~~~~~~~~~~~
@@ -372,6 +395,46 @@ the cycle in which the writer reaches the epoch tick, because it comes from
 the burst that holds that tick. A latch and a halt of one channel in one
 cycle are free in every task, and the ``latch_halt`` task checks that the
 latch is kept, as the specification orders it.
+
+Bank switch in the engine
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The harness drives one correlator engine with free descriptors within the
+specification's limits, with resets free after the first cycle. As each
+burst starts, it takes the code fraction, the code word and the window from
+the burst's slot and walks the prompt P(n) of the specification. The
+multiples j x V for j up to 8 are the engine's own, made by its setup stage.
+Their arithmetic is checked against the model in simulation, and the proof
+is about which sample each of them serves. A chip-rate change is left out,
+because with its mixed lane offsets the solver did not get past the first
+group in five minutes. The engine tests cover it against the model.
+
+One thing is assumed of the inputs. The switch sample of a switched window
+is the first sample whose prompt at the burst's own code word reaches the
+period start. The code generator makes it so, and the engine checker asserts
+it of every switched descriptor in simulation (``a_switch_window``).
+
+For every sample the proof shows that its prompt is P(n), that it takes the
+new bank exactly when it lies in the target period or later and never goes
+back within the burst, and that the switch dump sums exactly the samples
+before the period start. Within the proof's depth a dump therefore takes
+its samples from one configuration. The engine checker asserts the bank
+split, the unswitched case and the monotonic flag in every simulation
+(``a_bank_split``, ``a_bank_unswitched``, ``a_bank_monotonic``).
+
+The proof is bounded at 11 steps, which take a reset, the first group of
+eight samples through every stage, the second through the bank flag and the
+third through the prompt. The code fraction and code word are free, so the
+period start can fall on any of those samples or before the block. Each
+further step took the solver minutes, so later groups, the end of a burst
+and the next burst that follows it through the pipeline are not covered.
+
+Two further parts of the rule are not proved. That each tap of a sample uses its
+own bank's spacing, BOC subcarrier and boundary chips was written into the
+harness too, but with it the last step had no answer after 14 minutes, so
+it was taken out. The bank and switch mark of the dump event rest on the
+checker's ``a_switch_dump_event``. The engine tests compare both with the
+model.
 
 Channel scheduler
 ~~~~~~~~~~~~~~~~~

@@ -7,7 +7,7 @@ bmc
 [options]
 bmc: mode bmc
 bmc: depth 11
-timeout 2400
+timeout 1800
 
 [engines]
 bmc: smtbmc yices

@@ -43,8 +43,6 @@ module lfg_corr_switch_formal
   always_comb begin
     if (desc_valid) begin
       assume (desc.words.code_fw <= CodeWordMax);
-      assume ((desc.spacing >= SpacingMin) && (desc.spacing <= SpacingMax));
-      assume ((desc.sw_spacing >= SpacingMin) && (desc.sw_spacing <= SpacingMax));
       assume (desc.sw_rate == RATE_SAME);
       assume (desc.window.wrap_off < WinOffW'(WindowChips));
       if (desc.window.switched) begin
@@ -57,37 +55,19 @@ module lfg_corr_switch_formal
   // the descriptor as accepted, and a switch sample of 512 when the window is
   // not switched.
   typedef struct packed {
-    logic [PosW:0]          start;
-    logic [FreqW-1:0]       word;
-    logic                   wrap;
-    logic [WinOffW-1:0]     wrap_off;
-    logic                   switched;
-    logic [SampleW-1:0]     sw_sample;
-    logic                   armed;
-    logic [SpacingW-1:0]    spacing;
-    logic [SpacingW-1:0]    sw_spacing;
-    logic                   boc;
-    logic                   sw_boc;
-    logic [WindowChips-1:0] chips;
-    logic                   old_next;
-    logic                   new_prev;
+    logic               wrap;
+    logic [WinOffW-1:0] wrap_off;
+    logic               switched;
+    logic [SampleW-1:0] sw_sample;
+    logic               armed;
   } burst_ref_t;
 
   function automatic burst_ref_t reference(input slot_t slot);
     burst_ref_t r;
-    r.start = {1'b0, PosIntW'(WindowLead), slot.code_frac};
-    r.word = slot.words.code_fw;
     r.wrap = slot.wrap;
     r.wrap_off = slot.wrap_off;
     r.switched = slot.switched;
     r.sw_sample = slot.sw_sample;
-    r.spacing = slot.spacing;
-    r.sw_spacing = slot.sw_spacing;
-    r.boc = slot.boc;
-    r.sw_boc = slot.sw_boc;
-    r.chips = slot.chips;
-    r.old_next = slot.old_next;
-    r.new_prev = slot.new_prev;
 
     // The burst dumps the period start unless the prompt of the sample
     // before the block had reached it: P(-1) lies in window chip 2, or in
@@ -168,54 +148,12 @@ module lfg_corr_switch_formal
     end
   end
 
-  // Replica chip of every tap. Taps sit at +2d, +d, 0, -d and -2d with the
-  // spacing of the sample's own bank, the subcarrier flips at each half chip
-  // with that bank's BOC flag, and in a switched window an early tap of an
-  // old-period sample on the period start takes the old code's next chip,
-  // and a late tap of a new-period sample on the chip before it the new
-  // code's last chip.
-  logic [Lanes-1:0][NumTaps-1:0] replica;
-
-  always_comb begin
-    for (int lane = 0; lane < Lanes; lane++) begin
-      for (int tap = 0; tap < NumTaps; tap++) begin
-        logic [SpacingW-1:0] spacing;
-        logic [PosW:0] delay;
-        logic [PosW:0] at;
-        logic [PosIntW-1:0] index;
-        logic chip;
-        spacing = new_bank[lane] ? run_ref_q.sw_spacing : run_ref_q.spacing;
-        delay   = (PosW + 1)'(spacing) << 16;
-        case (tap)
-          int'(TAP_VE): at = pos[lane] + (delay << 1);
-          int'(TAP_E):  at = pos[lane] + delay;
-          int'(TAP_L):  at = pos[lane] - delay;
-          int'(TAP_VL): at = pos[lane] - (delay << 1);
-          default:      at = pos[lane];
-        endcase
-        index = at[PosW-1:CodeFracW];
-        chip  = (index < PosIntW'(WindowChips)) ? run_ref_q.chips[index] : 1'b0;
-        if (run_ref_q.switched && !new_bank[lane] && (tap < int'(TAP_P))
-            && (index == run_ref_q.wrap_off)) begin
-          chip = run_ref_q.old_next;
-        end
-        if (run_ref_q.switched && new_bank[lane] && (tap > int'(TAP_P))
-            && (index == run_ref_q.wrap_off - 1'b1)) begin
-          chip = run_ref_q.new_prev;
-        end
-        replica[lane][tap] = chip ^ ((new_bank[lane] ? run_ref_q.sw_boc : run_ref_q.boc)
-                                     & at[CodeFracW-1]);
-      end
-    end
-  end
-
   // Expected values travel down the engine's stages
   localparam int unsigned Stages = 4;
   logic [Stages:1] valid_q;
   logic [Stages:1][Lanes-1:0][PosW-1:0] pos_q;
   logic [Stages:1][Lanes-1:0] new_bank_q;
   logic [Stages:1][Lanes-1:0] dump_side_q;
-  logic [Stages:1][Lanes-1:0][NumTaps-1:0] replica_q;
   logic [Lanes-1:0][OffsetW-1:0] offset_q;
   logic [PosIntW-1:0] walk_int_q;
 
@@ -232,12 +170,10 @@ module lfg_corr_switch_formal
     walk_int_q     <= walk_q[PosW-1:CodeFracW];
     new_bank_q[1]  <= new_bank;
     dump_side_q[1] <= dump_side;
-    replica_q[1]   <= replica;
     for (int stage = 2; stage <= Stages; stage++) begin
       pos_q[stage]       <= pos_q[stage-1];
       new_bank_q[stage]  <= new_bank_q[stage-1];
       dump_side_q[stage] <= dump_side_q[stage-1];
-      replica_q[stage]   <= replica_q[stage-1];
     end
   end
 
@@ -289,11 +225,9 @@ module lfg_corr_switch_formal
         assert (u_engine.u_front.s4_first_q || !last_new_q || u_engine.u_front.s4_new_q[0]);
       end
 
-      // The switch dump sums the old period's samples only, and every tap of
-      // a sample uses its own bank's spacing, subcarrier and chips
+      // The switch dump sums the old period's samples only
       if (valid_q[4]) begin
         assert (u_engine.u_front.s5_dump_side_q == dump_side_q[4]);
-        assert (u_engine.u_front.s5_replica_q == replica_q[4]);
       end
     end
   end

@@ -365,7 +365,7 @@ one holds only up to the depth given.
        the period start
      - smtbmc yices, bmc
      - Bounded, 11 steps
-     - RESULT
+     - Pass (40 s)
      - ``make formal``
 
 The DMA proofs in the same folder are run by ``make formal`` as well and are

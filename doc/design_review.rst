@@ -47,8 +47,12 @@ row whose test does not exist yet says so.
      - High
      - Every request is stamped with B_eff and the block is held until armed.
      - Start stamps: ``top_one_channel`` and ``top_ordering`` check the stamp
-       against the model, ``chan_sched_basic``. The isolation test of a commit
-       waits for reconfiguration.
+       against the model, ``chan_sched_basic``. Commit stamps:
+       ``top_rcfg_dump_cycle`` (commits accepted across the first 184
+       cycles of a block that holds a dump), and the isolation pairs
+       ``top_iso_small``, ``top_iso_modes`` and ``top_iso_full`` (``make
+       isolation``), which compare the unchanged channels with a run
+       without the commits.
    * - DR-05
      - With a zero PPS offset the epoch tick is fixed only when the writer
        reaches it, too late for the sample-domain comparator.
@@ -79,7 +83,11 @@ row whose test does not exist yet says so.
      - High
      - A commit lands on a period that starts an integration under both
        lengths; the FLL history is cleared at the flip.
-     - Not built yet (reconfiguration).
+     - ``top_iso_modes`` (integration 1 to 20 ms on the bit boundaries,
+       spacing, bandwidth, order, signal mode and engine, alone and in one
+       commit, against the model with no slip), ``loop_bank_flip``,
+       ``chan_sched_commit`` (target periods for pairs of lengths) and the
+       model's worked example of the target period.
    * - DR-09
      - A channel started long after reset with next-epoch index 0 joins every
        later epoch that it can never latch, so all slots fill and the
@@ -127,29 +135,39 @@ row whose test does not exist yet says so.
      - High
      - Chips before the target period come from the old bank, and the commit
        stays pending until the window base has passed the target period.
-     - Not built yet (reconfiguration).
+     - ``code_gen_switch`` (switched windows with W from 1 to 159 against
+       a reference), ``top_rcfg_edge_switch`` (target periods starting at
+       samples 462, 502 and 511 of a block, completing one burst after the
+       switch dump).
    * - R2-3
      - A commit that changes the chip rate runs the new code at the old rate
        until the block ends, about 93 chips late.
      - High
      - The burst carries a second code word that applies from the first
        sample of the target period.
-     - Not built yet (reconfiguration).
+     - ``engine_switch`` and ``engine_model_switch`` (rate changes both
+       ways against the model), ``loop_rate_change``, ``top_iso_modes``
+       (1,023 chips at 1.023 Mchip/s to 10,230 chips at 10.23 Mchip/s and
+       back).
    * - R2-4
      - A channel that halts with a commit pending or guarded keeps its shadow
        locked and its guard slot occupied.
      - Medium
      - Every halt cancels the pending commit or guard, frees the slot and
        reports the commit as aborted.
-     - Not built yet (reconfiguration).
+     - ``chan_sched_commit_halt``, ``top_rcfg_guard_slots`` (eight guard
+       windows open, each ended by a stop, then a guarded commit still
+       accepted).
    * - R2-5
      - Snapshots during a 5 ms AXI stall fill the staging FIFO, the
        one-at-a-time sequencer waits and a held channel overruns.
      - High
      - The DMA accepts a snapshot only with staging space for the whole
        record, and otherwise drops and counts it.
-     - The DMA's admission rule is in ``dma_random``; snapshots themselves
-       are not built yet.
+     - The DMA's admission rule is in ``dma_random``. ``top_snap_stall``
+       (``make snap-stall``, outside CI): nine snapshot requests in a 5 ms
+       AXI stall at 96 channels and 1 kHz, two records dropped and counted,
+       no overrun, every epoch whole.
    * - R2-6
      - At 1 Hz epochs with a positive PPS offset, each new schedule replaces
        the pulse still waiting, so no pulse appears.
@@ -210,3 +228,19 @@ row whose test does not exist yet says so.
        96 channels at 10.23 Mchip/s on data and pilot.
      - ``make throughput``, ``make throughput-fast`` and ``make
        ordering-full``, outside CI.
+   * - R3-5
+     - The full-size synthesis's ideal-clock report showed -447 ps, most of
+       it in loop processor stages that held a 16x16 multiply with its
+       selects and saturation, and the design met 450 MHz only by the
+       layout estimate.
+     - High
+     - Every multiply by a signal in the loop processor is two byte
+       products and their sum in the next stage, the CORDIC adds both
+       directions and selects, and the filters' wide adds are split. The
+       retire latency grew from 44 to 53 cycles. After two attempts the
+       worst loop processor path is still -202.7 ps (CORDIC iterations and
+       the front's byte products), listed with its figures in the README's
+       known issues.
+     - ``make synth`` (twenty worst paths before and after in
+       ``syn/README.rst``), ``loop_model_exact`` and the top-level tests
+       with the new latency.

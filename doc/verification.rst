@@ -60,8 +60,8 @@ Simulation tests
        change is pending and taken on the new engine after it, with a
        restore of a channel on that engine during the change; nine
        snapshot requests in a 5 ms AXI stall at 96 channels; capture,
-       searches, handover and tracking on both bands; the search time of
-       the acquisition target
+       searches, handovers and tracking to phase lock on both bands; the
+       search time of the acquisition target
    * - Engine and code generator
      - ``engine_model``, ``engine_period_edge``, ``engine_reset``,
        ``code_gen_model``, ``corr_engine_smoke``, ``code_gen_window``,
@@ -114,6 +114,17 @@ Simulation tests
        and time lost; eight guarded commits with passes and rollbacks driven
        by the guard pulses, the ninth refused; every reconfiguration
        register, and a core reset with commits pending
+   * - Acquisition handover
+     - ``acq_handover``
+     - Start images against a reference written in the case script from
+       the handover table: a negative bin word, the code word clamped at 0
+       and at 0x4400_0000 (once after a sum that wraps past 2^31), the
+       largest shift, odd and even peak phases and every peak of the
+       result; done and failed answers with the cause in ACQ_STATE; each
+       refusal of the register section (before a result, a second request
+       while one is with the sequencer, peak 3, a channel past the last, a
+       stale snapshot, no result since the last capture) and a core reset
+       while the request waits for ``ack``, which drops it without a report
    * - Other units
      - ``sample_in_*``, ``dma_*``, ``regs_*``, ``chan_sched_*``, ``meas_*``,
        ``time_*``, ``acq_*``, ``common_*``
@@ -273,11 +284,16 @@ result, and the model predicts the source-2 snapshot record and every
 observable record of the started channel from it. The L5 search is a
 1,024-phase window whose centre and Doppler come from the L1 result through
 the aiding registers, with ratios chosen from the generator's truth for the
-pair of satellites in the sample file. In the model both started channels
-show signal present by the last epoch but not phase lock, because 30 ms
-after the handover the loops are still pulling in the Doppler error of a
-500 Hz bin (about 170 Hz for the L1 satellite). The test therefore asks for
-signal present and leaves phase lock to longer runs.
+pair of satellites in the sample file. A 500 Hz bin leaves up to 250 Hz
+of carrier error (about 170 Hz for the L1 satellite), which the default
+10 Hz loops do not pull in within the test's 40 epochs. The script therefore starts the
+L1 channel as software would, with a 50 Hz third-order PLL assisted by an
+FLL (FLL_K1 from 60 Hz and FLL_K2 from 20 Hz), and the L5 channel, whose
+aided window centre lands on the true Doppler, with the 50 Hz PLL alone.
+Phase lock is set at 22.5 degrees of mean phase error and lost at 33.75.
+The model then reaches phase lock on both channels by epoch 23, and the
+prepare step fails unless both hold it at the last epoch. The records that
+the testbench compares carry the lock flags.
 
 ``top_snap_stall`` predicts its drops from staging space. Nothing leaves the
 snapshot ring's 64-beat staging buffer during the stall, so six records at

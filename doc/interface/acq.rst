@@ -362,6 +362,15 @@ sequencer reports it failed, with the sequencer's cause in ACQ_STATE. A
 handover is reported in the acquisition registers only, not in
 SEQ_STATUS.
 
+The HANDOVER write latches the peak's phase and bin word, T_snap,
+HO_CODE_NOM, HO_AID and HO_PERIOD, so writes to those registers after it
+affect the next handover only. A is unsigned and the product with W_k is
+formed in full before the shift. The unit takes a few cycles to build the
+image before it raises ``req``, and ACQ_STATE bit 4 is set from the
+accepting write until the sequencer's ``done``. The cause field keeps the
+cause of the last failed handover until the next one fails or a core reset
+clears it.
+
 Search time
 ~~~~~~~~~~~
 

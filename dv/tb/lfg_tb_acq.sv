@@ -24,6 +24,13 @@ module lfg_tb_acq;
   localparam logic [ApbAddrW-1:0] RegUsedCentre = Base + 20'h50;
   localparam logic [ApbAddrW-1:0] RegUsedFirst = Base + 20'h54;
   localparam logic [ApbAddrW-1:0] RegCycles = Base + 20'h58;
+  localparam logic [ApbAddrW-1:0] RegHandover = Base + 20'h40;
+  localparam logic [ApbAddrW-1:0] RegHoCodeNom = Base + 20'h44;
+  localparam logic [ApbAddrW-1:0] RegHoAid = Base + 20'h48;
+  localparam logic [ApbAddrW-1:0] RegHoPeriod = Base + 20'h4c;
+  localparam int unsigned MaxHandovers = 8;
+  localparam int unsigned ImageFields = 6;
+  localparam int unsigned SnapNumLow = 232 - AxiDataW;
   localparam logic [RegW-1:0] AidBoth = 32'h0030_0000;
   localparam logic [ApbAddrW-1:0] RegResult = Base + 20'h80;
   localparam logic [RegW-1:0] CmdCapture = 32'h1;
@@ -86,6 +93,7 @@ module lfg_tb_acq;
   int unsigned seen_captured = 0;
   int unsigned seen_aborted = 0;
   int unsigned seen_failed = 0;
+  int unsigned seen_handover = 0;
   longint unsigned cycle = 0;
 
   task automatic load_case();
@@ -142,6 +150,7 @@ module lfg_tb_acq;
       seen_captured <= seen_captured + irq_set[4];
       seen_aborted  <= seen_aborted + irq_set[5];
       seen_failed   <= seen_failed + irq_set[6];
+      seen_handover <= seen_handover + irq_set[3];
     end
   end
 
@@ -204,6 +213,49 @@ module lfg_tb_acq;
         end
         fill.data_valid <= 1'b0;
         fill.data_last  <= 1'b0;
+      end
+    end
+  end
+
+  // Sequencer model: takes a handover after a few cycles, or holds it off, and
+  // answers with the err and cause that the case names
+  logic [RegW-1:0] taken_image[ImageFields];
+  logic [ChanW-1:0] taken_chan;
+  int unsigned handovers_taken = 0;
+  bit hold_ack = 1'b0;
+  bit answer_err = 1'b0;
+  logic [2:0] answer_cause = '0;
+
+  initial begin
+    handover.ack   = 1'b0;
+    handover.done  = 1'b0;
+    handover.err   = 1'b0;
+    handover.cause = '0;
+    forever begin
+      @(posedge clk);
+      if (rst_n && handover.req && !hold_ack) begin
+        repeat (3) @(posedge clk);
+        handover.ack <= 1'b1;
+        @(posedge clk);
+        handover.ack <= 1'b0;
+        if (rst_n) begin
+          taken_chan = handover.chan;
+          taken_image[0] = 32'(handover.src_tick);
+          taken_image[1] = 32'(handover.chip);
+          taken_image[2] = handover.code_frac;
+          taken_image[3] = handover.period;
+          taken_image[4] = handover.words.car_fw;
+          taken_image[5] = handover.words.code_fw;
+          handovers_taken++;
+          repeat (40) @(posedge clk);
+          handover.done  <= 1'b1;
+          handover.err   <= answer_err;
+          handover.cause <= answer_err ? answer_cause : 3'd0;
+          @(posedge clk);
+          handover.done  <= 1'b0;
+          handover.err   <= 1'b0;
+          handover.cause <= '0;
+        end
       end
     end
   end
@@ -431,6 +483,156 @@ module lfg_tb_acq;
     end
   endtask
 
+  // Handovers from the result against the reference images, then the refusals
+  int unsigned handover_failures = 0;
+
+  task automatic handover_checks();
+    int file;
+    int got;
+    int unsigned cases;
+    logic [RegW-1:0] field[8 + ImageFields];
+    logic [RegW-1:0] value;
+    int unsigned taken_before;
+    int unsigned done_before;
+    int unsigned failed_before;
+    file = $fopen("acq_handover.txt", "r");
+    if (file == 0) begin
+      $fatal(1, "acq_handover.txt is missing");
+    end
+    got = $fscanf(file, "%d\n", cases);
+    if (got != 1 || cases == 0 || cases > MaxHandovers) begin
+      $fatal(1, "acq_handover.txt: bad case count");
+    end
+    for (int index = 0; index < int'(cases); index++) begin
+      got = $fscanf(
+          file,
+          "%h %h %h %h %h %h %h %h %h %h %h %h %h %h\n",
+          field[0],
+          field[1],
+          field[2],
+          field[3],
+          field[4],
+          field[5],
+          field[6],
+          field[7],
+          field[8],
+          field[9],
+          field[10],
+          field[11],
+          field[12],
+          field[13]
+      );
+      if (got != 8 + ImageFields) begin
+        $fatal(1, "acq_handover.txt case %0d has %0d fields", index, got);
+      end
+      write_reg(RegHoCodeNom, field[2], 1'b0);
+      write_reg(RegHoAid, field[3] | (field[4] << 16), 1'b0);
+      write_reg(RegHoPeriod, field[5], 1'b0);
+      answer_err    = field[6][0];
+      answer_cause  = field[7][2:0];
+      taken_before  = handovers_taken;
+      done_before   = seen_handover;
+      failed_before = seen_failed;
+      write_reg(RegHandover, field[0] | (field[1] << 8), 1'b0);
+
+      // Refused while the handover is with the sequencer
+      write_reg(RegHandover, field[0] | (field[1] << 8), 1'b1);
+      write_reg(RegCmd, CmdCapture, 1'b1);
+      read_reg(RegState, value, 1'b0);
+      if (!value[4]) begin
+        $error("handover %0d: ACQ_STATE 0x%08h without bit 4", index, value);
+        errors++;
+      end
+      wait (seen_handover + seen_failed != done_before + failed_before);
+      repeat (2) @(posedge clk);
+      if (handovers_taken != taken_before + 1 || taken_chan != ChanW'(field[0])) begin
+        $error("handover %0d: %0d requests, channel %0d", index, handovers_taken - taken_before,
+               taken_chan);
+        errors++;
+      end
+      for (int word = 0; word < int'(ImageFields); word++) begin
+        if (taken_image[word] !== field[8+word]) begin
+          $error("handover %0d: image field %0d is 0x%08h, expected 0x%08h", index, word,
+                 taken_image[word], field[8+word]);
+          errors++;
+        end
+      end
+      if (seen_handover != done_before + (field[6][0] ? 0 : 1)
+          || seen_failed != failed_before + (field[6][0] ? 1 : 0)) begin
+        $error("handover %0d: %0d done and %0d failed pulses", index, seen_handover - done_before,
+               seen_failed - failed_before);
+        errors++;
+      end
+      handover_failures += field[6][0];
+      read_reg(RegState, value, 1'b0);
+      if (value[4] || (field[6][0] && value[14:12] != field[7][2:0])) begin
+        $error("handover %0d: ACQ_STATE 0x%08h after the sequencer answered", index, value);
+        errors++;
+      end
+    end
+    $fclose(file);
+
+    // Peak 3 and a channel past the last
+    write_reg(RegHandover, 32'h0000_0300, 1'b1);
+    write_reg(RegHandover, NumChannels, 1'b1);
+
+    // Stale snapshot
+    @(posedge clk);
+    status.time_lost <= 1'b1;
+    @(posedge clk);
+    status.time_lost <= 1'b0;
+    repeat (3) @(posedge clk);
+    write_reg(RegHandover, 32'd0, 1'b1);
+
+    // No result since the last capture, while it runs and after it completes
+    write_reg(RegCmd, CmdCapture, 1'b0);
+    write_reg(RegHandover, 32'd0, 1'b1);
+    stream(word_count);
+    repeat (4) @(posedge clk);
+    read_reg(RegState, value, 1'b0);
+    if (!value[0] || value[5]) begin
+      $error("second capture: ACQ_STATE 0x%08h", value);
+      errors++;
+    end
+    write_reg(RegHandover, 32'd0, 1'b1);
+
+    // Same samples, so the same result on snapshot number 2
+    expect_beat[1][SnapNumLow+:8] = 8'd2;
+    search_and_check(1'b1);
+
+    // A core reset drops a handover that the sequencer has not taken, without a report
+    hold_ack      = 1'b1;
+    taken_before  = handovers_taken;
+    done_before   = seen_handover;
+    failed_before = seen_failed;
+    write_reg(RegHandover, 32'd9, 1'b0);
+    repeat (5) @(posedge clk);
+    if (!handover.req) begin
+      $error("no handover request before the reset");
+      errors++;
+    end
+    rst_n <= 1'b0;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    hold_ack = 1'b0;
+    if (handover.req) begin
+      $error("handover request survives the reset");
+      errors++;
+    end
+    read_reg(RegState, value, 1'b0);
+    if (value != '0) begin
+      $error("ACQ_STATE after a reset in mid-handover 0x%08h", value);
+      errors++;
+    end
+    write_reg(RegHandover, 32'd0, 1'b1);
+    repeat (100) @(posedge clk);
+    if (handovers_taken != taken_before || seen_handover != done_before
+        || seen_failed != failed_before) begin
+      $error("a handover dropped by reset was taken or reported");
+      errors++;
+    end
+  endtask
+
   initial begin
     logic [RegW-1:0] value;
     if (!$value$plusargs("scenario=%s", scenario)) begin
@@ -491,6 +693,10 @@ module lfg_tb_acq;
     end
 
     capture();
+    if (scenario == "handover") begin
+      // No result yet on this snapshot
+      write_reg(RegHandover, 32'd0, 1'b1);
+    end
     if (scenario == "aid") begin
       // Aiding needs a result of the other band on this snapshot
       write_reg(RegSearchCfg, AidBoth, 1'b0);
@@ -502,12 +708,15 @@ module lfg_tb_acq;
     if (scenario == "aid") begin
       aided_search();
     end
-    if (seen_done != ((scenario == "aid") ? 2 : 1)) begin
+    if (scenario == "handover") begin
+      handover_checks();
+    end
+    if (seen_done != ((scenario == "aid" || scenario == "handover") ? 2 : 1)) begin
       $error("%0d search done pulses", seen_done);
       errors++;
     end
-    if (seen_failed != 0) begin
-      $error("%0d search failures", seen_failed);
+    if (seen_failed != handover_failures) begin
+      $error("%0d failure pulses, %0d expected", seen_failed, handover_failures);
       errors++;
     end
 

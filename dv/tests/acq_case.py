@@ -40,6 +40,8 @@ SCENARIOS = {
                  sats=[dict(code=0, cn0=45.0, chips=700.9, doppler=120.0)]),
     "aid": dict(snapshot_ms=4, mode=0, bins=5, count=2046, first=0, coh=1, noncoh=4, shift=0,
                 sats=[dict(code=1, cn0=48.0, chips=30.0, doppler=1000.0)]),
+    "handover": dict(snapshot_ms=4, mode=0, bins=3, count=2046, first=0, coh=1, noncoh=4, shift=0,
+                     sats=[dict(code=0, cn0=47.0, chips=610.4, doppler=-470.0)]),
     "fast": dict(snapshot_ms=4, mode=2, bins=3, count=1000, first=1500, coh=1, noncoh=4, shift=0,
                  sats=[dict(code=0, cn0=47.0, chips=860.7, doppler=130.0)]),
 }
@@ -170,6 +172,48 @@ def record(peaks, noise, cfg, snap_num):
     return value & ((1 << 128) - 1), value >> 128
 
 
+CODE_WORD_MAX = 0x4400_0000
+T_SNAP = 512
+
+
+def to_signed(value, bits=32):
+    return value - (1 << bits) if value & (1 << (bits - 1)) else value
+
+
+def handover_image(phase, word, code_nom, ratio, shift, period):
+    """Start image of the handover table: tick, chip, code fraction, period, carrier word, code word."""
+    code = (code_nom + ((to_signed(word) * ratio) >> shift)) % (1 << 32)
+    code_fw = min(max(to_signed(code), 0), CODE_WORD_MAX)
+    return [T_SNAP, phase >> 1, (phase & 1) << 31, period, word, code_fw]
+
+
+def handover_cases(peaks):
+    """Handovers from the peaks of the result, with the sequencer's answer (err, cause) for each.
+
+    The signal sits in the lowest bin, so peak 1 has a negative carrier word. The cases cover a plain
+    L1 aiding ratio, the clamp at zero, the clamp at the top, a sum that wraps past 2^31 and so clamps at
+    the top, the largest shift and the other peaks.
+    """
+    if to_signed(peaks[0]["word"]) >= 0:
+        raise SystemExit("scenario error: peak 1 has no negative carrier word")
+    settings = [
+        # chan, peak, HO_CODE_NOM, A, s, HO_PERIOD, err, cause
+        (5, 0, 0x0666_6666, 43577, 18, 0, 0, 0),
+        (17, 0, 0x0000_0100, 65535, 8, 0x1234_5678, 1, 4),
+        (94, 0, 0x43FF_FFF0, 1, 31, 7, 0, 0),
+        (33, 0, 0x4500_0000, 300, 8, 0, 0, 0),
+        (2, 0, 0x8000_0010, 65535, 8, 0xFFFF_FFFF, 1, 1),
+        (60, 0, 0x0000_0000, 65535, 31, 3, 0, 0),
+    ]
+    for peak in range(1, len(peaks)):
+        settings.append((40 + peak, peak, 0x4000_0000, 9118, 20, peak, 0, 0))
+    cases = []
+    for chan, peak, code_nom, ratio, shift, period, err, cause in settings:
+        image = handover_image(peaks[peak]["phase"], peaks[peak]["word"], code_nom, ratio, shift, period)
+        cases.append([chan, peak, code_nom, ratio, shift, period, err, cause] + image)
+    return cases
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--scenario", default="search", choices=sorted(SCENARIOS))
@@ -232,6 +276,15 @@ def main():
             handle.write(f"{aid_beats[0]:032x}\n{aid_beats[1]:032x}\n")
         print(f"aided search: centre {centre} first {first} peaks "
               f"{[(p['phase'], p['bin'], p['power']) for p in peaks2]}")
+
+    if args.scenario == "handover":
+        cases = handover_cases(peaks)
+        with open(out / "acq_handover.txt", "w") as handle:
+            handle.write(f"{len(cases)}\n")
+            for case in cases:
+                handle.write(" ".join(f"{value:x}" for value in case) + "\n")
+        for case in cases:
+            print(f"handover chan {case[0]} peak {case[1]}: code word {case[-1]:#010x}")
 
     with open(out / "acq_words.hex", "w") as handle:
         for band0, band1 in zip(*words):

@@ -12,4 +12,5 @@ rtl/acq/lfg_acq_row.sv
 rtl/acq/lfg_acq_array.sv
 rtl/acq/lfg_acq_drain.sv
 rtl/acq/lfg_acq_select.sv
+rtl/acq/lfg_acq_handover.sv
 rtl/acq/lfg_acq.sv

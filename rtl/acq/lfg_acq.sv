@@ -4,7 +4,9 @@
 // A search then wipes one Doppler bin at a time into the decimated buffer,
 // correlates it in the lane array against the replica from the code buffer,
 // squares the coherent sums into the noncoherent store, and keeps the three
-// strongest distinct cells and the noise floor for the result record.
+// strongest distinct cells and the noise floor for the result record. A
+// handover builds a start image from a peak of the last result and passes it
+// to the measurement sequencer.
 module lfg_acq
   import lfg_pkg::*;
   import lfg_acq_pkg::*;
@@ -24,6 +26,7 @@ module lfg_acq
 );
 
   localparam int unsigned IrqDone = 0;
+  localparam int unsigned IrqHandover = 3;
   localparam int unsigned IrqCaptured = 4;
   localparam int unsigned IrqAborted = 5;
   localparam int unsigned IrqFailed = 6;
@@ -100,6 +103,15 @@ module lfg_acq
   logic         [     PowerW-1:0]             noise;
   logic                                       unused_settings;
 
+  // Handover
+  logic                                       result_valid;
+  logic         [  HalfChipW-1:0]             held_phase      [NumPeaks];
+  logic         [      FreqW-1:0]             held_word       [NumPeaks];
+  logic                                       handover_busy;
+  logic         [     CauseW-1:0]             handover_cause;
+  logic                                       handover_done;
+  logic                                       handover_fail;
+
   lfg_acq_regs u_regs (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -114,8 +126,9 @@ module lfg_acq
       .fill_done      (fill_flag),
       .search_cause   (cause),
       .band_result    (band_result),
-      .handover_busy  (1'b0),
-      .handover_cause ('0),
+      .handover_busy  (handover_busy),
+      .result_valid   (result_valid),
+      .handover_cause (handover_cause),
       .result         (result),
       .used_centre    (run_cfg.centre),
       .used_first     (run_cfg.first),
@@ -137,19 +150,29 @@ module lfg_acq
       .ho_period      (ho_period)
   );
 
-  // Handover is not built: its settings are held for software only
-  assign unused_settings = ^{handover_cmd, handover_chan, handover_peak, ho_code_nom,
-                             ho_ratio, ho_shift, ho_period, run_cfg.mode, run_cfg.chan,
-                             run_cfg.active, run_cfg.coh, run_cfg.tag, handover.ack, handover.done,
-                             handover.err, handover.cause, wipe_busy, issue_busy};
+  // Search settings that only the code fill and the record use
+  assign unused_settings = ^{run_cfg.mode, run_cfg.chan, run_cfg.active, run_cfg.coh, run_cfg.tag,
+                             wipe_busy, issue_busy};
 
-  assign handover.req = 1'b0;
-  assign handover.chan = '0;
-  assign handover.src_tick = '0;
-  assign handover.chip = '0;
-  assign handover.code_frac = '0;
-  assign handover.period = '0;
-  assign handover.words = '0;
+  lfg_acq_handover u_handover (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .cmd       (handover_cmd),
+      .cmd_chan  (handover_chan),
+      .cmd_peak  (handover_peak),
+      .peak_phase(held_phase),
+      .peak_word (held_word),
+      .snap_tick (snap_tick),
+      .code_nom  (ho_code_nom),
+      .ratio     (ho_ratio),
+      .shift     (ho_shift),
+      .period    (ho_period),
+      .handover  (handover),
+      .busy      (handover_busy),
+      .cause     (handover_cause),
+      .done_set  (handover_done),
+      .fail_set  (handover_fail)
+  );
 
   lfg_acq_snapshot u_snapshot (
       .clk       (clk),
@@ -202,7 +225,10 @@ module lfg_acq
       .fail_set       (fail_set),
       .result         (result),
       .band_result    (band_result),
-      .cycles         (cycles)
+      .cycles         (cycles),
+      .result_valid   (result_valid),
+      .held_phase     (held_phase),
+      .held_word      (held_word)
   );
 
   lfg_acq_code u_code (
@@ -328,9 +354,10 @@ module lfg_acq
   always_comb begin
     irq_set              = '0;
     irq_set[IrqDone]     = done_set;
+    irq_set[IrqHandover] = handover_done;
     irq_set[IrqCaptured] = captured;
     irq_set[IrqAborted]  = aborted;
-    irq_set[IrqFailed]   = fail_set;
+    irq_set[IrqFailed]   = fail_set || handover_fail;
   end
 
 endmodule

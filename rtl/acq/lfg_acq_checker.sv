@@ -23,6 +23,17 @@ module lfg_acq_checker
     input logic fill_req_valid,
     input logic fill_req_ready,
 
+    // Handover
+    input logic                        ho_req,
+    input logic        [    ChanW-1:0] ho_chan,
+    input logic        [    TickW-1:0] ho_src_tick,
+    input logic        [    ChipW-1:0] ho_chip,
+    input logic        [CodeFracW-1:0] ho_code_frac,
+    input logic        [  PeriodW-1:0] ho_period,
+    input loop_words_t                 ho_words,
+    input logic                        ho_ack,
+    input logic                        ho_done,
+
     // Internals
     input logic           capturing,
     input logic           searching,
@@ -37,6 +48,7 @@ module lfg_acq_checker
 );
 
   logic [1:0] beats_left_q;
+  logic       ho_open_q;
 
   // Units and beats
   a_unit_held :
@@ -79,6 +91,35 @@ module lfg_acq_checker
   a_fill_held :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
     fill_req_valid && !fill_req_ready |=> fill_req_valid);
+
+  // Handover: request and image held until ack, then one done per request
+  a_handover_held :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+    ho_req && !ho_ack |=> ho_req && $stable(
+      {ho_chan, ho_src_tick, ho_chip, ho_code_frac, ho_period, ho_words}
+  ));
+
+  always_ff @(posedge clk) begin
+    if (rst_n !== 1'b1) begin
+      ho_open_q <= 1'b0;
+    end else if (ho_req && ho_ack) begin
+      ho_open_q <= 1'b1;
+    end else if (ho_done) begin
+      ho_open_q <= 1'b0;
+    end
+  end
+
+  a_handover_one_outstanding :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) ho_req |-> !ho_open_q);
+
+  a_handover_done_once :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) ho_done |-> ho_open_q);
+
+  a_handover_ack_needs_req :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) ho_ack |-> ho_req);
+
+  a_handover_code_word :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) ho_req |-> ho_words.code_fw <= CodeWordMax);
 
   // Capture and search exclude each other, and only a capture writes the snapshot
   a_capture_or_search :

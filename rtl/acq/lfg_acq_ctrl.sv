@@ -50,7 +50,12 @@ module lfg_acq_ctrl
     output logic                   fail_set,
     output logic [ 2*AxiDataW-1:0] result,
     output logic [   NumBands-1:0] band_result,
-    output logic [CycleCountW-1:0] cycles
+    output logic [CycleCountW-1:0] cycles,
+
+    // Last result kept for handovers
+    output logic                 result_valid,
+    output logic [HalfChipW-1:0] held_phase  [NumPeaks],
+    output logic [    FreqW-1:0] held_word   [NumPeaks]
 );
 
   localparam logic [UnitBeatsW-1:0] ResultBeats = UnitBeatsW'(2);
@@ -84,6 +89,9 @@ module lfg_acq_ctrl
   logic         [ 2*AxiDataW-1:0] result_q;
   logic         [   NumBands-1:0] band_result_q;
   logic         [  DecCountW-1:0] per_ms;
+  logic                           result_valid_q;
+  logic         [  HalfChipW-1:0] held_phase_q      [NumPeaks];
+  logic         [      FreqW-1:0] held_word_q       [NumPeaks];
 
   // Aiding settings and the per-band memory of the best peak
   logic                           aid_centre_q;
@@ -129,21 +137,23 @@ module lfg_acq_ctrl
   // Sequencing
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      state_q       <= CTRL_IDLE;
-      count_q       <= '0;
-      cycles_q      <= '0;
-      fill_flag_q   <= 1'b0;
-      cause_q       <= '0;
-      done_q        <= 1'b0;
-      fail_q        <= 1'b0;
-      result_q      <= '0;
-      band_result_q <= '0;
+      state_q        <= CTRL_IDLE;
+      count_q        <= '0;
+      cycles_q       <= '0;
+      fill_flag_q    <= 1'b0;
+      cause_q        <= '0;
+      done_q         <= 1'b0;
+      fail_q         <= 1'b0;
+      result_q       <= '0;
+      band_result_q  <= '0;
+      result_valid_q <= 1'b0;
     end else begin
       done_q  <= 1'b0;
       fail_q  <= 1'b0;
       count_q <= count_q + 1'b1;
       if (capture_cmd) begin
-        band_result_q <= '0;
+        band_result_q  <= '0;
+        result_valid_q <= 1'b0;
       end
       unique case (state_q)
         CTRL_IDLE: begin
@@ -200,10 +210,11 @@ module lfg_acq_ctrl
         end
         CTRL_OFFER: begin
           if (rec.unit_ready) begin
-            state_q  <= rec.unit_accept ? CTRL_BEAT0 : CTRL_IDLE;
+            state_q <= rec.unit_accept ? CTRL_BEAT0 : CTRL_IDLE;
             cycles_q <= count_q;
-            done_q   <= 1'b1;
+            done_q <= 1'b1;
             result_q <= record;
+            result_valid_q <= 1'b1;
             if (peak_count != '0) begin
               band_result_q[cfg_q.band]  <= 1'b1;
               memory_word_q[cfg_q.band]  <= peaks[0].word;
@@ -223,6 +234,16 @@ module lfg_acq_ctrl
         end
         default: state_q <= CTRL_IDLE;
       endcase
+    end
+  end
+
+  // Peaks of the last result, with the bin words that the record leaves out
+  always_ff @(posedge clk) begin
+    if (state_q == CTRL_OFFER && rec.unit_ready) begin
+      for (int peak = 0; peak < NumPeaks; peak++) begin
+        held_phase_q[peak] <= peaks[peak].phase;
+        held_word_q[peak]  <= peaks[peak].word;
+      end
     end
   end
 
@@ -321,5 +342,8 @@ module lfg_acq_ctrl
   assign result = result_q;
   assign band_result = band_result_q;
   assign cycles = cycles_q;
+  assign result_valid = result_valid_q;
+  assign held_phase = held_phase_q;
+  assign held_word = held_word_q;
 
 endmodule

@@ -20,6 +20,7 @@ module lfg_acq_regs
     input logic [     CauseW-1:0] search_cause,
     input logic [   NumBands-1:0] band_result,
     input logic                   handover_busy,
+    input logic                   result_valid,
     input logic [     CauseW-1:0] handover_cause,
     input logic [ 2*AxiDataW-1:0] result,
     input logic [      FreqW-1:0] used_centre,
@@ -102,6 +103,7 @@ module lfg_acq_regs
   localparam int unsigned IntNoncohLow = 4;
   localparam int unsigned IntShiftLow = 8;
   localparam int unsigned HoPeakLow = 8;
+  localparam int unsigned PeakCountLow = 5;
   localparam int unsigned HoShiftLow = 16;
   localparam int unsigned ResultWords = 8;
 
@@ -151,10 +153,13 @@ module lfg_acq_regs
   end
 
   // Command checks
+  assign handover_chan = reg_bus.wdata[ChanW-1:0] & byte_mask[ChanW-1:0];
+  assign handover_peak = reg_bus.wdata[HoPeakLow+:2] & byte_mask[HoPeakLow+:2];
   assign capture_ok = !capturing && !searching && !handover_busy && time_valid;
   assign search_ok = !capturing && !searching && snap_valid
       && (!(search_cfg_q[CfgAidCentre] || search_cfg_q[CfgAidPhase]) || band_result[!search_cfg_q[CfgBand]]);
-  assign handover_ok = 1'b0;
+  assign handover_ok = !handover_busy && result_valid && !snap_stale
+      && (handover_peak < result[PeakCountLow+:2]) && (handover_chan < ChanW'(NumChannels));
 
   assign state_word = {
     6'd0,
@@ -320,8 +325,6 @@ module lfg_acq_regs
     handover_cmd  = command_write && offset == OffHandover;
   end
 
-  assign handover_chan   = reg_bus.wdata[ChanW-1:0];
-  assign handover_peak   = reg_bus.wdata[HoPeakLow+:2];
 
   // Settings
   assign cfg.band        = search_cfg_q[CfgBand];

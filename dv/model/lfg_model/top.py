@@ -227,7 +227,10 @@ class Script:
             self.write(regs.code_ram(apb_word), value)
 
     def restore_slot(self, image):
-        for index, value in enumerate(image.words()):
+        """Every word of the slot, so nothing of an earlier image (a loop image flag in word 11) stays behind."""
+        words = list(image.words())
+        words += [0] * (regs.RESTORE_USED_WORDS - len(words))
+        for index, value in enumerate(words):
             self.write(regs.RESTORE_SLOT + 4 * index, value)
 
     def start(self, plan, next_epoch):

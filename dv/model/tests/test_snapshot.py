@@ -3,7 +3,7 @@ import random
 import pytest
 
 import lfg_samples
-from lfg_model import codes, records
+from lfg_model import codes, records, regs
 from lfg_model.code import CodeGenerator, CodeRam
 from lfg_model.engine import MASK32, MASK64, EngineState, signed
 from lfg_model.loop import LoopProcessor, LoopState
@@ -11,7 +11,7 @@ from lfg_model.meas import EpochGrid, StateImage
 from lfg_model.ring import pack_words
 from lfg_model.snapshot import (Image, Restore, Snapshot, SnapshotChain, handover_image, load_loop, pack_loop,
                                 restore_state, snapshot_image, snapshot_record, unpack_loop)
-from lfg_model.top import ChannelPlan, MODE_NAMES, loop_config, truth_image
+from lfg_model.top import ChannelPlan, MODE_NAMES, Script, loop_config, truth_image
 
 LOOP_FIELDS = ("freq", "rate", "code", "n", "base", "pli", "cn0", "slips", "sp_cnt", "bs_phase", "bs_found",
                "phase_lock", "signal_present", "side_peak", "last_bank", "sign", "sign_ok", "prev_i", "prev_q",
@@ -244,3 +244,23 @@ def test_restore_after_an_engine_change(tracked):
     assert "R 20 900" in moved.trace and moved.check_invariant() >= 10
     after = moved.images[(20, 901)]
     assert after.state.next_epoch == grid.first_at_or_after(512 * 901)
+
+
+def test_restore_slot_writes_every_word():
+    """A plain start image after a loop image leaves no loop flag behind in word 11."""
+    rng = random.Random(11)
+    loop_image = Image(StateImage(t_src=4096, car_phase=1, car_cycles=2, chip=3, code_frac=4, period=5, sec=6,
+                                  car_fw=7, code_fw=8),
+                       pack_loop(random_loop_state(rng)))
+    plain = StateImage(t_src=8192, car_phase=0, car_cycles=0, chip=9, code_frac=0, period=0, sec=0, car_fw=10,
+                       code_fw=11)
+    script = Script()
+    script.restore_slot(loop_image)
+    script.restore_slot(plain)
+    slot = [0] * regs.RESTORE_USED_WORDS
+    for line in script.lines:
+        kind, address, value, _ = line.split()
+        assert kind == "W"
+        slot[(int(address, 16) - regs.RESTORE_SLOT) // 4] = int(value, 16)
+    assert len(script.lines) == 2 * regs.RESTORE_USED_WORDS
+    assert slot == plain.words() + [0] * (regs.RESTORE_USED_WORDS - 11)

@@ -5,9 +5,13 @@ then an L5 pilot window search aided from the L1 result and its handover into a 
 The reference search of the acquisition section gives each result record, and each result is checked against
 the generator's truth (best peak within a half chip of the true code phase, in the bin nearest the true Doppler).
 The model then starts each channel from the handover image that the result gives and predicts the source-2
-snapshot record and every observable record."""
+snapshot record and every observable record, and both channels must reach phase lock in the model by the last
+epoch. A 500 Hz bin leaves up to 250 Hz of carrier error, so the L1 channel starts with a wide FLL-assisted
+third-order PLL. The L5 channel starts from the centre of a window aided onto the true Doppler, where an FLL
+only adds noise, so it gets the wide PLL alone."""
 
 import sys
+from dataclasses import replace
 from pathlib import Path
 
 import numpy as np
@@ -25,6 +29,7 @@ import acq_case  # noqa: E402
 import lfg_samples  # noqa: E402
 from lfg_model.code import CodeGenerator  # noqa: E402
 from lfg_model.engine import signed  # noqa: E402
+from lfg_model.loop import gain_register  # noqa: E402
 from lfg_model.records import SNAP_HANDOVER  # noqa: E402
 from lfg_model.snapshot import STATE_STARTING, handover_image  # noqa: E402
 from lfg_model.top import ChannelPlan  # noqa: E402
@@ -46,9 +51,12 @@ CYCLES_PER_TICK = 11
 SAMPLE_RATE = 40.92e6
 
 FIRST = dict(name="L1CA-A", component=0, chan=12, engine=0, block=470, bins=21, count=2046, code_nom=0x0666_6666,
-             aid=(10894, 24))
+             aid=(10894, 24), pll_hz=50.0, fll_hz=60.0, fll_rate_hz=20.0)
 SECOND = dict(name="L5-1", component=1, chan=13, engine=1, block=620, bins=5, count=1024, code_nom=0x4000_0000,
-              aid=(9118, 20))
+              aid=(9118, 20), pll_hz=50.0, fll_hz=0.0, fll_rate_hz=0.0)
+# Phase lock below 22.5 degrees of mean phase error, loss above 33.75, in 2^-16 cycle
+LOCK_ON = 0x1000
+LOCK_OFF = 0x1800
 WINDOW_OFFSET = 37
 
 
@@ -77,12 +85,28 @@ def check_truth(peak, phase, bin_index, length):
     print(f"best peak {peak['phase']} bin {peak['bin']}, truth {phase:.2f} half chips bin {bin_index}")
 
 
+def pull_in(loop, pll_hz, fll_hz, fll_rate_hz, integration=1e-3):
+    """Third-order PLL gains and FLL assist from the loop section's table, with separate FLL_K1 and FLL_K2
+    bandwidths (0 leaves the FLL out)."""
+    u = 2 ** 24 / SAMPLE_RATE
+    w = pll_hz / 0.7845
+    v = fll_hz / 0.53
+    v_rate = fll_rate_hz / 0.53
+    return replace(
+        loop, order=3, pll_k1=gain_register(2.4 * w * u), pll_k2=gain_register(1.1 * w * w * integration * u),
+        pll_k3=gain_register(min(w ** 3 * integration ** 2 * u * 2 ** 16, 65535.0)),
+        fll_k1=gain_register(1.414 * v * u) if fll_hz else (0, 0),
+        fll_k2=gain_register(v_rate * v_rate * integration * u * 2 ** 16) if fll_rate_hz else (0, 0),
+        lock_on=LOCK_ON, lock_off=LOCK_OFF)
+
+
 def plan_for(truth, side, image):
     item = satellite(truth, side["name"])
     part = item["components"][side["component"]]
     config = codes.config_from_dict(part["code"])
     pilot = 0 if part["periods_per_bit"] else 1
-    loop = loop_config(item["mode"], pilot, 1.0, part["periods_per_bit"])
+    loop = pull_in(loop_config(item["mode"], pilot, 1.0, part["periods_per_bit"]), side["pll_hz"], side["fll_hz"],
+                   side["fll_rate_hz"])
     return ChannelPlan(chan=side["chan"], band=item["band"], engine=side["engine"], mode=MODE_NAMES[item["mode"]],
                        spacing=16384, code=config, loop=loop, image=image, block=side["block"]), config
 
@@ -149,14 +173,17 @@ def main():
         requests.add(side["chan"], [side["block"]], source=SNAP_HANDOVER, state=STATE_STARTING)
     chain, units, span_ticks = run_model(words, truth, grid, plans, requests, [], last_index)
     save_expected(args.out, chain, units, requests)
-    # Tracking means signal present by the last epoch; phase lock is reported, since the loops must pull in the
-    # Doppler error of a 500 Hz bin first
+    # Both channels hold phase lock and signal present at the last epoch in the model, and the records carry
+    # the lock flags that the testbench compares
     for plan in plans:
-        final = chain.runs[plan.chan].observables[last_index]
-        print(f"channel {plan.chan}: lock flags {final['lock']:#x} at epoch {last_index}, "
-              f"C/N0 {final['cn0'] / 256:.1f} dB-Hz, phase-lock indicator {chain.loop.states[plan.chan].pli}")
-        if not final["lock"] & 2:
-            sys.exit(f"scenario error: channel {plan.chan} has no signal present by the last epoch in the model")
+        observables = chain.runs[plan.chan].observables
+        final = observables[last_index]
+        first_lock = next((index for index in sorted(observables) if observables[index]["lock"] & 1), None)
+        print(f"channel {plan.chan}: lock flags {final['lock']:#x} at epoch {last_index}, phase lock from epoch "
+              f"{first_lock}, C/N0 {final['cn0'] / 256:.1f} dB-Hz, phase-lock indicator "
+              f"{chain.loop.states[plan.chan].pli}")
+        if final["lock"] & 3 != 3:
+            sys.exit(f"scenario error: channel {plan.chan} has no phase lock by the last epoch in the model")
 
     script = Script()
     script.add("I")

@@ -53,7 +53,8 @@ These work and are tested (see `doc/verification.rst`):
 - PPS input stamping and a scheduled PPS output with a signed offset.
 - Acquisition: a two-band snapshot, carrier wipe, decimation, a 1,024-lane
   correlator array with noncoherent accumulation and the top three peaks,
-  with the code buffer filled by the code generator.
+  with the code buffer filled by the code generator, aiding from the other
+  band and handover of a peak into a tracking channel.
 
 The design is explained in `doc/design.rst`. Everything seen at the ports
 and registers, with the arithmetic a bit-exact model needs, is in
@@ -124,10 +125,6 @@ Features not built yet:
 
 - Snapshots to the snapshot ring and restores of a tracking channel. A start
   works; the loop state is re-initialised rather than restored.
-- Acquisition handover: HANDOVER answers PSLVERR and the path to the start
-  sequencer is not built. At the top level one small search is tested
-  (`top_acq_smoke`: one satellite, 3 bins, 64 phases); the full-search time
-  comes from the unit's own test.
 - Layout: `make pnr` (router, equivalence check, gate-level run) is not set
   up and has not been run.
 - Line and branch coverage has not been measured over the suite, and the

@@ -334,7 +334,10 @@ module lfg_tb_top;
     apb.read_error('h600);
     apb.write_error('h600, 32'h1);
     apb.read_error('h10000 + 'h20);
-    apb.read_error('h10000 + 'he0);
+    apb.read_check('h10000 + 'he0, 32'h004);
+    apb.read_error('h10000 + 'he4);
+    for (int unsigned offset = 'he8; offset <= 'hfc; offset += 4)
+      apb.read_check('h10000 + offset, 0);
     apb.read_error('h10000 + 'hc0);
     apb.read_error('h10000 + 'h100 * NumChannels);
     apb.read_error('h16000);

@@ -16,12 +16,14 @@ over APB4.
         |                 lfg_acq: snapshot, wipe, 1,024-lane array, peaks
         |                                                 ^ code fill
   lfg_chan_sched: 96 contexts, lag counters, prefetch <--> lfg_code_gen: LFSR
-        |            ^                                          and memory codes
+        |            ^      ^                                   and memory codes
+        |            |    lfg_reconfig: commits, guard slots, rollback
   lfg_corr_engine x2 | loop words
         |  events    |
   lfg_loop_proc: CORDIC PLL/FLL/DLL, lock, C/N0, bit sync
         |  latches
-  lfg_meas: epochs, slots, start sequencer    lfg_time: PPS in/out
+  lfg_meas: epochs, slots, snapshot and restore    lfg_time: PPS in/out
+            sequencer
         |  epochs
   lfg_dma: three rings --> AXI4 128-bit master
 ```
@@ -43,11 +45,15 @@ These work and are tested (see `doc/verification.rst`):
   moments C/N0 and bit sync.
 - Epochs at 1 Hz to 1 kHz with every channel latched on one tick, eight epoch
   slots, whole epochs written to memory or dropped and counted.
-- Starting a channel from a state software writes, propagated to the block
-  where it takes effect.
-- Changing a tracking channel: commits of a shadow bank at the target period,
-  with engine migration and chip-rate changes, and guarded commits that watch
-  phase lock and roll back in hardware.
+- Starting or restoring a channel from a state image that software writes or
+  a snapshot recorded, loop state included, propagated to the block where it
+  takes effect.
+- Snapshots of a tracking channel at a stamped block, written to the
+  snapshot ring as whole records or dropped and counted under backpressure.
+- Changing a tracking channel: commits of a shadow bank at the target period
+  (loop bandwidth and order, integration time, signal mode, code and chip
+  rate, engine), with no effect on any other channel's records, and guarded
+  commits that watch phase lock and roll back in hardware.
 - A DMA with three rings, bursts of up to 16 beats and eight outstanding,
   that publishes only whole units and stops cleanly on an error response.
 - PPS input stamping and a scheduled PPS output with a signed offset.
@@ -111,27 +117,28 @@ build unless the row says otherwise.
 | Engine busy, 96 channels (48 per engine, bands mixed, 1 ms, 1 kHz epochs) | 70% or less, no overrun over 20 ms | 55% on each engine, maximum lag 1 block, no overrun, over 20.7 ms of signal; all 22 epochs and 2,084 records bit-identical to the model | `make throughput` |
 | Same, every channel at 10.23 Mchip/s (data and pilot) | 70% or less, no overrun over 20 ms | 55% on each engine, maximum lag 1 block, no overrun; all 22 epochs and 2,084 records bit-identical to the model | `make throughput-fast` |
 | Latch on a dump sample and on the next sample, 96 channels | Records bit-identical to the model | All 6 epochs identical, every record; engine busy 54.6% on each engine, largest lag 1 block | `make ordering-full` |
-| Full search of a 1,023-chip code, 2,046 half-chip phases by 21 bins, 1 ms x 4 | 520,000 cycles or fewer | 449,122 cycles, acquisition unit on its own (test `acq_search`) | `make test` |
+| Full search of a 1,023-chip code, 2,046 half-chip phases by 21 bins, 1 ms x 4 | 520,000 cycles or fewer | 449,212 cycles at the top level from the search command to the result interrupt, code fill included, seed 1; the 4 ms capture before it is not counted, because it lasts 4 ms of receiver time (about 1.8 million cycles) by its nature. 449,122 cycles in the acquisition unit's own test (`acq_search`, `make test`) | `make acq-speed` |
 | Carrier-phase RMS error, 45 dB-Hz, 10 Hz PLL, 1 ms, 2,000 epochs | 1.3 times the thermal jitter with one-bit loss (0.00467 cycles) | 0.00328 and 0.00354 cycles (0.91 and 0.99 times the jitter), seeds 1 and 2, measured after 3,000 epochs of pull-in with the specification's third-order coefficients | `make accuracy` |
 | Same, through the engine arithmetic on one-bit samples, latched phase against the true phase, Doppler held at 0, 2, 20, 60, 120 Hz and 1 kHz | 0.00467 cycles | 0.00410, 0.00386, 0.00340, 0.00382, 0.00401 and 0.00382 cycles (1.14, 1.08, 0.95, 1.06, 1.12 and 1.06 times the jitter), no slip, seed 1, after 1,000 epochs of pull-in. Seeds 2 and 3 (`python3 dv/tests/loop_accuracy/engine_loop.py --seed N`, which `make accuracy` does not run) give 0.99 to 1.13 and 0.84 to 1.20 times the jitter, no slip. The earlier undithered table gave 0.0242 cycles at 0 Hz and 0.0267 at 2 Hz | `make accuracy` |
-| Isolation under change | Other channels bit-identical, no slip | Pass on the pairs `top_iso_small` (6 channels, 3 changed) and `top_iso_modes` (11 channels, 8 changed): unchanged channels' records identical with and without the commits, changed channels' records equal to the model; the 96-channel pair is listed in `doc/verification.rst` | `make test` |
-| Core clock 450 MHz, full size, slow corner | Timing met | Not met: the synthesis layout estimate misses by 1 ps, and the ideal-clock report shows -244.7 ps (loop processor -202.7 ps); runs and worst paths in `syn/README.rst` | `make synth` |
-| Same, reduced build | Timing met | Met by the estimate with 13 ps to spare; ideal-clock report -260 ps | `make synth-reduced` |
-| Size, full build | | 672,398 cells, 146,939 registers, 180,061 um2 with macros | `make synth` |
+| Isolation under change | Other channels bit-identical, no slip | 96 channels, 9 changing (one of each change kind, and a migration from engine 0 to engine 1 and back with 48 channels on each engine): 845 records of the 87 other channels over 10 epochs identical with and without the commits, and the changed channels' records equal to the model | `make isolation` |
+| Same, smaller pairs | Other channels bit-identical, no slip | `top_iso_small` (6 channels, 3 changing) and `top_iso_modes` (11 channels, 8 changing): every record of the other channels identical, the changed channels equal to the model | `make test` |
+| Core clock 450 MHz, full size, slow corner | Timing met | Not met: the layout estimate misses by 50 ps, and the ideal-clock report shows -274.8 ps (engine 1's new switch paths in the front and setup, -274.8 ps, and the loop processor's CORDIC, -264.0 ps); loop processor runs and worst paths in `syn/README.rst` | `make synth` |
+| Same, reduced build | Timing met | Not rerun since the units grew for commits and snapshots; the last run met the estimate with 13 ps to spare | `make synth-reduced` |
+| Size, full build | | 900,821 cells, 189,379 registers, 211,193 um2 with macros | `make synth` |
+| Snapshots in a 5 ms AXI stall, 96 channels at 1 kHz | No overrun, drops counted, observable ring whole | Nine requests: seven records written, two dropped and counted in DROPS as the model predicts, no overrun, every epoch whole | `make snap-stall` |
 | Core clock, acquisition unit alone | Timing met | Met by the layout estimate with 11 ps to spare, latest path in the wipe unit; every broadcast register drives at most 16 others. Before the broadcast fix: 0 ps to spare through one merged register driving 128 rows. 282,572 cells, 52,730 registers (278,034 and 51,242 before). The ideal-clock report shows -131 ps at the register bus inputs, which carry 40% of the period as input delay when the unit stands alone, and -100 ps inside the drain's sums (-146 and -133 ps before) | `make synth-unit UNIT=acq` |
 
 Bit-exact agreement with the transaction model is checked end to end in the
-top-level tests (`top_one_channel`, `top_multi`, `top_ordering`,
-`top_tick_wrap`, `top_axi_stress`), which compare every observable record
-written over AXI with the model's prediction (every record in the first
-three, selected channels in the last two).
+top-level tests, which compare the records written over AXI with the model's
+prediction: `top_one_channel`, `top_multi`, `top_ordering`, `top_tick_wrap`
+and `top_axi_stress` for tracking, the `top_iso_*` and `top_rcfg_*` tests for
+commits, guarded commits and rollbacks, and `top_snap_restore`,
+`top_snap_migrate` and `top_handover` for snapshots, restores and handover.
 
 ## Known issues
 
 Features not built yet:
 
-- Snapshots to the snapshot ring and restores of a tracking channel. A start
-  works; the loop state is re-initialised rather than restored.
 - Layout: `make pnr` (router, equivalence check, gate-level run) is not set
   up and has not been run.
 - Line and branch coverage has not been measured over the suite, and the
@@ -139,11 +146,16 @@ Features not built yet:
 
 Failing checks and misses:
 
-- Synthesis timing: the full build meets the clock only by the tool's layout
-  estimate. Its ideal-clock report before repair shows -447 ps worst slack,
-  mostly in loop processor stages (CORDIC iterations, normalisation,
-  16x16 multiply stages) that already hold one add or one multiply each.
+- Synthesis timing: the full build misses the 450 MHz clock by 50 ps by the
+  layout estimate, and the ideal-clock report shows -274.8 ps (`make
+  synth`). The worst paths are new ones in the engines (the switch lanes of
+  the setup stage and the replica select of the front) and the loop
+  processor's CORDIC iterations, which stayed at about -200 to -264 ps after
+  two re-pipelining attempts on the loop processor (`syn/README.rst`).
   Nothing has been through layout, and hold is not timed.
+- Size: the full build grew from 363,461 to 900,821 cells over the work on
+  commits, snapshots and the loop processor's timing. Where the growth sits
+  has not been broken down yet.
 
 Weaknesses found by review or by running the model:
 
@@ -160,13 +172,32 @@ Weaknesses found by review or by running the model:
   fixed epochs, which holds for the specification's epoch rates.
 - Raw resets must last at least 16 cycles of the slower clock with both
   clocks running; the reset synchronizers are synchronous only.
+- Commits are armed one at a time, lowest channel first, so many commits
+  stamped for one block delay each other's channels by the arming time.
+- A guard snapshot that the sequencer reports as failed still lets its
+  commit arm, so a later rollback of that commit would restore an image
+  that was never written. The failure needs a seek error or time lost, and
+  time lost also aborts the commit.
+- The banked registers stay locked for 64 cycles after the last
+  copy-forward pulse, a margin rather than a report from the units. Each
+  unit also refuses writes to a channel while its own copy is pending.
+- The sequencer serves requests in order, with only rollbacks ahead. Many
+  software snapshots queued ahead of a guard snapshot delay the commit's
+  channel, which is held meanwhile (by reasoning, not tested).
+- Reconfiguration tests do not cover halts by sample-domain reset, overrun
+  or band loss with a commit pending, every target offset in the last 80
+  samples of a block (three are tested), or GUARD_CFG bit 8.
+- After a handover the test starts the loops with a 50 Hz PLL and FLL assist
+  to pull in the error of a 500 Hz bin. Narrowing the loops by a commit once
+  locked is not tested.
+- At 0 Hz of Doppler the dithered wipe leaves a static carrier-phase error of
+  up to 0.0025 cycles, by calculation. `make accuracy` runs seed 1; seeds 2
+  and 3 were run by hand.
 - The full-load runs (`make throughput`, `make throughput-fast`,
-  `make ordering-full`) take a few minutes each and run outside CI.
-- The first draw of the planted-fault table was run before it was first
-  committed. Rows are anchored by line number, so after an RTL edit
-  `python3 dv/mutants/draw.py --reanchor` must run before `make mutants`.
-- Synthesis elaboration warns that a bit-sync histogram read in the loop
-  processor can pass the end of its 20-entry array; the logic bounds the
-  index, its width does not.
+  `make ordering-full`, `make isolation`, `make snap-stall`) take several
+  minutes each and run outside CI.
+- Rows of the planted-fault table are anchored by line number, so after an
+  RTL edit `python3 dv/mutants/draw.py --reanchor` must run before `make
+  mutants`. The first draw was run before it was first committed.
 - The code generator's fill path has no checker assertions and no planted
   faults yet.

@@ -370,10 +370,11 @@ reach an output, but none is proved equivalent yet (an eqy run on the loop
 processor's front end needed far more than the 15 minutes it was given), and
 both waivers are already used, so ``make mutants`` fails on them.
 
-Test plan for parts not built yet
----------------------------------
+Cases still planned
+-------------------
 
-These cases are written into the specification and wait for their units.
+These cases are written into the specification and have no test yet, or
+only part of one.
 
 .. list-table::
    :header-rows: 1

@@ -153,9 +153,14 @@ Failing checks and misses:
   processor's CORDIC iterations, which stayed at about -200 to -264 ps after
   two re-pipelining attempts on the loop processor (`syn/README.rst`).
   Nothing has been through layout, and hold is not timed.
-- Size: the full build grew from 363,461 to 900,821 cells over the work on
-  commits, snapshots and the loop processor's timing. Where the growth sits
-  has not been broken down yet.
+- Size: the full build is 900,821 cells. The figure this table gave before,
+  363,461 cells, was measured before the acquisition unit joined the top
+  level (about 283,000 cells on its own). Synthesized alone with the unit
+  constraints (`make synth-unit`), the units that commits and snapshots
+  changed grew from the previous design as follows: engine 36,756 to 48,196
+  cells (two instances), loop processor 94,002 to 119,526, code generator
+  73,901 to 112,791 and scheduler 86,343 to 123,378. The rest of the growth
+  has not been broken down.
 
 Weaknesses found by review or by running the model:
 

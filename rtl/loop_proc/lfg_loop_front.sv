@@ -170,15 +170,14 @@ module lfg_loop_front
     s2_d.hist = s1_q.old.hist;
     s2_d.bs_found = s1_q.old.bs_found;
     s2_d.bs_phase = s1_q.old.bs_phase;
-    // Bins past the bit length are never counted, and positions past the
-    // last bin select none
+    // The bit position is below 20 by construction of mod_len, and the
+    // padding only keeps the 5-bit index inside the array
     begin
       logic [31:0][HistW-1:0] padded;
       padded = '0;
       padded[HistBins-1:0] = s1_q.old.hist;
       bin = padded[s1_q.bit_pos];
     end
-    count = count && (s1_q.bit_pos < 5'(HistBins));
     if (count) begin
       bin = (bin == HistMax) ? bin : bin + 1'b1;
       for (int b = 0; b < HistBins; b++) begin

@@ -270,8 +270,8 @@ module lfg_chan_sched_ctrl
   function automatic logic [LagSW-1:0] lag_at(input logic [Channels-1:0][LagSW-1:0] lags,
                                               input logic [ChanW-1:0] chan);
     logic [LagSW-1:0] value;
-    value = '0;
-    for (int index = 0; index < Channels; index++) begin
+    value = lags[0];
+    for (int index = 1; index < Channels; index++) begin
       if (chan == ChanW'(index)) begin
         value = lags[index];
       end

@@ -145,8 +145,7 @@ module lfg_corr_events
       wb_q.chan <= slots[s7_tag].chan;
       wb_q.st.car_cycles <= consts[s7_tag].end_cycles;
       wb_q.st.car_phase <= consts[s7_tag].end_phase;
-      wb_q.st.code_frac <= (slots[s7_tag].rate_sw && consts[s7_tag].dump_armed) ?
-          run_end_frac[s7_tag] : consts[s7_tag].end_frac;
+      wb_q.st.code_frac <= slots[s7_tag].rate_sw ? run_end_frac[s7_tag] : consts[s7_tag].end_frac;
       wb_q.st.code <= slots[s7_tag].next_code;
       wb_q.st.acc <= s7_acc_next;
       wb_q.st.next_epoch <= consts[s7_tag].epoch_next;

@@ -311,8 +311,7 @@ module lfg_meas_seq
             end else if (is_snap) begin
               state_q <= SEQ_SNAP_READ;
             end else begin
-              borrow_q <= 1'b0;
-              state_q  <= SEQ_SPAN_LOW;
+              state_q <= SEQ_SPAN_LOW;
             end
           end
         end

@@ -82,6 +82,7 @@ module lfg_code_gen_regs
   logic                                  addr_chan;
   logic        [         ChanFieldW-1:0] addr_chan_num;
   logic        [           ChanIdxW-1:0] addr_chan_idx;
+  logic                                  refuse_now;
 
   // Field update
   logic        [               RegW-1:0] byte_mask;
@@ -121,6 +122,12 @@ module lfg_code_gen_regs
       !(copy_turn_q && copy_any);
   assign start_copy = up_q && (state_q == REGS_IDLE) && copy_any && !start_access;
 
+  // Answered with an error at once
+  assign refuse_now = !addr_aligned || !(addr_code || addr_chan) ||
+      (!addr_code && reg_bus.write && chan_bit(
+      copy_pending_q | bank.lock, addr_chan_idx
+  ));
+
   // Lowest pending channel
   always_comb begin
     copy_any  = |copy_pending_q;
@@ -146,12 +153,10 @@ module lfg_code_gen_regs
         REGS_IDLE: begin
           if (start_access) begin
             copy_turn_q <= 1'b1;
-            if (!addr_aligned || !(addr_code || addr_chan)) begin
+            if (refuse_now) begin
               ack_q <= 1'b1;
             end else if (addr_code) begin
               state_q <= REGS_CODE_ACCESS;
-            end else if (reg_bus.write && chan_bit(copy_pending_q | bank.lock, addr_chan_idx)) begin
-              ack_q <= 1'b1;
             end else begin
               state_q <= REGS_CFG_READ;
             end
@@ -316,10 +321,7 @@ module lfg_code_gen_regs
   always_ff @(posedge clk) begin
     if (start_access) begin
       rdata_q <= '0;
-      err_q   <= !addr_aligned || !(addr_code || addr_chan) ||
-          (!addr_code && reg_bus.write && chan_bit(
-          copy_pending_q | bank.lock, addr_chan_idx
-      ));
+      err_q   <= refuse_now;
     end else if (state_q == REGS_CFG_DATA) begin
       rdata_q <= write_q ? '0 : field_old;
       err_q   <= write_q && !write_legal;

@@ -1058,6 +1058,9 @@ module lfg_tb_meas;
     reg_read(GridPage + 20'h14, value);
     if (!value[1]) fail("early arm not refused");
     arm(wr_tick + 48'd60_000);
+    // The arm's write to EPOCH_CTRL clears the refused and stopped bits
+    reg_read(GridPage + 20'h14, value);
+    if (value[2:1] != 2'b00) fail($sformatf("GRID_STATUS %h after a re-arm", value));
     wait_epochs(4);
     drain_and_count();
   endtask

@@ -748,6 +748,9 @@ module lfg_tb_chan_sched;
       $error("idle channel 6 reported as halted");
       errors++;
     end
+    // A write clears only the cause bits written as one
+    reg_write(chan_addr(1, 8'h04), 32'h0000_0200);
+    reg_expect(chan_addr(1, 8'h04), 32'h0000_0403, 32'hff07);
     // A stamp has no block to count from until the next block completes
     stamp(STAMP_START, 0, err, block, expected);
     if (!err) begin

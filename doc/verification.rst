@@ -348,11 +348,21 @@ these parts came to less than two and drew one control and one datapath
 row. A row whose line was rewritten leaves the table on a ``# removed:``
 line and is replaced by a draw of the same unit and class.
 
-Five rows of those draws (m36, m43, m46, m48 and m51) survive every test we
-tried. Each note in the table gives the reason we believe the fault cannot
-reach an output, but none is proved equivalent yet (an eqy run on the loop
-processor's front end needed far more than the 15 minutes it was given), and
-both waivers are already used, so ``make mutants`` fails on them.
+Some faults survived every test because the line they changed did nothing.
+A borrow clear was always overwritten before the borrow was read, the lag
+lookup's default was never reached by a caller's channel, the engine's end
+fraction select had a term under which both choices were equal, and the bit
+sync histogram's bound was one that mod_len never exceeds. We removed that
+logic instead of keeping it, so those rows left the table on ``# removed:``
+lines, and the replacement draws are killed.
+
+Two rows stay waived. The read enable of loop bank B (m36) only saves power,
+because every read the design asks for is used in the next cycle, and we
+keep it for that. The bank field of a handover entry in the sequencer's
+queue (m51) is never read, because only a rollback uses an entry's bank.
+Neither fault is equivalent at its own module's outputs, so a proof would
+take the whole loop processor or the queue together with the sequencer, and
+no eqy run was made for them.
 
 Test plan for parts not built yet
 ---------------------------------

@@ -170,13 +170,11 @@ module lfg_loop_front
     s2_d.hist = s1_q.old.hist;
     s2_d.bs_found = s1_q.old.bs_found;
     s2_d.bs_phase = s1_q.old.bs_phase;
-    // The bit position is below 20 by construction of mod_len, and the
-    // padding only keeps the 5-bit index inside the array
-    begin
-      logic [31:0][HistW-1:0] padded;
-      padded = '0;
-      padded[HistBins-1:0] = s1_q.old.hist;
-      bin = padded[s1_q.bit_pos];
+    // mod_len keeps the bit position below 20, so the select needs no
+    // choice for a position past the last bin
+    bin = s1_q.old.hist[0];
+    for (int b = 1; b < HistBins; b++) begin
+      if (s1_q.bit_pos == 5'(b)) bin = s1_q.old.hist[b];
     end
     if (count) begin
       bin = (bin == HistMax) ? bin : bin + 1'b1;

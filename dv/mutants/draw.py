@@ -42,6 +42,7 @@ SINCE_TESTS = {
                                      "lfg_loop_status.sv": "loop_guard"}),
     "meas": ("meas_rollback", {"lfg_meas_queue.sv": "meas_queue"}),
     "reconfig": UNITS["reconfig"],
+    "acq": ("acq_handover", {}),
 }
 
 HEADER = """\

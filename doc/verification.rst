@@ -362,7 +362,9 @@ code generator, engine, loop processor and sequencer grew were drawn with
 this work started from and names the tests of those features. Every one of
 these parts came to less than two and drew one control and one datapath
 row. A row whose line was rewritten leaves the table on a ``# removed:``
-line and is replaced by a draw of the same unit and class.
+line and is replaced by a draw of the same unit and class. The acquisition
+unit's handover lines were drawn the same way, one control and one datapath
+row against ``acq_handover``.
 
 Some faults survived every test because the line they changed did nothing.
 A borrow clear was always overwritten before the borrow was read, the lag

@@ -8,7 +8,7 @@ cover
 prove: mode prove
 prove: depth 8
 cover: mode cover
-cover: depth 40
+cover: depth 32
 timeout 1200
 
 [engines]

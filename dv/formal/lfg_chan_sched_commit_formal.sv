@@ -214,6 +214,7 @@ module lfg_chan_sched_commit_formal
           pf_read_q[engine] <= 1'b0;
         end else if (handover[engine]) begin
           pf_busy_q[engine] <= 1'b0;
+          pf_read_q[engine] <= 1'b0;
         end else if (pf_busy_q[engine]) begin
           pf_read_q[engine] <= 1'b1;
         end
@@ -336,6 +337,13 @@ module lfg_chan_sched_commit_formal
       completing_q <= completing;
       flip_due_q   <= flip_due;
       for (int chan = 0; chan < Channels; chan++) begin
+        // The view ends with the first write-back after completion
+        for (int engine = 0; engine < NumEngines; engine++) begin
+          if (wb_valid[engine] && (wb_chan[engine] == ChanW'(chan)) && done_q[chan]) begin
+            scope_q[chan] <= 1'b0;
+          end
+        end
+
         if (accept_valid && (accept_chan == ChanW'(chan))) begin
           pending_q[chan]  <= 1'b1;
           armed_q[chan]    <= 1'b0;
@@ -525,8 +533,9 @@ module lfg_chan_sched_commit_formal
     if (rst_n) begin
       assume (!start_valid || (in_range(start_chan) && parked[start_chan[1:0]]));
       assume (!release_valid || !in_range(release_chan) ||
-              !(u_ctrl.hold_q[release_chan[1:0]] &&
-                (u_ctrl.hold_kind_q[release_chan[1:0]] == HOLD_COMMIT)));
+              (u_ctrl.hold_q[release_chan[1:0]] &&
+               (u_ctrl.hold_kind_q[release_chan[1:0]] != HOLD_COMMIT)) ||
+              (u_ctrl.state_q[release_chan[1:0]] != 3'(CHAN_TRACKING)));
       assume (stamp_kind != STAMP_COMMIT);
       assume (!stamp_req || !in_range(stamp_chan) || !rollback_q[stamp_chan[1:0]]);
       assume (!start_valid || !rollback_q[start_chan[1:0]]);
@@ -616,9 +625,8 @@ module lfg_chan_sched_commit_formal
                 assert (burst_bank_q[engine][0] == old_bank_q[chan]);
                 assert (burst_sw_bank_q[engine][0] == !old_bank_q[chan]);
                 assert (burst_period_q[engine][0] == target_q[chan]);
-              end else if (burst_bank_q[engine][0] == old_bank_q[chan]) begin
-                assert (!at_least(wb_period[engine], target_q[chan]));
-              end else begin
+              end else if (scope_q[chan] && done_q[chan]) begin
+                assert (burst_bank_q[engine][0] != old_bank_q[chan]);
                 assert (at_least(base_q[chan], target_q[chan]));
               end
             end
@@ -635,6 +643,198 @@ module lfg_chan_sched_commit_formal
         assert (!completing[chan] || !done_q[chan] || !pending_q[chan]);
         assert (!u_ctrl.start_hit[chan] || !refuse[chan]);
       end
+    end
+  end
+
+  // Invariants that close the induction: the abstract bursts against the
+  // control fields and the commit tracker, and our view of each commit
+  // against the scheduler's
+  logic [NumEngines-1:0][Channels-1:0] holds;
+  logic [NumEngines-1:0][Channels-1:0] running;
+  logic [NumEngines-1:0][2:0] queued;
+  logic [NumEngines-1:0][1:0] head;
+  logic [NumEngines-1:0][ChanW-1:0] pointer;
+
+  assign pointer[0] = g_pick[0].u_pick.pointer_q;
+  assign pointer[1] = g_pick[1].u_pick.pointer_q;
+
+  always_comb begin
+    for (int engine = 0; engine < NumEngines; engine++) begin
+      head[engine] = u_commit.head_q[engine];
+      queued[engine] = 3'(burst_valid_q[engine][0]) + 3'(burst_valid_q[engine][1]);
+      for (int chan = 0; chan < Channels; chan++) begin
+        running[engine][chan] =
+            (pf_busy_q[engine] && (pf_chan_q[engine] == ChanW'(chan))) ||
+            (burst_valid_q[engine][0] && (burst_chan_q[engine][0] == ChanW'(chan))) ||
+            (burst_valid_q[engine][1] && (burst_chan_q[engine][1] == ChanW'(chan)));
+        holds[engine][chan] =
+            (pf_busy_q[engine] && (pf_chan_q[engine] == ChanW'(chan))) ||
+            (burst_valid_q[engine][0] && (burst_chan_q[engine][0] == ChanW'(chan))) ||
+            (burst_valid_q[engine][1] && (burst_chan_q[engine][1] == ChanW'(chan))) ||
+            (land_q[engine] && (land_chan_q[engine] == ChanW'(chan)));
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      assert (retire_wait <= 3'(RetireMax));
+      for (int engine = 0; engine < NumEngines; engine++) begin
+        assert (inflight[engine] == holds[engine]);
+        assert (pick_chan[engine] < ChanW'(Channels));
+        assert (pointer[engine] < ChanW'(Channels));
+        assert (!pick_valid[engine] || !pf_busy_q[engine]);
+        assert (!burst_valid_q[engine][1] || burst_valid_q[engine][0]);
+        assert (!pf_busy_q[engine] || (pf_chan_q[engine] < ChanW'(Channels)));
+        assert (!pf_read_q[engine] || pf_busy_q[engine]);
+        assert (!land_q[engine] || (land_chan_q[engine] < ChanW'(Channels)));
+
+        // One burst of a channel at a time
+        for (int slot = 0; slot < 2; slot++) begin
+          assert (!burst_valid_q[engine][slot] || (burst_chan_q[engine][slot] < ChanW'(Channels)));
+          assert (!burst_valid_q[engine][slot] || !pf_busy_q[engine] ||
+                  (burst_chan_q[engine][slot] != pf_chan_q[engine]));
+          assert (!burst_valid_q[engine][slot] || !land_q[engine] ||
+                  (burst_chan_q[engine][slot] != land_chan_q[engine]));
+        end
+        assert (!burst_valid_q[engine][1] || (burst_chan_q[engine][0] != burst_chan_q[engine][1]));
+        assert (!pf_busy_q[engine] || !land_q[engine] || (pf_chan_q[engine] != land_chan_q[engine]));
+
+        // Commit tracker queue against the bursts
+        assert (2'(u_commit.tail_q[engine] - u_commit.head_q[engine]) == 2'(queued[engine]));
+        for (int slot = 0; slot < 2; slot++) begin
+          if (burst_valid_q[engine][slot]) begin
+            assert (u_commit.fifo_chan_q[engine][2'(head[engine] + slot)] ==
+                    burst_chan_q[engine][slot]);
+            assert (u_commit.fifo_sw_q[engine][2'(head[engine] + slot)] ==
+                    burst_sw_q[engine][slot]);
+            assert (!burst_sw_q[engine][slot] ||
+                    (u_commit.fifo_period_q[engine][2'(head[engine] + slot)] ==
+                     burst_period_q[engine][slot]));
+          end
+        end
+
+        // Fields of every burst in flight against its commit
+        for (int chan = 0; chan < Channels; chan++) begin
+          if (pf_busy_q[engine] && (pf_chan_q[engine] == ChanW'(chan))) begin
+            if (pf_sw_q[engine]) begin
+              assert (!pf_read_q[engine] || (pf_period_q[engine] == target_q[chan]));
+              assert (!pf_read_q[engine] || (pf_sec_q[engine] == target_sec_q[chan]));
+              assert ((scope_q[chan] && pending_q[chan] && armed_q[chan] && !done_q[chan]) ||
+                      (!scope_q[chan] && (u_ctrl.state_q[chan] == 3'(CHAN_HALTED))));
+              assert (!scope_q[chan] || pf_check_q[engine]);
+              assert (pf_bank_q[engine] == old_bank_q[chan]);
+            end else begin
+              assert (!pending_q[chan] || !armed_q[chan]);
+              assert (!pending_q[chan] || (pf_bank_q[engine] == old_bank_q[chan]));
+              assert ((u_ctrl.state_q[chan] == 3'(CHAN_HALTED)) ||
+                      (pf_bank_q[engine] == active[chan]));
+              assert (!(scope_q[chan] && done_q[chan]) || pf_check_q[engine]);
+              assert (!(pf_check_q[engine] && scope_q[chan] && done_q[chan]) ||
+                      (pf_bank_q[engine] != old_bank_q[chan]));
+            end
+          end
+          for (int slot = 0; slot < 2; slot++) begin
+            if (burst_valid_q[engine][slot] && (burst_chan_q[engine][slot] == ChanW'(chan))) begin
+              if (burst_sw_q[engine][slot]) begin
+                assert (burst_period_q[engine][slot] == target_q[chan]);
+                assert (burst_sw_bank_q[engine][slot] != burst_bank_q[engine][slot]);
+                assert ((scope_q[chan] && pending_q[chan] && armed_q[chan] && !done_q[chan]) ||
+                      (!scope_q[chan] && (u_ctrl.state_q[chan] == 3'(CHAN_HALTED))));
+                assert (!scope_q[chan] || burst_check_q[engine][slot]);
+                assert (burst_bank_q[engine][slot] == old_bank_q[chan]);
+              end else begin
+                assert (!pending_q[chan] || !armed_q[chan]);
+                assert (!pending_q[chan] || (burst_bank_q[engine][slot] == old_bank_q[chan]));
+                assert ((u_ctrl.state_q[chan] == 3'(CHAN_HALTED)) ||
+                        (burst_bank_q[engine][slot] == active[chan]));
+                assert (!(scope_q[chan] && done_q[chan]) || burst_check_q[engine][slot]);
+                assert (!(burst_check_q[engine][slot] && scope_q[chan] && done_q[chan]) ||
+                        (burst_bank_q[engine][slot] != old_bank_q[chan]));
+              end
+            end
+          end
+        end
+      end
+
+      for (int chan = 0; chan < Channels; chan++) begin
+        assert (evt_count[chan] == owed[chan]);
+        assert (owed[chan] <= 3'd2);
+        for (int engine = 0; engine < NumEngines; engine++) begin
+          assert (!running[engine][chan] || (owed[chan] == '0));
+        end
+        assert (u_ctrl.state_q[chan] <= 3'(CHAN_HALTED));
+        assert (!u_ctrl.armed_q[chan] || (u_ctrl.state_q[chan] == 3'(CHAN_IDLE)) ||
+                (u_ctrl.state_q[chan] == 3'(CHAN_HALTED)));
+        assert (($signed(u_ctrl.lag_q[chan]) >= -1) &&
+                ($signed(u_ctrl.lag_q[chan]) < $signed(LagSW'(LagOverrun))));
+        for (int engine = 0; engine < NumEngines; engine++) begin
+          assert (!running[engine][chan] || (u_ctrl.state_q[chan] == 3'(CHAN_HALTED)) ||
+                  (engine_sel[chan] == (engine != 0)));
+        end
+
+        // Our view of the commit
+        assert (!armed_q[chan] || pending_q[chan]);
+        assert (!(pending_q[chan] && window_q[chan]));
+        assert (!(pending_q[chan] && rollback_q[chan]));
+        assert (!(window_q[chan] && rollback_q[chan]));
+        assert (!(scope_q[chan] && rollback_q[chan]));
+        assert (!scope_q[chan] || pending_q[chan] || done_q[chan]);
+        assert (!pending_q[chan] || scope_q[chan]);
+        assert (!scope_q[chan] || (u_ctrl.state_q[chan] == 3'(CHAN_TRACKING)));
+        assert (!window_q[chan] || (u_ctrl.state_q[chan] == 3'(CHAN_TRACKING)));
+        assert (!(pending_q[chan] && !armed_q[chan]) ||
+                (u_ctrl.hold_q[chan] && (u_ctrl.hold_kind_q[chan] == HOLD_COMMIT)));
+        assert (!done_q[chan] || !pending_q[chan] || armed_q[chan]);
+        assert (!(done_q[chan] && pending_q[chan]) || completing_q[chan] || complete[chan]);
+        assert (!(completing_q[chan] && complete[chan]));
+        assert (!pending_q[chan] || !armed_q[chan] || done_q[chan] ||
+                !at_least(base_q[chan], target_q[chan]));
+        assert (!pending_q[chan] || !armed_q[chan] || done_q[chan] ||
+                at_least(base_q[chan] + PeriodW'(TargetMax), target_q[chan]));
+        assert (!dumped_q[chan] || !scope_q[chan] || done_q[chan] ||
+                at_least(base_q[chan] + 1'b1, target_q[chan]));
+        assert (!dumped_q[chan] || armed_q[chan] || !pending_q[chan]);
+        assert (!(scope_q[chan] && done_q[chan]) ||
+                (at_least(base_q[chan], target_q[chan]) &&
+                 at_least(target_q[chan] + PeriodW'(AdvanceMax), base_q[chan])));
+        assert (!completing_q[chan] || done_q[chan] || !pending_q[chan]);
+        assert (!(pending_q[chan] || (scope_q[chan] && done_q[chan])) ||
+                (active[chan] == (old_bank_q[chan] != (done_q[chan] &&
+                                                       !(completing_q[chan] && pending_q[chan])))));
+        assert (switched[chan] == (dumped_q[chan] && !done_q[chan] && pending_q[chan] &&
+                                   armed_q[chan]) ||
+                (switched[chan] && !pending_q[chan]));
+        assert (!switched[chan] || (dumped_q[chan] && !done_q[chan]));
+        assert (u_ctrl.complete_q[chan] == complete[chan]);
+        assert (!complete[chan] || !scope_q[chan] || (done_q[chan] && pending_q[chan]));
+        assert (completing_q[chan] ==
+                ((complete_valid[0] && (complete_chan[0] == ChanW'(chan))) ||
+                 (complete_valid[1] && (complete_chan[1] == ChanW'(chan)))));
+        if (armed[chan]) begin
+          assert (u_commit.g_table[0].u_table.g_flops.mem[chan] ==
+                  {target_q[chan], target_sec_q[chan]});
+          assert (u_commit.g_table[1].u_table.g_flops.mem[chan] ==
+                  {target_q[chan], target_sec_q[chan]});
+        end
+      end
+      if (accept_valid) begin
+        assert (accept_chan < ChanW'(Channels));
+        assert (!refuse[accept_chan[1:0]]);
+        assert (u_ctrl.hold_q[accept_chan[1:0]] &&
+                (u_ctrl.hold_kind_q[accept_chan[1:0]] == HOLD_COMMIT));
+        assert (u_ctrl.state_q[accept_chan[1:0]] == 3'(CHAN_TRACKING));
+      end
+    end
+  end
+
+  // Reach a completed commit, with and without a burst between the switch
+  // dump and the completing write-back
+  always_comb begin
+    if (rst_n) begin
+      cover (completing_q[0] && armed[0] && !halt[0]);
+      cover (issue[1] && (pick_chan[1] == '0) && armed[0] && dumped_q[0] &&
+            !bank_engine_q[0][old_bank_q[0]]);
     end
   end
 

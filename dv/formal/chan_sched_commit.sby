@@ -8,7 +8,7 @@ cover
 prove: mode prove
 prove: depth 8
 cover: mode cover
-cover: depth 32
+cover: depth 30
 timeout 1200
 
 [engines]

@@ -40,5 +40,20 @@ bind lfg_chan_sched lfg_chan_sched_checker u_checker (
     .active        (active),
     .armed         (rcfg.armed),
     .fifo_chan     (u_commit.fifo_chan_q),
-    .fifo_head     (u_commit.head_q)
+    .fifo_head       (u_commit.head_q),
+    .fifo_sw         (u_commit.fifo_sw_q),
+    .arm_valid       (rcfg.arm_valid),
+    .arm_chan        (rcfg.arm_chan),
+    .arm_period      (rcfg.arm_period),
+    .arm_sec         (rcfg.arm_sec),
+    .complete_valid  (complete_valid),
+    .complete_chan   (complete_chan),
+    .rb_release_valid(rcfg.rb_release_valid),
+    .rb_release_chan (rcfg.rb_release_chan),
+    .start_valid     (start_valid),
+    .start_chan      (start_chan),
+    .halt            (rcfg.halt),
+    .wb_sw_dump      ({wb[1].sw_dump, wb[0].sw_dump}),
+    .bank0           (u_regs.bank0_q),
+    .bank1           (u_regs.bank1_q)
 );

@@ -53,7 +53,22 @@ module lfg_chan_sched_checker
     input logic [NumChannels-1:0]                 active,
     input logic [NumChannels-1:0]                 armed,
     input logic [ NumEngines-1:0][3:0][ChanW-1:0] fifo_chan,
-    input logic [ NumEngines-1:0][1:0]            fifo_head
+    input logic [ NumEngines-1:0][1:0]            fifo_head,
+    input logic [ NumEngines-1:0][3:0]            fifo_sw,
+    input logic                                   arm_valid,
+    input logic [      ChanW-1:0]                 arm_chan,
+    input logic [    PeriodW-1:0]                 arm_period,
+    input logic [    SecIdxW-1:0]                 arm_sec,
+    input logic [ NumEngines-1:0]                 complete_valid,
+    input logic [ NumEngines-1:0][ChanW-1:0]      complete_chan,
+    input logic                                   rb_release_valid,
+    input logic [      ChanW-1:0]                 rb_release_chan,
+    input logic                                   start_valid,
+    input logic [      ChanW-1:0]                 start_chan,
+    input logic [NumChannels-1:0]                 halt,
+    input logic [ NumEngines-1:0]                 wb_sw_dump,
+    input chan_cfg_t [NumChannels-1:0]            bank0,
+    input chan_cfg_t [NumChannels-1:0]            bank1
 );
 
   localparam int unsigned SlotCycles = 68;
@@ -243,6 +258,115 @@ module lfg_chan_sched_checker
         failures++;
         $error("channel %0d left flight without a write-back", chan);
       end
+    end
+  end
+
+  // Commit state across bursts. Each channel keeps the target of its last
+  // arming, whether its switch dump has been written back, and whether its
+  // commit has completed with no burst handed over since.
+  logic [NumChannels-1:0][PeriodW-1:0] target;
+  logic [NumChannels-1:0][SecIdxW-1:0] target_sec;
+  logic [NumChannels-1:0]              dumped;
+  logic [NumChannels-1:0]              completed;
+  logic [NumChannels-1:0]              flip_due;
+
+  always_comb begin
+    for (int chan = 0; chan < NumChannels; chan++) begin
+      flip_due[chan] = (rb_release_valid && (rb_release_chan == ChanW'(chan))) ||
+          (start_valid && (start_chan == ChanW'(chan)));
+      for (int engine = 0; engine < NumEngines; engine++) begin
+        if (complete_valid[engine] && (complete_chan[engine] == ChanW'(chan)) && armed[chan]) begin
+          flip_due[chan] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst_n !== 1'b1) begin
+      dumped    <= '0;
+      completed <= '0;
+    end else begin
+      for (int chan = 0; chan < NumChannels; chan++) begin
+        if (arm_valid && (arm_chan == ChanW'(chan))) begin
+          target[chan]     <= arm_period;
+          target_sec[chan] <= arm_sec;
+        end
+        for (int engine = 0; engine < NumEngines; engine++) begin
+          if (wb_valid[engine] && (wb_chan[engine] == ChanW'(chan)) && wb_sw_dump[engine] &&
+              fifo_sw[engine][fifo_head[engine]]) begin
+            dumped[chan] <= 1'b1;
+          end
+          if (desc_valid[engine] && desc_ready[engine] && (desc[engine].chan == ChanW'(chan))) begin
+            completed[chan] <= 1'b0;
+          end
+          if (complete_valid[engine] && (complete_chan[engine] == ChanW'(chan)) && armed[chan] &&
+              !halt[chan]) begin
+            completed[chan] <= 1'b1;
+          end
+        end
+        if (!armed[chan]) begin
+          dumped[chan] <= 1'b0;
+        end
+        if (halt[chan]) begin
+          completed[chan] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  for (genvar chan = 0; chan < NumChannels; chan++) begin : g_commit
+    // The active bank flips only at a completing write-back, a rollback's
+    // release or a start
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+        $changed(active[chan]) |-> $past(flip_due[chan]))
+    else begin
+      failures++;
+      $error("channel %0d active bank flipped without a completion, rollback or start", chan);
+    end
+
+    // Once per commit: the switch is dropped two cycles after the flip
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+        $changed(active[chan]) && $past(armed[chan]) |-> ##1 !armed[chan])
+    else begin
+      failures++;
+      $error("channel %0d still armed after its bank flip", chan);
+    end
+  end
+
+  for (genvar engine = 0; engine < NumEngines; engine++) begin : g_commit_engine
+    logic [ChanW-1:0] chan;
+    logic [ChanW-1:0] issue_chan;
+    assign chan       = desc[engine].chan;
+    assign issue_chan = pick_chan[engine];
+
+    // Switch fields of the channel's arming, and the burst starts before p_t
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+        desc_valid[engine] && desc_ready[engine] && desc[engine].sw.valid |->
+        (desc[engine].sw.period == target[chan]) && (desc[engine].sw.sec == target_sec[chan]) &&
+        $signed(desc[engine].st.code.period - desc[engine].sw.period) < 0)
+    else begin
+      failures++;
+      $error("engine %0d switch of channel %0d disagrees with its arming", engine, chan);
+    end
+
+    // The first burst after a completion starts in p_t or later
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+        desc_valid[engine] && desc_ready[engine] && completed[chan] |->
+        !desc[engine].sw.valid && ($signed(desc[engine].st.code.period - target[chan]) >= 0))
+    else begin
+      failures++;
+      $error("engine %0d burst of channel %0d after completion starts before p_t", engine, chan);
+    end
+
+    // Old bank's engine up to the switch dump, the new bank's after it
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+        issue[engine] && armed[issue_chan] |->
+        (1'(engine) == ((active[issue_chan] != dumped[issue_chan]) ? bank1[issue_chan].engine :
+                                                                      bank0[issue_chan].engine)))
+    else begin
+      failures++;
+      $error("engine %0d issued channel %0d against its commit's engine", engine, issue_chan);
     end
   end
 

@@ -450,13 +450,39 @@ one holds only up to the depth given.
      - Bounded, 11 steps
      - Pass (40 s)
      - ``make formal``
+   * - ``chan_sched_commit.sby``, task ``prove``
+     - Scheduler across the bursts of a commit. A burst issued while its
+       channel's commit is armed and not complete carries the old bank and
+       the switch to the new bank at p_t with its secondary index, and no
+       other burst carries a switch. The active bank flips once per commit,
+       in the cycle after the completing write-back, and otherwise only at a
+       rollback's release or a start. From the switch dump on the channel is
+       issued only to the new bank's engine, and it is never in flight on
+       both engines. Every burst under the commit therefore ends before p_t
+       in the old bank, carries the switch, or starts in p_t or later in the
+       new bank
+     - smtbmc yices, k-induction
+     - Unbounded (k = 8)
+     - Pass (50 s)
+     - ``make formal``
+   * - ``chan_sched_commit.sby``, task ``cover``
+     - The same harness reaches a completed commit with its bank flip, and
+       a channel issued to the new bank's engine after a switch dump that
+       did not complete its commit
+     - smtbmc yices, cover
+     - 30 steps, reached at 26 and 29
+     - Pass (2 to 3 min)
+     - ``make formal``
 
 The DMA proofs in the same folder are run by ``make formal`` as well and are
 not part of this table. The rule that a dump never mixes old and new
-configuration fields is proved in the engine only (``corr_switch.sby``). The
-scheduler's side of it, that every descriptor carries the switch fields and
-bank of its channel's commit state and that the bank flips only at
-completion, is not in a proof yet and rests on the scheduler tests.
+configuration fields is proved in two halves. The engine half
+(``corr_switch.sby``) takes a descriptor and shows that each sample of a
+burst takes the bank of its period, bounded at 11 steps. The scheduler half
+(``chan_sched_commit.sby``) shows, without a bound, that every descriptor of
+a commit carries the bank and switch that make this come out right. The
+prefetch between the two is not in either proof, and the checker compares
+its descriptors with the commit state in every simulation.
 
 Measurement unit
 ~~~~~~~~~~~~~~~~
@@ -538,3 +564,61 @@ therefore costs at most 67 cycles and 2 more per cancelled pick, and at four
 channels on one engine a ready channel issues within 300 cycles, against
 472 for the specification's bound. The prefetch limit matters, because a
 prefetch longer than a burst would lengthen every turn.
+
+Commits in the scheduler
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The harness holds the control fields, both pickers and the commit tracker
+(switch tables, burst queues and switched flags) at four channels, with
+resets free after the first cycle. The prefetch is cut down to what it takes
+from the scheduler, the bank and the switch flag at the issue and the switch
+table's answer in the next cycle. Each engine runs one burst and takes one
+ahead, writes back in order, and the context write of a write-back lands in
+the next cycle, which is the earliest the context RAM allows. The
+reconfiguration unit is cut down to its pending, armed, guard window and
+rollback flags as the link shows them, and the loop processor is the one of
+the service proof. Each bank's engine choice is free at reset, and the
+shadow bank's can change whenever the channel has no commit, guard window or
+rollback.
+
+We keep our own view of each commit and check the scheduler against it: the
+bank active at acceptance, p_t and its secondary index from the arming, and
+whether the switch dump and the completing write-back have been seen. The
+completing write-back is found from the harness's own burst queue and p_t,
+not from the commit tracker. The view ends at a halt, at a rollback hold and
+at the first write-back after completion.
+
+These assumptions are taken from the specification:
+
+* The reconfiguration unit arms only a channel with a commit pending that
+  stands at B_eff (``commit_parked``). p_t then lies 1 to 21 periods after
+  the window base at B_eff, because p0 is one or two periods after that base
+  and p_t at most 19 after p0.
+* A rollback hold comes only in an open guard window, and its release only
+  for a parked channel, since the sequencer writes the context first.
+* The sequencer writes a start only into a parked channel, releases only
+  holds of its own stamps, and sends no stamp or start for a channel whose
+  rollback it is serving.
+* Within a commit a burst moves the window base on by at most 3 periods.
+  The engine marks the switch dump only in a burst that carries the switch,
+  once per commit, in a burst that starts before p_t and whose next base is
+  p_t - 1 or later. The first burst whose next base reaches p_t holds it if
+  no earlier burst did. This is what the engine half guarantees, seen from
+  the write-back.
+
+Some paths are tied off. The sequencer's context lock, band lost, lock lost
+and cause clears are held low, and a restore's context write is not
+modelled, so the window base moves only by write-backs. Restores of a channel
+with a commit pending are refused anyway, and the view ends before a
+rollback writes its context. Time lost, stops, stamps, releases, commits,
+guarded commits and their refusals are free.
+
+The induction closes at k = 8 with invariants that tie the abstract bursts
+to the in-flight flags, event counts and commit tracker queues, the switch
+tables to the armed targets, and every burst's fields to our view of its
+commit. The cover task makes sure the assumptions leave the interesting
+cases reachable. The checker asserts the same properties in every
+simulation: the switch fields of each descriptor against the arming, a
+burst with the switch starting before p_t, the first burst after completion
+starting in p_t or later without the switch, the bank flips, and the engine
+of every issue of an armed channel against the bank registers.

@@ -155,10 +155,12 @@ Weaknesses found by review or by running the model:
 - The sample FIFO proof is bounded at 48 steps and the DMA no-loss proof at
   40 cycles with one ring. The FIFO proof assumes a clock ratio of 3 or less;
   the real 450 to 40.92 MHz ratio is covered in simulation only.
-- The proof that no dump mixes configurations (`corr_switch.sby`) covers the
-  engine only, bounded at 11 steps (the first three groups of a burst). It
-  leaves out chip-rate changes and the spacing and BOC flag of each tap, and
-  the scheduler's commit state is not in a proof.
+- The proof that no dump mixes configurations has two halves. The engine
+  half (`corr_switch.sby`) is bounded at 11 steps (the first three groups of
+  a burst) and leaves out chip-rate changes and the spacing and BOC flag of
+  each tap. The scheduler half (`chan_sched_commit.sby`) is unbounded but
+  abstracts the prefetch, engines and reconfiguration unit, and does not
+  model a restore's context write.
 - The scheduler places a latch only while its epoch is among the four newest
   fixed epochs, which holds for the specification's epoch rates.
 - Raw resets must last at least 16 cycles of the slower clock with both

@@ -586,7 +586,10 @@ bank active at acceptance, p_t and its secondary index from the arming, and
 whether the switch dump and the completing write-back have been seen. The
 completing write-back is found from the harness's own burst queue and p_t,
 not from the commit tracker. The view ends at a halt, at a rollback hold and
-at the first write-back after completion.
+at the first write-back after completion. Bursts issued between acceptance
+and arming are shown to carry the old bank and no switch. That they end
+before p_t is not proved here, as it follows from the arming rule that the
+first assumption below states.
 
 These assumptions are taken from the specification:
 

@@ -384,7 +384,7 @@ The proofs run in SymbiYosys at four channels, each on a harness in
 ``dv/formal`` that drives the unit's inputs freely and keeps its own view of
 what the specification allows. ``make formal`` runs every ``.sby`` file there
 and fails unless every task of every file passes. The whole target takes
-about 6 minutes. The table lists the runs we made, with wall-clock times on
+about 6 to 7 minutes. The table lists the runs we made, with wall-clock times on
 a shared machine. An unbounded result is a k-induction proof, and a bounded
 one holds only up to the depth given.
 
@@ -463,7 +463,7 @@ one holds only up to the depth given.
        new bank
      - smtbmc yices, k-induction
      - Unbounded (k = 8)
-     - Pass (50 s)
+     - Pass (50 s to 1.5 min)
      - ``make formal``
    * - ``chan_sched_commit.sby``, task ``cover``
      - The same harness reaches a completed commit with its bank flip, and
@@ -471,7 +471,7 @@ one holds only up to the depth given.
        did not complete its commit
      - smtbmc yices, cover
      - 30 steps, reached at 26 and 29
-     - Pass (2 to 3 min)
+     - Pass (2.5 to 3.5 min)
      - ``make formal``
 
 The DMA proofs in the same folder are run by ``make formal`` as well and are

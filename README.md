@@ -123,7 +123,7 @@ build unless the row says otherwise.
 | Isolation under change | Other channels bit-identical, no slip | 96 channels, 9 changing (one of each change kind, and a migration from engine 0 to engine 1 and back with 48 channels on each engine): 845 records of the 87 other channels over 10 epochs identical with and without the commits, and the changed channels' records equal to the model | `make isolation` |
 | Same, smaller pairs | Other channels bit-identical, no slip | `top_iso_small` (6 channels, 3 changing) and `top_iso_modes` (11 channels, 8 changing): every record of the other channels identical, the changed channels equal to the model | `make test` |
 | Core clock 450 MHz, full size, slow corner | Timing met | Not met: the layout estimate misses by 50 ps, and the ideal-clock report shows -274.8 ps (engine 1's new switch paths in the front and setup, -274.8 ps, and the loop processor's CORDIC, -264.0 ps); loop processor runs and worst paths in `syn/README.rst` | `make synth` |
-| Same, reduced build | Timing met | Not rerun since the units grew for commits and snapshots; the last run met the estimate with 13 ps to spare | `make synth-reduced` |
+| Same, reduced build | Timing met | Met by the layout estimate with 2 ps to spare; the ideal-clock report shows -267.4 ps. 523,858 cells, 122,276 registers | `make synth-reduced` |
 | Size, full build | | 900,821 cells, 189,379 registers, 211,193 um2 with macros | `make synth` |
 | Snapshots in a 5 ms AXI stall, 96 channels at 1 kHz | No overrun, drops counted, observable ring whole | Nine requests: seven records written, two dropped and counted in DROPS as the model predicts, no overrun, every epoch whole | `make snap-stall` |
 | Core clock, acquisition unit alone | Timing met | Met by the layout estimate with 11 ps to spare, latest path in the wipe unit; every broadcast register drives at most 16 others. Before the broadcast fix: 0 ps to spare through one merged register driving 128 rows. 282,572 cells, 52,730 registers (278,034 and 51,242 before). The ideal-clock report shows -131 ps at the register bus inputs, which carry 40% of the period as input delay when the unit stands alone, and -100 ps inside the drain's sums (-146 and -133 ps before) | `make synth-unit UNIT=acq` |

@@ -127,7 +127,8 @@ def trim_logs(root, keep=1 << 20):
 
 
 def baseline(unit, test, timeout):
-    root = WORK / "baseline" / test
+    # Rows of two units can share a test, and each pair needs its own copy
+    root = WORK / "baseline" / unit / test
     copy_tree(root)
     log = root / "test.log"
     if not builds(root, unit, test, root / "build.log"):

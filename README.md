@@ -110,7 +110,11 @@ and the sample generator.
 ## Measured results
 
 Each figure was measured by the make target named beside it, on the full
-build unless the row says otherwise.
+build unless the row says otherwise. The runs outside CI (`make throughput`,
+`make throughput-fast`, `make ordering-full`, `make isolation`, `make
+snap-stall` and `make acq-speed`) were made on the design before its last
+merges and have not been repeated on this tree, while everything in `make
+test` ran on it.
 
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|

@@ -112,9 +112,9 @@ and the sample generator.
 Each figure was measured by the make target named beside it, on the full
 build unless the row says otherwise. The runs outside CI (`make throughput`,
 `make throughput-fast`, `make ordering-full`, `make isolation`, `make
-snap-stall` and `make acq-speed`) were made on the design before its last
-merges and have not been repeated on this tree, while everything in `make
-test` ran on it.
+snap-stall`, `make acq-speed` and the synthesis runs) were made on the
+design before its last merges and have not been repeated on this tree, while
+everything in `make test` ran on it.
 
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|

@@ -56,6 +56,12 @@ foreach name $defines {
   read_rtl -define $name
 }
 read_rtl -top $top {*}$sources
+
+# For the table of cells by unit: optimized across unit borders as usual,
+# then every cell is grouped into the module it came from
+if {[info exists ::env(SYNTH_GROUP_UNITS)] && $::env(SYNTH_GROUP_UNITS)} {
+  set_keep_hierarchy -all -across
+}
 link_design $top
 read_sdc $sdc
 

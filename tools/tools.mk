@@ -55,6 +55,16 @@ tool-synth:
 	@awk '$$1 == "clock" && $$6 + 0 < 0 { print "synth: report_checks shows negative slack on " $$2 ", see failing.rpt" }' \
 	  $(SYNTH_DIR)/summary.rpt
 
+# The same synthesis with every cell grouped into its unit, for the table of
+# cells by unit. Its timing is not judged here; make synth judges it.
+.PHONY: tool-synth-units
+tool-synth-units:
+	@mkdir -p $(SYNTH_DIR)
+	set -o pipefail; FLOW_HOME=$(FLOW_HOME) SYNTH_THREADS=$(SYNTH_THREADS) SYNTH_GROUP_UNITS=1 \
+	  $(SYNTH) tools/synth.tcl $(SYNTH_LIST) $(SYNTH_TOP) $(SYNTH_SDC) $(SYNTH_DIR) \
+	  2>&1 | tee $(SYNTH_DIR).log > /dev/null
+	@! grep '^ERROR' $(SYNTH_DIR).log
+
 .PHONY: tool-versions
 tool-versions:
 	@$(SIM) --version

@@ -108,6 +108,18 @@ synth-reduced:
 	$(MAKE) -s -f tools/tools.mk tool-synth SYNTH_LIST=$(REDUCED_LIST) SYNTH_TOP=$(TOP) \
 	  SYNTH_SDC=syn/lfg_top.sdc SYNTH_DIR=$(BUILD)/synth/reduced
 
+# Cells, registers and macro area by unit, full and reduced size
+.PHONY: synth-units
+synth-units:
+	@mkdir -p $(BUILD)/synth
+	@for size in full reduced; do \
+	  list=rtl/lfg_$$size.f; dir=$(BUILD)/synth/units-$$size; \
+	  $(MAKE) -s -f tools/tools.mk tool-synth-units SYNTH_LIST=$$list SYNTH_TOP=$(TOP) \
+	    SYNTH_SDC=syn/lfg_top.sdc SYNTH_DIR=$$dir || exit 1; \
+	  echo "synth-units: $$size size"; \
+	  python3 syn/unit_cells.py $$dir/$(TOP).v $$dir/cells.rpt | tee $$dir/units.rpt || exit 1; \
+	done
+
 # One unit on its own at full size, for example make synth-unit UNIT=acq
 synth-unit: $(if $(UNIT),$(BUILD)/lint/$(UNIT).f)
 	@test -n "$(UNIT)" || { echo "synth-unit: name the unit with UNIT="; exit 1; }

@@ -361,7 +361,6 @@ module lfg_meas_latch_formal
     end
   end
 
-`ifndef LATCH_WITH_HALT
   always_comb begin
     if (rst_n) begin
       assert (slots_used <= SlotCountW'(EpochSlots));
@@ -432,8 +431,6 @@ module lfg_meas_latch_formal
       end
     end
   end
-`endif
-
 `ifdef STREAM_CHECKS
   // Invariants of the stream: the beat buffer holds the header, then records
   // in ascending channel order behind the channels already streamed and

@@ -15,7 +15,7 @@ timeout 1200
 smtbmc yices
 
 [script]
-read_slang -D LFG_FORMAL lfg_pkg.sv lfg_ram_pkg.sv lfg_ram_2p.sv lfg_chan_sched_pkg.sv lfg_chan_sched_pick.sv lfg_chan_sched_ctrl.sv lfg_chan_sched_commit.sv lfg_chan_sched_commit_formal.sv --top lfg_chan_sched_commit_formal
+read_slang -D LFG_FORMAL lfg_pkg.sv lfg_ram_pkg.sv lfg_ram_2p.sv lfg_chan_sched_pkg.sv lfg_chan_sched_pick.sv lfg_chan_sched_ctrl.sv lfg_chan_sched_commit.sv lfg_chan_sched_formal_loop.sv lfg_chan_sched_commit_formal.sv --top lfg_chan_sched_commit_formal
 prep -top lfg_chan_sched_commit_formal
 
 [files]
@@ -26,4 +26,5 @@ prep -top lfg_chan_sched_commit_formal
 ../../rtl/chan_sched/lfg_chan_sched_pick.sv
 ../../rtl/chan_sched/lfg_chan_sched_ctrl.sv
 ../../rtl/chan_sched/lfg_chan_sched_commit.sv
+lfg_chan_sched_formal_loop.sv
 lfg_chan_sched_commit_formal.sv

@@ -9,7 +9,7 @@ timeout 1200
 smtbmc yices
 
 [script]
-read_slang -D LFG_FORMAL lfg_pkg.sv lfg_chan_sched_pkg.sv lfg_chan_sched_pick.sv lfg_chan_sched_ctrl.sv lfg_chan_sched_service_formal.sv --top lfg_chan_sched_service_formal
+read_slang -D LFG_FORMAL lfg_pkg.sv lfg_chan_sched_pkg.sv lfg_chan_sched_pick.sv lfg_chan_sched_ctrl.sv lfg_chan_sched_formal_loop.sv lfg_chan_sched_service_formal.sv --top lfg_chan_sched_service_formal
 prep -top lfg_chan_sched_service_formal
 
 [files]
@@ -17,4 +17,5 @@ prep -top lfg_chan_sched_service_formal
 ../../rtl/chan_sched/lfg_chan_sched_pkg.sv
 ../../rtl/chan_sched/lfg_chan_sched_pick.sv
 ../../rtl/chan_sched/lfg_chan_sched_ctrl.sv
+lfg_chan_sched_formal_loop.sv
 lfg_chan_sched_service_formal.sv

@@ -236,9 +236,9 @@ module lfg_chan_sched_commit_formal
   always_ff @(posedge clk) begin
     for (int engine = 0; engine < NumEngines; engine++) begin
       if (issue[engine]) begin
-        pf_chan_q[engine]  <= pick_chan[engine];
-        pf_bank_q[engine]  <= active[pick_chan[engine][1:0]];
-        pf_sw_q[engine]    <= armed[pick_chan[engine][1:0]];
+        pf_chan_q[engine] <= pick_chan[engine];
+        pf_bank_q[engine] <= active[pick_chan[engine][1:0]];
+        pf_sw_q[engine] <= armed[pick_chan[engine][1:0]];
         pf_check_q[engine] <= scope_q[pick_chan[engine][1:0]] &&
             (armed_q[pick_chan[engine][1:0]] || done_q[pick_chan[engine][1:0]]);
       end
@@ -272,39 +272,25 @@ module lfg_chan_sched_commit_formal
     end
   end
 
-  // Abstract loop processor: retires the lowest channel with events due, at
-  // the latest RetireMax cycles after they became due
+  // Abstract loop processor
   logic [Channels-1:0][2:0] owed;
   logic [2:0] retire_wait;
-  logic any_owed;
-  logic [ChanW-1:0] owed_chan;
 
-  always_comb begin
-    any_owed  = 1'b0;
-    owed_chan = '0;
-    for (int chan = Channels - 1; chan >= 0; chan--) begin
-      if (owed[chan] != '0) begin
-        any_owed  = 1'b1;
-        owed_chan = ChanW'(chan);
-      end
-    end
-    retire_valid = any_owed && (retire_now || (retire_wait == 3'(RetireMax)));
-    retire_chan  = owed_chan;
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      owed <= '0;
-      retire_wait <= '0;
-    end else begin
-      retire_wait <= (retire_valid || !any_owed) ? '0 : retire_wait + 1'b1;
-      for (int chan = 0; chan < Channels; chan++) begin
-        owed[chan] <= owed[chan] + ((wb_valid[0] && wb_chan[0] == ChanW'(chan)) ? 3'(wb_events[0]) : 3'd0)
-            + ((wb_valid[1] && wb_chan[1] == ChanW'(chan)) ? 3'(wb_events[1]) : 3'd0)
-            - 3'(retire_valid && retire_chan == ChanW'(chan));
-      end
-    end
-  end
+  lfg_chan_sched_formal_loop #(
+      .Channels (Channels),
+      .RetireMax(RetireMax)
+  ) u_loop (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .retire_now  (retire_now),
+      .wb_valid    (wb_valid),
+      .wb_chan     (wb_chan),
+      .wb_events   (wb_events),
+      .retire_valid(retire_valid),
+      .retire_chan (retire_chan),
+      .owed        (owed),
+      .retire_wait (retire_wait)
+  );
 
   // Write-back that completes a commit, from our own view of the target
   always_comb begin
@@ -312,7 +298,9 @@ module lfg_chan_sched_commit_formal
       completing[chan] = 1'b0;
       for (int engine = 0; engine < NumEngines; engine++) begin
         if (wb_valid[engine] && (wb_chan[engine] == ChanW'(chan)) &&
-            burst_sw_q[engine][0] && at_least(wb_period[engine], target_q[chan])) begin
+            burst_sw_q[engine][0] && at_least(
+                wb_period[engine], target_q[chan]
+            )) begin
           completing[chan] = 1'b1;
         end
       end
@@ -532,10 +520,11 @@ module lfg_chan_sched_commit_formal
   always_comb begin
     if (rst_n) begin
       assume (!start_valid || (in_range(start_chan) && parked[start_chan[1:0]]));
-      assume (!release_valid || !in_range(release_chan) ||
-              (u_ctrl.hold_q[release_chan[1:0]] &&
-               (u_ctrl.hold_kind_q[release_chan[1:0]] != HOLD_COMMIT)) ||
-              (u_ctrl.state_q[release_chan[1:0]] != 3'(CHAN_TRACKING)));
+      assume (!release_valid || !in_range(
+          release_chan
+      ) || (u_ctrl.hold_q[release_chan[1:0]] &&
+            (u_ctrl.hold_kind_q[release_chan[1:0]] != HOLD_COMMIT)) ||
+          (u_ctrl.state_q[release_chan[1:0]] != 3'(CHAN_TRACKING)));
       assume (stamp_kind != STAMP_COMMIT);
       assume (!stamp_req || !in_range(stamp_chan) || !rollback_q[stamp_chan[1:0]]);
       assume (!start_valid || !rollback_q[start_chan[1:0]]);
@@ -548,9 +537,9 @@ module lfg_chan_sched_commit_formal
       end
       assume (!guard_end || (in_range(guard_chan) && window_q[guard_chan[1:0]]));
       assume (!rb_hold_valid || (in_range(rb_hold_chan) && window_q[rb_hold_chan[1:0]]));
-      assume (!rb_release_valid || (in_range(rb_release_chan) &&
-                                    rollback_q[rb_release_chan[1:0]] &&
-                                    parked[rb_release_chan[1:0]]));
+      assume (!rb_release_valid || (in_range(
+          rb_release_chan
+      ) && rollback_q[rb_release_chan[1:0]] && parked[rb_release_chan[1:0]]));
       assume (!(rb_hold_valid && rb_release_valid));
     end
   end
@@ -565,8 +554,9 @@ module lfg_chan_sched_commit_formal
           assume (!wb_sw_dump[engine] || burst_sw_q[engine][0]);
           if (scope_q[wb_chan[engine][1:0]]) begin
             assume (at_least(wb_period[engine], base_q[wb_chan[engine][1:0]]));
-            assume (at_least(base_q[wb_chan[engine][1:0]] + PeriodW'(AdvanceMax),
-                             wb_period[engine]));
+            assume (at_least(
+                base_q[wb_chan[engine][1:0]] + PeriodW'(AdvanceMax), wb_period[engine]
+            ));
           end
           if (burst_sw_q[engine][0]) begin
             if (wb_sw_dump[engine]) begin
@@ -574,8 +564,9 @@ module lfg_chan_sched_commit_formal
               assume (!at_least(base_q[wb_chan[engine][1:0]], burst_period_q[engine][0]));
               assume (at_least(wb_period[engine] + 1'b1, burst_period_q[engine][0]));
             end
-            if (!dumped_q[wb_chan[engine][1:0]] &&
-                at_least(wb_period[engine], burst_period_q[engine][0])) begin
+            if (!dumped_q[wb_chan[engine][1:0]] && at_least(
+                    wb_period[engine], burst_period_q[engine][0]
+                )) begin
               assume (wb_sw_dump[engine]);
             end
           end
@@ -660,7 +651,7 @@ module lfg_chan_sched_commit_formal
 
   always_comb begin
     for (int engine = 0; engine < NumEngines; engine++) begin
-      head[engine] = u_commit.head_q[engine];
+      head[engine]   = u_commit.head_q[engine];
       queued[engine] = 3'(burst_valid_q[engine][0]) + 3'(burst_valid_q[engine][1]);
       for (int chan = 0; chan < Channels; chan++) begin
         running[engine][chan] =
@@ -706,8 +697,7 @@ module lfg_chan_sched_commit_formal
           if (burst_valid_q[engine][slot]) begin
             assert (u_commit.fifo_chan_q[engine][2'(head[engine] + slot)] ==
                     burst_chan_q[engine][slot]);
-            assert (u_commit.fifo_sw_q[engine][2'(head[engine] + slot)] ==
-                    burst_sw_q[engine][slot]);
+            assert (u_commit.fifo_sw_q[engine][2'(head[engine]+slot)] == burst_sw_q[engine][slot]);
             assert (!burst_sw_q[engine][slot] ||
                     (u_commit.fifo_period_q[engine][2'(head[engine] + slot)] ==
                      burst_period_q[engine][slot]));
@@ -766,8 +756,13 @@ module lfg_chan_sched_commit_formal
         assert (u_ctrl.state_q[chan] <= 3'(CHAN_HALTED));
         assert (!u_ctrl.armed_q[chan] || (u_ctrl.state_q[chan] == 3'(CHAN_IDLE)) ||
                 (u_ctrl.state_q[chan] == 3'(CHAN_HALTED)));
-        assert (($signed(u_ctrl.lag_q[chan]) >= -1) &&
-                ($signed(u_ctrl.lag_q[chan]) < $signed(LagSW'(LagOverrun))));
+        assert (($signed(
+            u_ctrl.lag_q[chan]
+        ) >= -1) && ($signed(
+            u_ctrl.lag_q[chan]
+        ) < $signed(
+            LagSW'(LagOverrun)
+        )));
         for (int engine = 0; engine < NumEngines; engine++) begin
           assert (!running[engine][chan] || (u_ctrl.state_q[chan] == 3'(CHAN_HALTED)) ||
                   (engine_sel[chan] == (engine != 0)));
@@ -788,16 +783,21 @@ module lfg_chan_sched_commit_formal
         assert (!done_q[chan] || !pending_q[chan] || armed_q[chan]);
         assert (!(done_q[chan] && pending_q[chan]) || completing_q[chan] || complete[chan]);
         assert (!(completing_q[chan] && complete[chan]));
-        assert (!pending_q[chan] || !armed_q[chan] || done_q[chan] ||
-                !at_least(base_q[chan], target_q[chan]));
-        assert (!pending_q[chan] || !armed_q[chan] || done_q[chan] ||
-                at_least(base_q[chan] + PeriodW'(TargetMax), target_q[chan]));
-        assert (!dumped_q[chan] || !scope_q[chan] || done_q[chan] ||
-                at_least(base_q[chan] + 1'b1, target_q[chan]));
+        assert (!pending_q[chan] || !armed_q[chan] || done_q[chan] || !at_least(
+            base_q[chan], target_q[chan]
+        ));
+        assert (!pending_q[chan] || !armed_q[chan] || done_q[chan] || at_least(
+            base_q[chan] + PeriodW'(TargetMax), target_q[chan]
+        ));
+        assert (!dumped_q[chan] || !scope_q[chan] || done_q[chan] || at_least(
+            base_q[chan] + 1'b1, target_q[chan]
+        ));
         assert (!dumped_q[chan] || armed_q[chan] || !pending_q[chan]);
-        assert (!(scope_q[chan] && done_q[chan]) ||
-                (at_least(base_q[chan], target_q[chan]) &&
-                 at_least(target_q[chan] + PeriodW'(AdvanceMax), base_q[chan])));
+        assert (!(scope_q[chan] && done_q[chan]) || (at_least(
+            base_q[chan], target_q[chan]
+        ) && at_least(
+            target_q[chan] + PeriodW'(AdvanceMax), base_q[chan]
+        )));
         assert (!completing_q[chan] || done_q[chan] || !pending_q[chan]);
         assert (!(pending_q[chan] || (scope_q[chan] && done_q[chan])) ||
                 (active[chan] == (old_bank_q[chan] != (done_q[chan] &&

@@ -110,39 +110,25 @@ module lfg_chan_sched_service_formal
     end
   end
 
-  // Abstract loop processor: retires the lowest channel with events due, at
-  // the latest RetireMax cycles after they became due
+  // Abstract loop processor
   logic [Channels-1:0][2:0] owed;
   logic [2:0] retire_wait;
-  logic any_owed;
-  logic [ChanW-1:0] owed_chan;
 
-  always_comb begin
-    any_owed  = 1'b0;
-    owed_chan = '0;
-    for (int chan = Channels - 1; chan >= 0; chan--) begin
-      if (owed[chan] != '0) begin
-        any_owed  = 1'b1;
-        owed_chan = ChanW'(chan);
-      end
-    end
-    retire_valid = any_owed && (retire_now || (retire_wait == 3'(RetireMax)));
-    retire_chan  = owed_chan;
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      owed <= '0;
-      retire_wait <= '0;
-    end else begin
-      retire_wait <= (retire_valid || !any_owed) ? '0 : retire_wait + 1'b1;
-      for (int chan = 0; chan < Channels; chan++) begin
-        owed[chan] <= owed[chan] + ((wb_valid[0] && wb_chan[0] == ChanW'(chan)) ? 3'(wb_events[0]) : 3'd0)
-            + ((wb_valid[1] && wb_chan[1] == ChanW'(chan)) ? 3'(wb_events[1]) : 3'd0)
-            - 3'(retire_valid && retire_chan == ChanW'(chan));
-      end
-    end
-  end
+  lfg_chan_sched_formal_loop #(
+      .Channels (Channels),
+      .RetireMax(RetireMax)
+  ) u_loop (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .retire_now  (retire_now),
+      .wb_valid    (wb_valid),
+      .wb_chan     (wb_chan),
+      .wb_events   (wb_events),
+      .retire_valid(retire_valid),
+      .retire_chan (retire_chan),
+      .owed        (owed),
+      .retire_wait (retire_wait)
+  );
 
   lfg_chan_sched_ctrl #(
       .Channels(Channels)

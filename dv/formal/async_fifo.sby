@@ -1,9 +1,10 @@
-# Async FIFO at width 4, bounded to 48 steps of the formal clock. That covers
-# the power-up reset, traffic, and a second reset of either side or both up
-# to its release.
+# Async FIFO at width 4 with free clocks of any ratio, bounded to 32 steps of
+# the formal clock. A clock takes two steps a cycle and a round at least two,
+# so the power-up reset and the shortest interval before a second reset take
+# at least 8 steps each.
 [options]
 mode bmc
-depth 48
+depth 32
 multiclock on
 
 [engines]

@@ -1,13 +1,19 @@
 // Proof harness for lfg_async_fifo at width 4
 //
-// Both clocks are free inputs stepped by the solver, within a ratio of three
-// edges of one clock between two edges of the other, and each reset is a
-// register in its own domain. The writer sends a running count, so a word
-// read must equal the count of the next word expected. While the read side is
-// not live the expected count follows the write count, which is how a reset
-// drops the words still stored. A stale word after a reset would therefore
-// fail the order check, and a write side that came out of reset believing the
-// FIFO emptier than it is would fail the overflow check.
+// Both clocks are free inputs stepped by the solver with no bound on their
+// ratio, and each reset is a register in its own domain. Reset lengths are
+// counted in rounds, where a round is an edge of the write clock, then one of
+// the read clock, then one of the write clock again. A periodic pair of
+// clocks gives at least one round per two cycles of the slower clock,
+// whatever the ratio, so the specification's 16 cycles make 8 rounds, and we
+// assume only 4. Counting plain edges of each clock instead would let the
+// solver run one clock for the whole reset and then the other, which stable
+// clocks never do. The writer sends a running count, so a word read must
+// equal the count of the next word expected. While the read side is not live
+// the expected count follows the write count, which is how a reset drops the
+// words still stored. A stale word after a reset would therefore fail the
+// order check, and a write side that came out of reset believing the FIFO
+// emptier than it is would fail the overflow check.
 module lfg_async_fifo_prop (
     input logic wr_clk,
     input logic rd_clk,
@@ -20,11 +26,11 @@ module lfg_async_fifo_prop (
   localparam int Width = 4;
   localparam int Depth = 8;
   localparam int CountWidth = 6;
-  localparam int EdgeWidth = 4;
+  localparam int RoundWidth = 3;
 
-  // Each reset, and each release, lasts at least this many edges of both clocks
-  localparam logic [EdgeWidth-1:0] MinResetEdges = 4'd8;
-  localparam logic [EdgeWidth-1:0] MaxClockRatio = 4'd3;
+  // Each reset, and each interval between two resets of one side, lasts at
+  // least this many rounds
+  localparam logic [RoundWidth-1:0] MinResetRounds = 3'd4;
 
   logic                  wr_rst_n = 1'b0;
   logic                  rd_rst_n = 1'b0;
@@ -34,23 +40,16 @@ module lfg_async_fifo_prop (
   logic [CountWidth-1:0] write_count = '0;
   logic [CountWidth-1:0] read_count = '0;
 
-  // Edges of each clock seen during each reset
-  logic [ EdgeWidth-1:0] wr_reset_wr_edges = '0;
-  logic [ EdgeWidth-1:0] wr_reset_rd_edges = '0;
-  logic [ EdgeWidth-1:0] rd_reset_wr_edges = '0;
-  logic [ EdgeWidth-1:0] rd_reset_rd_edges = '0;
+  // Round handshake: the write side flips its mark, and the read side echoes it
+  logic                  round_mark = 1'b0;
+  logic                  round_echo = 1'b0;
+  logic                  round_done;
 
-  // Edges of each clock seen since each reset was released
-  logic [ EdgeWidth-1:0] wr_up_wr_edges = '0;
-  logic [ EdgeWidth-1:0] wr_up_rd_edges = '0;
-  logic [ EdgeWidth-1:0] rd_up_wr_edges = '0;
-  logic [ EdgeWidth-1:0] rd_up_rd_edges = '0;
-
-  // Edge counts of each clock, and the other clock's count at its last edge
-  logic [ EdgeWidth-1:0] wr_edges = '0;
-  logic [ EdgeWidth-1:0] rd_edges = '0;
-  logic [ EdgeWidth-1:0] wr_edges_at_rd = '0;
-  logic [ EdgeWidth-1:0] rd_edges_at_wr = '0;
+  // Rounds completed during each reset and since each release
+  logic [RoundWidth-1:0] wr_reset_rounds = '0;
+  logic [RoundWidth-1:0] rd_reset_rounds = '0;
+  logic [RoundWidth-1:0] wr_up_rounds = '0;
+  logic [RoundWidth-1:0] rd_up_rounds = '0;
 
   lfg_async_fifo #(
       .WIDTH(Width),
@@ -68,27 +67,32 @@ module lfg_async_fifo_prop (
       .rd_data (rd_data)
   );
 
-  function automatic logic [EdgeWidth-1:0] step(logic in_reset, logic [EdgeWidth-1:0] edges);
-    if (!in_reset) return '0;
-    return (edges == '1) ? edges : edges + 1'b1;
+  function automatic logic [RoundWidth-1:0] step(logic in_phase, logic [RoundWidth-1:0] rounds);
+    if (!in_phase) return '0;
+    if (!round_done) return rounds;
+    return (rounds == '1) ? rounds : rounds + 1'b1;
   endfunction
+
+  assign round_done = round_echo == round_mark;
 
   // Write domain
   always_ff @(posedge wr_clk) begin
-    assume (wr_edges - wr_edges_at_rd < MaxClockRatio);
-    wr_edges <= wr_edges + 1'b1;
-    rd_edges_at_wr <= rd_edges;
     if (!wr_rst_n && wr_rst_next) begin
-      assume (wr_reset_wr_edges >= MinResetEdges && wr_reset_rd_edges >= MinResetEdges);
+      assume (wr_reset_rounds >= MinResetRounds);
     end
     if (wr_rst_n && !wr_rst_next) begin
-      assume (wr_up_wr_edges >= MinResetEdges && wr_up_rd_edges >= MinResetEdges);
+      assume (wr_up_rounds >= MinResetRounds);
     end
     wr_rst_n <= wr_rst_next;
-    wr_reset_wr_edges <= step(!wr_rst_n, wr_reset_wr_edges);
-    rd_reset_wr_edges <= step(!rd_rst_n, rd_reset_wr_edges);
-    wr_up_wr_edges <= step(wr_rst_n, wr_up_wr_edges);
-    rd_up_wr_edges <= step(rd_rst_n, rd_up_wr_edges);
+
+    if (round_done) begin
+      round_mark <= !round_mark;
+    end
+    wr_reset_rounds <= step(!wr_rst_n, wr_reset_rounds);
+    rd_reset_rounds <= step(!rd_rst_n, rd_reset_rounds);
+    wr_up_rounds    <= step(wr_rst_n, wr_up_rounds);
+    rd_up_rounds    <= step(rd_rst_n, rd_up_rounds);
+
     if (wr_valid && wr_ready) begin
       write_count <= write_count + 1'b1;
     end
@@ -102,20 +106,14 @@ module lfg_async_fifo_prop (
 
   // Read domain
   always_ff @(posedge rd_clk) begin
-    assume (rd_edges - rd_edges_at_wr < MaxClockRatio);
-    rd_edges <= rd_edges + 1'b1;
-    wr_edges_at_rd <= wr_edges;
     if (!rd_rst_n && rd_rst_next) begin
-      assume (rd_reset_wr_edges >= MinResetEdges && rd_reset_rd_edges >= MinResetEdges);
+      assume (rd_reset_rounds >= MinResetRounds);
     end
     if (rd_rst_n && !rd_rst_next) begin
-      assume (rd_up_wr_edges >= MinResetEdges && rd_up_rd_edges >= MinResetEdges);
+      assume (rd_up_rounds >= MinResetRounds);
     end
-    rd_rst_n <= rd_rst_next;
-    rd_reset_rd_edges <= step(!rd_rst_n, rd_reset_rd_edges);
-    wr_reset_rd_edges <= step(!wr_rst_n, wr_reset_rd_edges);
-    rd_up_rd_edges <= step(rd_rst_n, rd_up_rd_edges);
-    wr_up_rd_edges <= step(wr_rst_n, wr_up_rd_edges);
+    rd_rst_n   <= rd_rst_next;
+    round_echo <= round_mark;
 
     if (!u_fifo.rd_live_q) begin
       read_count <= write_count;

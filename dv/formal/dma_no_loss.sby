@@ -1,5 +1,6 @@
-# Bounded proof of 40 cycles from reset. The cover run reaches a publish, an
-# error that drops two units and a burst split at the 4 KB page by cycle 29.
+# Bounded proof of 40 cycles from reset with all three rings, which the
+# register bus enables one after the other by cycle 23. The cover run reaches a publish, an error
+# that drops two units and a burst split at the 4 KB page by cycle 29.
 
 [options]
 mode bmc

@@ -1,9 +1,9 @@
-// Formal harness of the DMA at a staging depth of 4 and a ring of 6 beats
+// Formal harness of the DMA at a staging depth of 4, with all three rings
 //
-// The harness sets up ring 0 through the register bus, leaves rings 1 and 2
-// disabled, and then lets the solver choose every producer and AXI slave move.
-// Each beat carries its ring and a 4-bit unit tag, so the beats of one chosen
-// unit can be counted on the write data channel.
+// The harness sets up the rings through the register bus and then lets the
+// solver choose every producer and AXI slave move. Each beat carries its ring
+// and a 4-bit unit tag, so the beats of one chosen unit can be counted on the
+// write data channel.
 module lfg_dma_formal
   import lfg_pkg::*;
   import lfg_dma_pkg::*;
@@ -25,7 +25,7 @@ module lfg_dma_formal
 );
 
   localparam int unsigned StageDepth = 4;
-  localparam int unsigned SetupSteps = 3;
+  localparam int unsigned SetupSteps = 7;
   localparam int unsigned TagW = 4;
   localparam int unsigned TrackDepth = 4;
   localparam int unsigned BeatBytes = AxiDataW / 8;
@@ -110,25 +110,42 @@ module lfg_dma_formal
       .ring_axi_err  (ring_axi_err)
   );
 
-  // Ring set-up: ring 0 of 96 bytes at 0xfd0, across the page at 0x1000, so a
-  // unit of four beats at the base is split there. Rings 1 and 2 stay
-  // disabled and drop every unit.
-  logic [1:0] setup_step;
+  // Ring set-up. Ring 0 holds 96 bytes at 0xfd0, across the page at 0x1000,
+  // so a unit of four beats at the base is split there. Rings 1 and 2 keep
+  // their base of zero and hold 64 and 80 bytes, so their units wrap at
+  // other points.
+  logic [2:0] setup_step;
   logic [ApbAddrW-1:0] setup_addr;
   logic [RegW-1:0] setup_data;
 
   always_comb begin
     case (setup_step)
-      2'd0: begin
+      3'd0: begin
         setup_addr = ApbAddrW'('h300);
         setup_data = 32'h0fd0;
       end
-      2'd1: begin
+      3'd1: begin
         setup_addr = ApbAddrW'('h308);
         setup_data = 32'd96;
       end
-      default: begin
+      3'd2: begin
         setup_addr = ApbAddrW'('h314);
+        setup_data = 32'd1;
+      end
+      3'd3: begin
+        setup_addr = ApbAddrW'('h348);
+        setup_data = 32'd64;
+      end
+      3'd4: begin
+        setup_addr = ApbAddrW'('h354);
+        setup_data = 32'd1;
+      end
+      3'd5: begin
+        setup_addr = ApbAddrW'('h388);
+        setup_data = 32'd80;
+      end
+      default: begin
+        setup_addr = ApbAddrW'('h394);
         setup_data = 32'd1;
       end
     endcase
@@ -142,7 +159,7 @@ module lfg_dma_formal
     end
   end
 
-  assign reg_bus.req   = rst_n && (setup_step < 2'(SetupSteps)) && !reg_bus.ack;
+  assign reg_bus.req   = rst_n && (setup_step < 3'(SetupSteps)) && !reg_bus.ack;
   assign reg_bus.write = 1'b1;
   assign reg_bus.addr  = setup_addr;
   assign reg_bus.wdata = setup_data;

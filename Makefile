@@ -121,14 +121,21 @@ coverage:
 	verilator_coverage --write-info $(BUILD)/coverage/coverage.info $(BUILD)/coverage/*.dat
 	verilator_coverage --annotate $(BUILD)/coverage/annotated $(BUILD)/coverage/*.dat
 
+# Proofs are heavy, so at most FORMAL_JOBS of them run at once
+FORMAL_JOBS ?= 2
+
 formal:
 	@mkdir -p $(BUILD)/formal
+	@rm -f $(BUILD)/formal/*.rc
 	@proofs="$(notdir $(wildcard dv/formal/*.sby))"; \
 	if [ -z "$$proofs" ]; then echo "formal: no proofs found in dv/formal"; exit 1; fi; \
+	printf '%s\n' $$proofs | xargs -P $(FORMAL_JOBS) -I{} sh -c \
+	  'cd dv/formal && sby -f --prefix ../../$(BUILD)/formal/$$(basename {} .sby) {} \
+	   > ../../$(BUILD)/formal/$$(basename {} .sby).log 2>&1; echo $$? > ../../$(BUILD)/formal/$$(basename {} .sby).rc'; \
 	status=0; \
 	for proof in $$proofs; do \
 	  name=$${proof%.sby}; \
-	  if (cd dv/formal && sby -f --prefix ../../$(BUILD)/formal/$$name $$proof) > $(BUILD)/formal/$$name.log 2>&1; then \
+	  if [ "$$(cat $(BUILD)/formal/$$name.rc 2>/dev/null)" = 0 ]; then \
 	    echo "formal: $$name PASS"; \
 	  else \
 	    echo "formal: $$name FAIL, see $(BUILD)/formal/$$name.log"; status=1; \

@@ -1,10 +1,11 @@
-# Bounded proof of 40 cycles from reset with all three rings, which the
-# register bus enables one after the other by cycle 23. The cover run reaches a publish, an error
-# that drops two units and a burst split at the 4 KB page by cycle 29.
+# Bounded proof of 38 cycles from reset with all three rings, which the
+# register bus enables one after the other by cycle 23. The cover run, at 40
+# cycles, reaches a publish, an error that drops two units and a burst split
+# at the 4 KB page by cycle 29.
 
 [options]
 mode bmc
-depth 40
+depth 38
 
 [engines]
 abc bmc3

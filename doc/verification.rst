@@ -411,11 +411,23 @@ Formal proofs
 
 The proofs run in SymbiYosys at four channels, each on a harness in
 ``dv/formal`` that drives the unit's inputs freely and keeps its own view of
-what the specification allows. ``make formal`` runs every ``.sby`` file there
-and fails unless every task of every file passes. The whole target takes
-about 6 to 7 minutes. The table lists the runs we made, with wall-clock times on
-a shared machine. An unbounded result is a k-induction proof, and a bounded
-one holds only up to the depth given.
+what the specification allows. ``make formal`` runs every ``.sby`` file
+there, two at a time (``FORMAL_JOBS``), and fails unless every task of every
+file passes. The run times in the table come from one ``make formal`` on a
+shared machine with a load average of 55 to 95 on 8 cores, which slowed
+every run several times over (``corr_switch.sby`` took 9 min against 40 s on
+a quiet machine). In that run the cover task of ``chan_sched_commit.sby``
+hit its 20-minute time-out, and the DMA proof, then set to 40 steps, had
+passed 38 steps after 13.5 min when we stopped it. It is now bounded at 38,
+so the whole target has not yet been run to its end at these settings.
+
+An unbounded proof is complete and holds for runs of any length. Ours are
+k-induction proofs, in which every property and invariant is assumed for k
+steps in a row and proved for the step after. A bounded proof holds only
+for runs up to the depth given, counted in steps from the first cycle. The
+ring writer, the service bound, the epoch latch and stream, and the
+scheduler half of the bank switch are complete. The sample FIFO, the DMA and
+the engine half of the bank switch are bounded.
 
 .. list-table::
    :header-rows: 1
@@ -425,51 +437,47 @@ one holds only up to the depth given.
      - Engine
      - Depth
      - Result
-     - Make target
+     - Run time
    * - ``async_fifo.sby``
-     - Asynchronous FIFO at depth 8. Words are read in the order written
-       and the FIFO never overflows, through resets of either side or both
+     - Asynchronous FIFO at depth 8 with free clocks of any ratio. Words
+       are read in the order written and the FIFO never overflows, through
+       resets of either side or both
      - abc bmc3
-     - Bounded, 48 steps
-     - Pass (2 to 3 min)
-     - ``make formal``
+     - Bounded, 32 steps
+     - Pass
+     - 1.8 min
    * - ``sample_in_fifo.sby``
      - Ring writer behind the sample FIFOs: ring addresses, block
        boundaries and the tick of every word written
      - smtbmc yices, k-induction
-     - Unbounded (k = 12)
-     - Pass (10 s)
-     - ``make formal``
+     - Unbounded, k = 12
+     - Pass
+     - 6 s
    * - ``chan_sched_service.sby``
      - A channel is never in flight on both engines. A ready channel issues
        within N (67 + 2 N) cycles, with N channels on its engine, which is
        below the specification's N x 68 + 200 cycles
      - smtbmc yices, k-induction
-     - Unbounded (k = 6)
-     - Pass (30 s)
-     - ``make formal``
+     - Unbounded, k = 6
+     - Pass
+     - 4.5 min
    * - ``meas_latch.sby``, task ``latch``
      - An epoch is offered only when every expected channel has latched or
        halted, with the tick, index, channel mask and count of that epoch,
-       and never twice
+       and never twice. A latch and a halt of one channel in one cycle keep
+       the latch
      - smtbmc yices, k-induction
-     - Unbounded (k = 1)
-     - Pass (under 1 min)
-     - ``make formal``
+     - Unbounded, k = 1
+     - Pass
+     - 4.4 min
    * - ``meas_latch.sby``, task ``stream``
      - The published unit streams the header and then one record per
        latched channel in ascending order, each record carrying the epoch
        index it was latched for
      - smtbmc bitwuzla, k-induction
-     - Unbounded (k = 2)
-     - Pass (30 s to 2 min)
-     - ``make formal``
-   * - ``meas_latch.sby``, task ``latch_halt``
-     - A latch and a halt of one channel in one cycle keep the latch
-     - abc bmc3
-     - Bounded, 12 steps
-     - Pass (13 s)
-     - ``make formal``
+     - Unbounded, k = 2
+     - Pass
+     - 3.6 min
    * - ``corr_switch.sby``
      - Correlator engine across a bank switch. Every sample's prompt is
        P(n), it takes the new bank exactly when it lies in the target
@@ -477,8 +485,8 @@ one holds only up to the depth given.
        the period start
      - smtbmc yices, bmc
      - Bounded, 11 steps
-     - Pass (40 s)
-     - ``make formal``
+     - Pass
+     - 9 min
    * - ``chan_sched_commit.sby``, task ``prove``
      - Scheduler across the bursts of a commit. A burst issued while its
        channel's commit is armed and not complete carries the old bank and
@@ -491,27 +499,90 @@ one holds only up to the depth given.
        in the old bank, carries the switch, or starts in p_t or later in the
        new bank
      - smtbmc yices, k-induction
-     - Unbounded (k = 8)
-     - Pass (50 s to 1.5 min)
-     - ``make formal``
+     - Unbounded, k = 8
+     - Pass
+     - 8.9 min
    * - ``chan_sched_commit.sby``, task ``cover``
      - The same harness reaches a completed commit with its bank flip, and
        a channel issued to the new bank's engine after a switch dump that
        did not complete its commit
      - smtbmc yices, cover
      - 30 steps, reached at 26 and 29
-     - Pass (2.5 to 3.5 min)
-     - ``make formal``
+     - Time-out at 20 min with one of the two covers reached, in this run
+     - 20 min
+   * - ``dma_no_loss.sby``
+     - DMA with all three rings. Every accepted unit is in flight,
+       published or dropped, and counted once. A publish moves the write
+       pointer over exactly the oldest unit after all its beats were
+       written. No beat of a unit is written twice, and the AXI rules of
+       at most 8 bursts outstanding, 16 beats a burst and no 4 KB crossing
+       hold
+     - abc bmc3
+     - Bounded, 38 steps
+     - Pass
+     - 13.5 min
+   * - ``dma_no_loss_cover.sby``
+     - The same harness reaches a publish of the chosen unit, an error that
+       drops two units and a burst split at the 4 KB page
+     - smtbmc yices, cover
+     - 40 steps
+     - Pass
+     - 2.3 min
 
-The DMA proofs in the same folder are run by ``make formal`` as well and are
-not part of this table. The rule that a dump never mixes old and new
-configuration fields is proved in two halves. The engine half
-(``corr_switch.sby``) takes a descriptor and shows that each sample of a
-burst takes the bank of its period, bounded at 11 steps. The scheduler half
-(``chan_sched_commit.sby``) shows, without a bound, that every descriptor of
-a commit carries the bank and switch that make this come out right. The
-prefetch between the two is not in either proof, and the checker compares
-its descriptors with the commit state in every simulation.
+The rule that a dump never mixes old and new configuration fields is proved
+in two halves. The engine half (``corr_switch.sby``) takes a descriptor and
+shows that each sample of a burst takes the bank of its period, bounded at
+11 steps. The scheduler half (``chan_sched_commit.sby``) shows, without a
+bound, that every descriptor of a commit carries the bank and switch that
+make this come out right. The prefetch between the two is not in either
+proof, and the checker compares its descriptors with the commit state in
+every simulation.
+
+Sample FIFO
+~~~~~~~~~~~
+
+The harness drives ``lfg_async_fifo`` at width 4 and depth 8 with both
+clocks free, so the solver picks any interleaving of the two clocks' edges.
+Reset lengths are counted in rounds. A round is an edge of the write clock,
+then one of the read clock, then one of the write clock again, and a
+periodic pair of clocks makes at least one round in two cycles of the
+slower clock. The specification's 16 cycles therefore give 8 rounds, and
+the harness assumes only 4 for each reset and for each interval between two
+resets of one side. Counting the edges of each clock separately does not
+work at a free ratio, because the solver then runs one clock for the whole
+reset and the other after it, which stable clocks never do. With 2 rounds
+the solver finds a read from an empty FIFO after the power-up reset, so the
+limit matters.
+
+The writer sends a running count, and a word read must be the next count
+expected. While the read side is not live the expected count follows the
+write count, which is how a reset drops the words still stored.
+
+The proof is bounded at 32 steps. A clock needs two steps a cycle and a
+round at least two, so 32 steps can hold the power-up reset, traffic, and a
+second reset of either side at the shortest lengths. We tried three
+unbounded runs with abc pdr: the running count with 8 rounds and with 4,
+and a single marked word with 4 rounds. None had converged when we stopped
+them after 12, 9 and 18 minutes. The invariant they would need relates the Gray pointers in every
+stage of both synchronizers and the stored words through the reset
+exchange.
+
+DMA
+~~~
+
+The harness sets up all three rings through the register bus: ring 0 with
+96 bytes at 0xfd0, across the page at 0x1000, and rings 1 and 2 at base
+zero with 64 and 80 bytes. Producers and the AXI slave are free, the slave
+answers only bursts whose data is complete, and each beat carries its ring
+and a 4-bit unit tag. One unit is chosen freely at reset and its beats are
+counted on the write data channel.
+
+The proof is bounded at 38 cycles. The seven register writes take the
+first 23, so rings 1 and 2 see only about 22 and 16 cycles of traffic. An
+unbounded run with abc pdr proved 3 of the 24 assertions and no more in 13
+minutes, and no k-induction was tried, as it would need invariants that tie
+each ring's reservation, staging and unit queues to the flight queue and the
+harness's own trackers.
 
 Measurement unit
 ~~~~~~~~~~~~~~~~
@@ -531,8 +602,10 @@ read from the wrong slot or channel shows a wrong tag.
 One thing is assumed of the inputs. A latch for an epoch never arrives in
 the cycle in which the writer reaches the epoch tick, because it comes from
 the burst that holds that tick. A latch and a halt of one channel in one
-cycle are free in every task, and the ``latch_halt`` task checks that the
-latch is kept, as the specification orders it.
+cycle are free in both tasks. The ``latch`` task shows that the latch is
+kept, as the specification orders it, because our view counts the latch
+ahead of the halt and the offered epoch must list exactly the channels in
+our view.
 
 Bank switch in the engine
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -566,6 +639,19 @@ third through the prompt. The code fraction and code word are free, so the
 period start can fall on any of those samples or before the block. Each
 further step took the solver minutes, so later groups, the end of a burst
 and the next burst that follows it through the pipeline are not covered.
+
+We tried to close the whole burst by k-induction instead. The harness's
+stage checks already tie its prompt walk to the engine, and we added
+invariants on the slots and the pipeline's bank tags: the running burst and
+every group in flight keep their slot, the slot is neither freed nor
+written while in use, the setup writes only a slot that is not running, the
+write-back leaves 9 cycles after the last group, the walk equals the start
+position plus the group count times the code step, and every valid slot
+holds a descriptor within the limits with its own dump flag. With k = 6 and
+then k = 10 each run showed a further missing invariant, and the last run,
+with all of them, had no answer from the induction step after 14 minutes,
+with its base case passed up to step 9. The attempt is not in the
+repository.
 
 Two further parts of the rule are not proved. That each tap of a sample uses its
 own bank's spacing, BOC subcarrier and boundary chips was written into the

@@ -417,7 +417,8 @@ file passes. The run times in the table come from one ``make formal`` on a
 shared machine with a load average of 55 to 95 on 8 cores, which slowed
 every run several times over (``corr_switch.sby`` took 9 min against 40 s on
 a quiet machine). In that run the cover task of ``chan_sched_commit.sby``
-hit its 20-minute time-out, and the DMA proof, then set to 40 steps, had
+hit its 20-minute time-out with one cover reached, and passed in 17.8 min
+when run again alone. The DMA proof, then set to 40 steps, had
 passed 38 steps after 13.5 min when we stopped it. It is now bounded at 38,
 so the whole target has not yet been run to its end at these settings.
 
@@ -508,8 +509,8 @@ the engine half of the bank switch are bounded.
        did not complete its commit
      - smtbmc yices, cover
      - 30 steps, reached at 26 and 29
-     - Time-out at 20 min with one of the two covers reached, in this run
-     - 20 min
+     - Pass when run alone, time-out in the ``make formal`` run
+     - 17.8 min alone
    * - ``dma_no_loss.sby``
      - DMA with all three rings. Every accepted unit is in flight,
        published or dropped, and counted once. A publish moves the write

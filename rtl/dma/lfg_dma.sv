@@ -98,6 +98,7 @@ module lfg_dma
   logic        [FlightPtrW-1:0]               flight_wr;
   logic        [FlightPtrW-1:0]               flight_data;
   logic        [FlightPtrW-1:0]               flight_resp;
+  logic        [FlightPtrW-1:0]               flight_head;
   logic        [FlightPtrW-1:0]               outstanding;
   logic        [  RingSelW-1:0]               data_ring;
   logic        [ BurstLenW-1:0]               data_len;
@@ -359,10 +360,26 @@ module lfg_dma
 
   assign data_ring = flight[flight_data[FlightPtrW-2:0]].ring;
   assign data_len  = flight[flight_data[FlightPtrW-2:0]].len;
-  assign resp_ring = flight[flight_resp[FlightPtrW-2:0]].ring;
-  assign resp_last = flight[flight_resp[FlightPtrW-2:0]].last;
-  assign resp_end  = flight[flight_resp[FlightPtrW-2:0]].end_ptr;
-  assign resp_gen  = flight[flight_resp[FlightPtrW-2:0]].gen;
+  // The entry that a response closes is read at the handshake, one cycle
+  // ahead of its use, through a pointer that runs one response ahead of
+  // flight_resp
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      flight_head <= '0;
+    end else if (bvalid && bready) begin
+      flight_head <= flight_head + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (bvalid && bready) begin
+      resp_ring <= flight[flight_head[FlightPtrW-2:0]].ring;
+      resp_last <= flight[flight_head[FlightPtrW-2:0]].last;
+      resp_end  <= flight[flight_head[FlightPtrW-2:0]].end_ptr;
+      resp_gen  <= flight[flight_head[FlightPtrW-2:0]].gen;
+    end
+  end
+
 
   // Write data
   lfg_dma_wdata u_wdata (

@@ -17,7 +17,7 @@ module lfg_dma_ring
 
     lfg_rec_if.dma rec,
 
-    // Register access, answered in the same cycle
+    // Register access, answered in the same cycle and applied in the next
     input  logic                 cfg_valid,
     input  logic                 cfg_write,
     input  logic [RegIndexW-1:0] cfg_index,
@@ -140,6 +140,18 @@ module lfg_dma_ring
   logic cfg_wr_ok;
   logic cfg_idle;
   logic cfg_geometry;
+  logic apply_base_lo_q;
+  logic apply_base_hi_q;
+  logic apply_size_q;
+  logic apply_rd_ptr_q;
+  logic apply_ctrl_q;
+  logic apply_threshold_q;
+  logic apply_drops_q;
+  logic cfg_apply;
+  logic apply_geometry_q;
+  logic [RegW-1:0] apply_merged_q;
+  logic [RegW-1:0] apply_wdata_q;
+  logic [RegW/8-1:0] apply_wstrb_q;
 
   assign err_event = resp_valid && resp_err;
   assign pub_event = resp_valid && !resp_err && resp_last;
@@ -174,8 +186,8 @@ module lfg_dma_ring
   // The counter merges with its own value, to keep the register mux off its add
   always_comb begin
     for (int byte_index = 0; byte_index < RegW / 8; byte_index++) begin
-      drops_merged[byte_index*8+:8] = cfg_wstrb[byte_index] ? cfg_wdata[byte_index*8+:8]
-                                                            : drops[byte_index*8+:8];
+      drops_merged[byte_index*8+:8] = apply_wstrb_q[byte_index] ? apply_wdata_q[byte_index*8+:8]
+                                                                : drops[byte_index*8+:8];
     end
   end
 
@@ -198,12 +210,49 @@ module lfg_dma_ring
   end
 
   assign cfg_rdata = cfg_write ? '0 : cfg_current;
-  assign cfg_err = cfg_write && !cfg_wr_ok;
+  assign cfg_err   = cfg_write && !cfg_wr_ok;
+
+  // A checked write lands one cycle later, from registers, to keep the read
+  // mux and the checks off the pointers and the drop counter. The checks still
+  // hold then, because only software writes the registers they read and an
+  // idle ring stays idle until software enables it. CTRL acts only on a
+  // written strobe, since an error response in between may clear the enable.
+  assign cfg_apply = cfg_valid && cfg_write && cfg_wr_ok;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      apply_base_lo_q   <= 1'b0;
+      apply_base_hi_q   <= 1'b0;
+      apply_size_q      <= 1'b0;
+      apply_rd_ptr_q    <= 1'b0;
+      apply_ctrl_q      <= 1'b0;
+      apply_threshold_q <= 1'b0;
+      apply_drops_q     <= 1'b0;
+      apply_geometry_q  <= 1'b0;
+    end else begin
+      apply_base_lo_q <= cfg_apply && (cfg_index == DMA_BASE_LO);
+      apply_base_hi_q <= cfg_apply && (cfg_index == DMA_BASE_HI);
+      apply_size_q <= cfg_apply && (cfg_index == DMA_SIZE);
+      apply_rd_ptr_q <= cfg_apply && (cfg_index == DMA_RD_PTR);
+      apply_ctrl_q <= cfg_apply && (cfg_index == DMA_CTRL);
+      apply_threshold_q <= cfg_apply && (cfg_index == DMA_THRESHOLD);
+      apply_drops_q <= cfg_apply && (cfg_index == DMA_DROPS);
+      apply_geometry_q  <= cfg_valid && cfg_write &&
+          (cfg_index inside {DMA_BASE_LO, DMA_BASE_HI, DMA_SIZE, DMA_CTRL});
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cfg_valid) begin
+      apply_merged_q <= cfg_merged;
+      apply_wdata_q  <= cfg_wdata;
+      apply_wstrb_q  <= cfg_wstrb;
+    end
+  end
 
   // Any write that could change the admission inputs restarts a pending answer,
-  // refused or not, which keeps the write checks off the drop counter's path
-  assign cfg_geometry = cfg_valid && cfg_write &&
-      (cfg_index inside {DMA_BASE_LO, DMA_BASE_HI, DMA_SIZE, DMA_CTRL});
+  // refused or not
+  assign cfg_geometry = apply_geometry_q;
 
   // Admission
   assign adm_restart = err_event || cfg_geometry;
@@ -383,7 +432,7 @@ module lfg_dma_ring
 
   // Both sums of the drop counter are formed from registers, and the late
   // admission answer only picks one. This keeps it off the 32-bit carry.
-  assign drops_base = (cfg_valid && cfg_write && (cfg_index == DMA_DROPS)) ? drops_merged : drops;
+  assign drops_base = apply_drops_q ? drops_merged : drops;
   assign drops_plus_one = drops_base + RegW'(1);
   assign drops_plus_flight = drops_base + RegW'(inflight);
 
@@ -403,27 +452,30 @@ module lfg_dma_ring
       gen       <= 1'b0;
     end else begin
       // Software writes
-      if (cfg_valid && cfg_write && cfg_wr_ok) begin
-        case (cfg_index)
-          DMA_BASE_LO:   base[RegW-1:BeatBytesW] <= cfg_merged[RegW-1:BeatBytesW];
-          DMA_BASE_HI:   base[AxiAddrW-1:RegW] <= cfg_merged[AxiAddrW-RegW-1:0];
-          DMA_SIZE: begin
-            size      <= cfg_merged[RingSizeW-1:0];
-            wr_ptr    <= '0;
-            rd_ptr    <= '0;
-            res_ptr   <= '0;
-            issue_ptr <= '0;
-          end
-          DMA_RD_PTR:    rd_ptr <= cfg_merged[RingPtrW-1:0];
-          DMA_CTRL: begin
-            enable <= cfg_merged[0];
-            if (cfg_merged[0]) begin
-              stopped <= 1'b0;
-            end
-          end
-          DMA_THRESHOLD: threshold <= cfg_merged[RingSizeW-1:0];
-          default:       ;
-        endcase
+      if (apply_base_lo_q) begin
+        base[RegW-1:BeatBytesW] <= apply_merged_q[RegW-1:BeatBytesW];
+      end
+      if (apply_base_hi_q) begin
+        base[AxiAddrW-1:RegW] <= apply_merged_q[AxiAddrW-RegW-1:0];
+      end
+      if (apply_size_q) begin
+        size      <= apply_merged_q[RingSizeW-1:0];
+        wr_ptr    <= '0;
+        rd_ptr    <= '0;
+        res_ptr   <= '0;
+        issue_ptr <= '0;
+      end
+      if (apply_rd_ptr_q) begin
+        rd_ptr <= apply_merged_q[RingPtrW-1:0];
+      end
+      if (apply_ctrl_q && apply_wstrb_q[0]) begin
+        enable <= apply_wdata_q[0];
+        if (apply_wdata_q[0]) begin
+          stopped <= 1'b0;
+        end
+      end
+      if (apply_threshold_q) begin
+        threshold <= apply_merged_q[RingSizeW-1:0];
       end
 
       if (err_event) begin

@@ -3,7 +3,8 @@ DMA registers
 
 Ring r has its registers at 0x300 + 0x40 r for r = 0 to 2. An access to
 offsets 0x28 to 0x3c, or to the window at 0x3c0, answers PSLVERR. Every
-access is answered in the third cycle of the DMA's register bus request.
+access is answered in the third cycle of the DMA's register bus request,
+and a write takes effect at the end of that cycle.
 
 .. list-table::
    :header-rows: 1

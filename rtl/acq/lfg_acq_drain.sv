@@ -2,7 +2,8 @@
 //
 // Each drained row is shifted by S and saturated to 16 bits, squared, and its
 // power added to the row's word of the noncoherent store, eight 32-bit entries
-// to a word, read and written in a pipeline. The first interval of a pass
+// to a word, read and written in a pipeline. Each square is built from byte
+// products in one stage and their sum in the next. The first interval of a pass
 // writes without reading, and the last one sends its totals to the peak
 // selector instead of the store.
 module lfg_acq_drain
@@ -25,22 +26,33 @@ module lfg_acq_drain
 );
 
   localparam int unsigned SquareW = 2 * SatW;
+  localparam int unsigned ByteW = SatW / 2;
+  localparam int unsigned MiddleW = 2 * ByteW + 1;
   localparam lane_acc_t SatMax = LaneAccW'((1 << (SatW - 1)) - 1);
   localparam lane_acc_t SatMin = -LaneAccW'(1 << (SatW - 1));
 
   typedef logic signed [SatW-1:0] sat_t;
 
+  // Byte products of one square, high byte signed
+  typedef struct packed {
+    logic [2*ByteW-1:0]        high;
+    logic signed [MiddleW-1:0] middle;
+    logic [2*ByteW-1:0]        low;
+  } products_t;
+
   // Stage flags: valid, first interval, final interval, row
-  logic      [         4:0]             valid_q;
+  logic      [         5:0]             valid_q;
   logic      [         3:0]             first_q;
-  logic      [         4:0]             final_q;
-  logic      [    RowW-1:0]             row_q       [       5];
+  logic      [         5:0]             final_q;
+  logic      [    RowW-1:0]             row_q       [       6];
   logic      [    RowW-1:0]             row_count_q;
 
   lane_acc_t                            raw_i_q     [RowLanes];
   lane_acc_t                            raw_q_q     [RowLanes];
   sat_t                                 sat_i_q     [RowLanes];
   sat_t                                 sat_q_q     [RowLanes];
+  products_t                            prod_i_q    [RowLanes];
+  products_t                            prod_q_q    [RowLanes];
   logic      [ SquareW-1:0]             square_i_q  [RowLanes];
   logic      [ SquareW-1:0]             square_q_q  [RowLanes];
   logic      [RowLanes-1:0][PowerW-1:0] old_q;
@@ -60,10 +72,24 @@ module lfg_acq_drain
     return sat_t'(shifted);
   endfunction
 
-  function automatic logic [SquareW-1:0] square(input sat_t value);
-    logic signed [SquareW-1:0] wide;
-    wide = SquareW'(value);
-    return wide * wide;
+  function automatic products_t byte_products(input sat_t value);
+    logic signed [ByteW-1:0] high;
+    logic        [ByteW-1:0] low;
+    products_t               result;
+    high          = value[SatW-1:ByteW];
+    low           = value[ByteW-1:0];
+    result.high   = high * high;
+    result.middle = high * $signed({1'b0, low});
+    result.low    = low * low;
+    return result;
+  endfunction
+
+  // The square is high * 2^16 + middle * 2^9 + low, and high and low do not
+  // overlap
+  function automatic logic [SquareW-1:0] square(input products_t value);
+    logic signed [SquareW-1:0] middle;
+    middle = SquareW'($signed(value.middle)) <<< (ByteW + 1);
+    return {value.high, value.low} + middle;
   endfunction
 
   // Control pipeline
@@ -72,7 +98,7 @@ module lfg_acq_drain
       valid_q     <= '0;
       row_count_q <= '0;
     end else begin
-      valid_q <= {valid_q[3:0], drain_valid};
+      valid_q <= {valid_q[4:0], drain_valid};
       if (drain_valid) begin
         row_count_q <= row_count_q + 1'b1;
       end
@@ -81,9 +107,9 @@ module lfg_acq_drain
 
   always_ff @(posedge clk) begin
     first_q  <= {first_q[2:0], drain_first};
-    final_q  <= {final_q[3:0], drain_final};
+    final_q  <= {final_q[4:0], drain_final};
     row_q[0] <= row_count_q;
-    for (int stage = 1; stage < 5; stage++) begin
+    for (int stage = 1; stage < 6; stage++) begin
       row_q[stage] <= row_q[stage-1];
     end
   end
@@ -97,42 +123,41 @@ module lfg_acq_drain
     for (int lane = 0; lane < RowLanes; lane++) begin
       sat_i_q[lane]    <= saturate(raw_i_q[lane], shift);
       sat_q_q[lane]    <= saturate(raw_q_q[lane], shift);
-      square_i_q[lane] <= square(sat_i_q[lane]);
-      square_q_q[lane] <= square(sat_q_q[lane]);
+      prod_i_q[lane]   <= byte_products(sat_i_q[lane]);
+      prod_q_q[lane]   <= byte_products(sat_q_q[lane]);
+      square_i_q[lane] <= square(prod_i_q[lane]);
+      square_q_q[lane] <= square(prod_q_q[lane]);
       power_q[lane]    <= square_i_q[lane] + square_q_q[lane];
     end
     old_q      <= store_rdata;
-    old_hold_q <= old_q;
+    old_hold_q <= first_q[3] ? '0 : old_q;
   end
 
-  // Noncoherent sum, saturating at 2^32 - 1
+  // Noncoherent sum, saturating at 2^32 - 1. The first interval's zero is
+  // selected a stage earlier, so only the carry-out follows the add.
   always_ff @(posedge clk) begin
     logic [PowerW:0] sum;
     for (int lane = 0; lane < RowLanes; lane++) begin
       sum = {1'b0, old_hold_q[lane]} + {1'b0, power_q[lane]};
-      if (first_q[3]) begin
-        total_q[lane] <= power_q[lane];
-      end else begin
-        total_q[lane] <= sum[PowerW] ? '1 : sum[PowerW-1:0];
-      end
+      total_q[lane] <= sum[PowerW] ? '1 : sum[PowerW-1:0];
     end
   end
 
-  // Store: read at stage 1, data at stage 2, write at stage 5
+  // Store: read at stage 2, data at stage 3, write at stage 6
   lfg_ram_2p #(
       .DEPTH(LaneRows),
       .WIDTH(StoreW)
   ) u_store (
       .clk    (clk),
-      .rd_en  (valid_q[0] && !first_q[0]),
-      .rd_addr(row_q[0]),
+      .rd_en  (valid_q[1] && !first_q[1]),
+      .rd_addr(row_q[1]),
       .rd_data(store_rdata),
-      .wr_en  (valid_q[4] && !final_q[4]),
-      .wr_addr(row_q[4]),
+      .wr_en  (valid_q[5] && !final_q[5]),
+      .wr_addr(row_q[5]),
       .wr_data(total_q)
   );
 
-  assign word_valid = valid_q[4] && final_q[4];
+  assign word_valid = valid_q[5] && final_q[5];
   assign word_power = total_q;
 
 endmodule

@@ -3,8 +3,8 @@
 // A HANDOVER write latches the peak's phase and bin word, the snapshot tick and
 // the handover settings, after the register window has refused any write that
 // names a peak the result does not hold. The aided code word then takes one
-// step per cycle (two 16x16 partial products, their sum, the shift and the
-// nominal word) and is clamped on its way out. The image is held on the
+// step per cycle (four 16x8 partial products, two partial sums, their sum, the
+// shift and the nominal word) and is clamped on its way out. The image is held on the
 // interface until the sequencer takes it, and the sequencer's done decides
 // whether the unit reports a completed or a failed handover.
 module lfg_acq_handover
@@ -36,12 +36,14 @@ module lfg_acq_handover
 );
 
   localparam int unsigned HalfW = 16;
+  localparam int unsigned ByteW = 8;
+  localparam int unsigned PartW = HalfW + ByteW + 1;
   localparam int unsigned ProductW = FreqW + HalfW;
 
   typedef enum logic [2:0] {
     HO_IDLE,
-    HO_MUL_LOW,
-    HO_MUL_HIGH,
+    HO_MUL,
+    HO_PARTIAL,
     HO_SUM,
     HO_SHIFT,
     HO_NOMINAL,
@@ -49,26 +51,38 @@ module lfg_acq_handover
     HO_WAIT
   } ho_state_e;
 
-  ho_state_e                 state_q;
-  logic      [    ChanW-1:0] chan_q;
-  logic      [HalfChipW-1:0] phase_q;
-  logic      [    FreqW-1:0] word_q;
-  logic      [    TickW-1:0] tick_q;
-  logic      [    FreqW-1:0] code_nom_q;
-  logic      [         15:0] ratio_q;
-  logic      [          4:0] shift_q;
-  logic      [  PeriodW-1:0] period_q;
-  logic      [  2*HalfW-1:0] low_q;
-  logic      [    FreqW-1:0] high_q;
-  logic      [ ProductW-1:0] product_q;
-  logic      [    FreqW-1:0] aid_q;
-  logic      [    FreqW-1:0] code_q;
-  logic      [    FreqW-1:0] code_word;
-  logic      [   CauseW-1:0] cause_q;
-  logic      [HalfChipW-1:0] chosen_phase;
-  logic      [    FreqW-1:0] chosen_word;
-  logic                      done_q;
-  logic                      fail_q;
+  ho_state_e                   state_q;
+  logic        [    ChanW-1:0] chan_q;
+  logic        [HalfChipW-1:0] phase_q;
+  logic        [    FreqW-1:0] word_q;
+  logic        [    TickW-1:0] tick_q;
+  logic        [    FreqW-1:0] code_nom_q;
+  logic        [         15:0] ratio_q;
+  logic        [          4:0] shift_q;
+  logic        [  PeriodW-1:0] period_q;
+  logic        [  2*HalfW-1:0] low_q;
+  logic        [    FreqW-1:0] high_q;
+  logic        [    PartW-1:0] low_by_low_q;
+  logic        [    PartW-1:0] low_by_high_q;
+  logic        [    PartW-1:0] high_by_low_q;
+  logic        [    PartW-1:0] high_by_high_q;
+  logic        [    HalfW-1:0] word_low;
+  logic signed [    HalfW-1:0] word_high;
+  logic        [      ByteW:0] ratio_low;
+  logic        [      ByteW:0] ratio_high;
+  logic        [    PartW-1:0] low_by_low;
+  logic        [    PartW-1:0] low_by_high;
+  logic        [    PartW-1:0] high_by_low;
+  logic        [    PartW-1:0] high_by_high;
+  logic        [ ProductW-1:0] product_q;
+  logic        [    FreqW-1:0] aid_q;
+  logic        [    FreqW-1:0] code_q;
+  logic        [    FreqW-1:0] code_word;
+  logic        [   CauseW-1:0] cause_q;
+  logic        [HalfChipW-1:0] chosen_phase;
+  logic        [    FreqW-1:0] chosen_word;
+  logic                        done_q;
+  logic                        fail_q;
 
   // Sequencing
   always_ff @(posedge clk) begin
@@ -81,13 +95,13 @@ module lfg_acq_handover
       done_q <= 1'b0;
       fail_q <= 1'b0;
       unique case (state_q)
-        HO_IDLE:     if (cmd) state_q <= HO_MUL_LOW;
-        HO_MUL_LOW:  state_q <= HO_MUL_HIGH;
-        HO_MUL_HIGH: state_q <= HO_SUM;
-        HO_SUM:      state_q <= HO_SHIFT;
-        HO_SHIFT:    state_q <= HO_NOMINAL;
-        HO_NOMINAL:  state_q <= HO_REQUEST;
-        HO_REQUEST:  if (handover.ack) state_q <= HO_WAIT;
+        HO_IDLE:    if (cmd) state_q <= HO_MUL;
+        HO_MUL:     state_q <= HO_PARTIAL;
+        HO_PARTIAL: state_q <= HO_SUM;
+        HO_SUM:     state_q <= HO_SHIFT;
+        HO_SHIFT:   state_q <= HO_NOMINAL;
+        HO_NOMINAL: state_q <= HO_REQUEST;
+        HO_REQUEST: if (handover.ack) state_q <= HO_WAIT;
         HO_WAIT: begin
           if (handover.done) begin
             state_q <= HO_IDLE;
@@ -98,7 +112,7 @@ module lfg_acq_handover
             end
           end
         end
-        default:     state_q <= HO_IDLE;
+        default:    state_q <= HO_IDLE;
       endcase
     end
   end
@@ -130,12 +144,33 @@ module lfg_acq_handover
   end
 
   // Aided code word
-  // The bin word is signed and A is unsigned, so the high half is a signed
-  // multiply against A with a zero sign bit.
+  // The bin word is signed and A is unsigned, so the high half of the word
+  // is a signed multiply against each byte of A with a zero sign bit. The
+  // products are formed outside the state case to keep them apart.
+  assign word_low = word_q[HalfW-1:0];
+  assign word_high = word_q[FreqW-1:HalfW];
+  assign ratio_low = {1'b0, ratio_q[ByteW-1:0]};
+  assign ratio_high = {1'b0, ratio_q[HalfW-1:ByteW]};
+  assign low_by_low = PartW'(word_low * ratio_low);
+  assign low_by_high = PartW'(word_low * ratio_high);
+  assign high_by_low = PartW'(word_high * $signed(ratio_low));
+  assign high_by_high = PartW'(word_high * $signed(ratio_high));
+
+  always_ff @(posedge clk) begin
+    if (state_q == HO_MUL) begin
+      low_by_low_q   <= low_by_low;
+      low_by_high_q  <= low_by_high;
+      high_by_low_q  <= high_by_low;
+      high_by_high_q <= high_by_high;
+    end
+  end
+
   always_ff @(posedge clk) begin
     unique case (state_q)
-      HO_MUL_LOW: low_q <= word_q[HalfW-1:0] * ratio_q;
-      HO_MUL_HIGH: high_q <= FreqW'($signed(word_q[FreqW-1:HalfW]) * $signed({1'b0, ratio_q}));
+      HO_PARTIAL: begin
+        low_q  <= (2 * HalfW)'(low_by_low_q) + ((2 * HalfW)'(low_by_high_q) << ByteW);
+        high_q <= FreqW'($signed(high_by_low_q)) + (FreqW'($signed(high_by_high_q)) << ByteW);
+      end
       HO_SUM: product_q <= {high_q + FreqW'(low_q[2*HalfW-1:HalfW]), low_q[HalfW-1:0]};
       HO_SHIFT: aid_q <= FreqW'($signed(product_q) >>> shift_q);
       HO_NOMINAL: code_q <= code_nom_q + aid_q;

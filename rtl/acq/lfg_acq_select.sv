@@ -78,6 +78,8 @@ module lfg_acq_select
   logic                                    noise_carry_q;
   logic       [NoiseHighW-1:0]             noise_high_q;
   logic       [CellCountW-1:0]             divisor_q;
+  logic       [      BinW-1:0]             bin_count_q;
+  logic       [ HalfChipW-1:0]             count_q;
   logic       [ NoiseSumW-1:0]             dividend_q;
   logic       [      RemW-1:0]             remainder_q;
   logic       [    PowerW-1:0]             quotient_q;
@@ -212,13 +214,20 @@ module lfg_acq_select
       noise_low_q   <= '0;
       noise_carry_q <= 1'b0;
       noise_high_q  <= '0;
-      divisor_q     <= CellCountW'(bin_count) * CellCountW'(count);
+      bin_count_q   <= bin_count;
+      count_q       <= count;
     end else begin
       low_sum = {1'b0, noise_low_q} + {1'b0, noise_add_q};
       noise_low_q   <= low_sum[NoiseLowW-1:0];
       noise_carry_q <= low_sum[NoiseLowW];
       noise_high_q  <= noise_high_q + NoiseHighW'(noise_carry_q);
     end
+  end
+
+  // The cell count is needed only by the final division, so its multiply
+  // runs freely a cycle behind the start
+  always_ff @(posedge clk) begin
+    divisor_q <= CellCountW'(bin_count_q) * CellCountW'(count_q);
   end
 
   // Sequencing and long division

@@ -64,6 +64,7 @@ module lfg_acq_wipe
   logic                                            pend_q;
   logic        [          FreqW-1:0]               word_q;
   logic        [          FreqW-1:0]               next_word_q;
+  logic        [          FreqW-1:0]               word_copy_q;
   logic        [         PhaseW-1:0]               base_q;
   logic        [SamplesPerCycle-1:0][  PhaseW-1:0] multiple_q;
   logic        [                2:0]               split_q;
@@ -175,15 +176,17 @@ module lfg_acq_wipe
       left_q <= left_q - 1'b1;
       last_q <= left_q == GroupW'(1);
     end
-    // The multiples follow the word freely, and settle in the setup cycle
+    // The multiples follow a copy of the word freely, which keeps their adds
+    // off the word's own fan-out. They settle by the end of the prime cycle.
+    word_copy_q   <= word_q;
     multiple_q[0] <= '0;
-    multiple_q[1] <= word_q;
-    multiple_q[2] <= word_q << 1;
-    multiple_q[3] <= (word_q << 1) + word_q;
-    multiple_q[4] <= word_q << 2;
-    multiple_q[5] <= (word_q << 2) + word_q;
-    multiple_q[6] <= (word_q << 2) + (word_q << 1);
-    multiple_q[7] <= (word_q << 3) - word_q;
+    multiple_q[1] <= word_copy_q;
+    multiple_q[2] <= word_copy_q << 1;
+    multiple_q[3] <= (word_copy_q << 1) + word_copy_q;
+    multiple_q[4] <= word_copy_q << 2;
+    multiple_q[5] <= (word_copy_q << 2) + word_copy_q;
+    multiple_q[6] <= (word_copy_q << 2) + (word_copy_q << 1);
+    multiple_q[7] <= (word_copy_q << 3) - word_copy_q;
     if (state_q == WIPE_SETUP) begin
       base_q  <= '0;
       entry_q <= SnapAddrW'(1);

@@ -380,7 +380,7 @@ Search time
 
 The search of the target case must take 520,000 core cycles or fewer from
 the ACQ_CMD write that starts it to the ACQ_STATUS bit 0 pulse. The design
-takes about 450,000 (449,122 measured by ``acq_search``). The wipe of one 4 ms bin takes 20,460 cycles, and the
+takes about 450,000 (449,123 measured by ``acq_search``). The wipe of one 4 ms bin takes 20,460 cycles, and the
 array works on the previous bin from one half of the decimated ping-pong
 buffer while the wipe fills the other. Each pass takes 8,184 array cycles
 plus four drains of about 256 cycles, each draining eight lanes a cycle

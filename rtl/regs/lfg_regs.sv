@@ -150,6 +150,7 @@ module lfg_regs
   logic    [         RegW-1:0]           unit_rdata;
 
   logic                                  local_access;
+  logic                                  local_hit;
   logic    [         RegW-1:0]           local_rdata;
   logic                                  local_err;
   logic    [NumIrqClasses-1:0]           irq;
@@ -162,8 +163,11 @@ module lfg_regs
   assign unused_prot  = ^pprot;
 
   // Transfer
+  // The local test is the decode's own first match, taken straight from the
+  // address so that the global read mux does not wait for the full decode
   assign target       = decode(paddr);
-  assign local_access = (state_q == ST_IDLE) && psel && (target == TGT_LOCAL);
+  assign local_hit    = (paddr[1:0] == 2'b00) && (paddr[ApbAddrW-1:LocalOffsetW] == '0);
+  assign local_access = (state_q == ST_IDLE) && psel && local_hit;
 
   always_comb begin
     unit_ack   = 1'b0;
@@ -189,11 +193,11 @@ module lfg_regs
       unique case (state_q)
         ST_IDLE: begin
           if (psel) begin
-            if (target == TGT_LOCAL || target == TGT_NONE) begin
+            if (local_hit || target == TGT_NONE) begin
               state_q   <= ST_DONE;
               pready_q  <= 1'b1;
-              pslverr_q <= (target == TGT_NONE) || local_err;
-              prdata_q  <= (target == TGT_LOCAL && !local_err) ? local_rdata : '0;
+              pslverr_q <= !local_hit || local_err;
+              prdata_q  <= (local_hit && !local_err) ? local_rdata : '0;
             end else begin
               state_q                          <= ST_UNIT;
               bus_req_q[target[BusIndexW-1:0]] <= 1'b1;

@@ -46,6 +46,10 @@ module lfg_chan_sched
   chan_cfg_t    [ NumEngines-1:0]                  pick_cfg;
   logic         [ NumEngines-1:0]                  pf_idle;
   logic         [ NumEngines-1:0]                  pick_bank;
+  logic         [   ChanSpan-1:0]                  active_pad;
+  logic         [   ChanSpan-1:0]                  armed_pad;
+  logic         [   ChanSpan-1:0]                  rate_pad;
+  chan_status_t [   ChanSpan-1:0]                  status_pad;
   chan_cfg_t    [ NumEngines-1:0]                  pick_new_cfg;
   logic         [ NumEngines-1:0]                  pick_sw;
   rate_change_e [ NumEngines-1:0]                  pick_rate;
@@ -135,38 +139,40 @@ module lfg_chan_sched
   assign desc[0]        = burst0.desc;
   assign desc[1]        = burst1.desc;
 
+  // Per-channel bits padded to a power of two, so that a channel number
+  // selects through a balanced mux
+  always_comb begin
+    active_pad = '0;
+    armed_pad  = '0;
+    rate_pad   = '0;
+    status_pad = '0;
+    for (int chan = 0; chan < NumChannels; chan++) begin
+      active_pad[chan]            = active[chan];
+      armed_pad[chan]             = rcfg.armed[chan];
+      rate_pad[chan]              = rate_change[chan] && !switched[chan];
+      status_pad[chan].state      = chan_state[chan][1:0];
+      status_pad[chan].bank       = active[chan];
+      status_pad[chan].pending    = rcfg.pending[chan];
+      status_pad[chan].guard_open = rcfg.guard_open[chan];
+    end
+  end
+
   always_comb begin
     for (int engine = 0; engine < NumEngines; engine++) begin
       wb_chan[engine]   = wb[engine].chan;
       wb_events[engine] = wb[engine].events;
       take[engine]      = pf_idle[engine] && !pick_valid[engine] && !issue[engine];
-      pick_bank[engine] = 1'b0;
-      pick_sw[engine]   = 1'b0;
+      pick_bank[engine] = active_pad[pick_chan[engine]];
+      pick_sw[engine]   = armed_pad[pick_chan[engine]];
       pick_rate[engine] = RATE_SAME;
-      for (int chan = 0; chan < NumChannels; chan++) begin
-        if (pick_chan[engine] == ChanW'(chan)) begin
-          pick_bank[engine] = active[chan];
-          pick_sw[engine]   = rcfg.armed[chan];
-          if (rate_change[chan] && !switched[chan]) begin
-            pick_rate[engine] = (pick_new_cfg[engine].mode == SIG_BPSK10) ? RATE_UP : RATE_DOWN;
-          end
-        end
+      if (rate_pad[pick_chan[engine]]) begin
+        pick_rate[engine] = (pick_new_cfg[engine].mode == SIG_BPSK10) ? RATE_UP : RATE_DOWN;
       end
     end
   end
 
   // Context state seen by the sequencer's read
-  always_comb begin
-    ctx.rd_status = '0;
-    for (int chan = 0; chan < NumChannels; chan++) begin
-      if (ctx.rd_chan == ChanW'(chan)) begin
-        ctx.rd_status.state      = chan_state[chan][1:0];
-        ctx.rd_status.bank       = active[chan];
-        ctx.rd_status.pending    = rcfg.pending[chan];
-        ctx.rd_status.guard_open = rcfg.guard_open[chan];
-      end
-    end
-  end
+  assign ctx.rd_status = status_pad[ctx.rd_chan];
 
   // Channel control
   lfg_chan_sched_ctrl #(

@@ -226,17 +226,11 @@ module lfg_chan_sched_ctrl
   logic                                            flip_copy_out_q;
   logic [             Channels-1:0]                flip_pending;
   logic [                ChanW-1:0]                flip_first;
+  logic [             ChanSpan-1:0]                flip_copy_pad;
   logic                                            overrun_any_q;
 
   function automatic logic [ChanW-1:0] lowest(input logic [Channels-1:0] vector);
-    logic [ChanW-1:0] index;
-    index = '0;
-    for (int bit_index = Channels - 1; bit_index >= 0; bit_index--) begin
-      if (vector[bit_index]) begin
-        index = ChanW'(bit_index);
-      end
-    end
-    return index;
+    return lowest_set(ChanSpan'(vector));
   endfunction
 
   function automatic logic lag_positive(input logic [LagSW-1:0] value);
@@ -672,6 +666,7 @@ module lfg_chan_sched_ctrl
       flip_pending[chan] = flip_pend_q[chan] && !(flip_valid_q && (flip_chan_q == ChanW'(chan)));
       flip_hit[chan] = start_hit[chan] || complete_hit[chan] || rb_release_hit[chan];
     end
+    flip_copy_pad = ChanSpan'(flip_copy_q);
     halt_first = lowest(halt_pending);
     flip_first = lowest(flip_pending);
   end
@@ -689,12 +684,7 @@ module lfg_chan_sched_ctrl
       halt_chan_q <= halt_first;
       flip_valid_q <= (flip_pending != '0);
       flip_chan_q <= flip_first;
-      flip_copy_out_q <= flip_copy_q[0];
-      for (int chan = 0; chan < Channels; chan++) begin
-        if (flip_first == ChanW'(chan)) begin
-          flip_copy_out_q <= flip_copy_q[chan];
-        end
-      end
+      flip_copy_out_q <= flip_copy_pad[flip_first];
       overrun_any_q <= |overrun;
     end
   end

@@ -6,6 +6,7 @@
 // control logic confirms the issue, so a cancelled pick costs no turn.
 module lfg_chan_sched_pick
   import lfg_pkg::*;
+  import lfg_chan_sched_pkg::*;
 #(
     parameter int unsigned Channels = NumChannels
 ) (
@@ -27,14 +28,7 @@ module lfg_chan_sched_pick
   logic [   ChanW-1:0] pick_chan_q;
 
   function automatic logic [ChanW-1:0] lowest(input logic [Channels-1:0] vector);
-    logic [ChanW-1:0] index;
-    index = '0;
-    for (int bit_index = Channels - 1; bit_index >= 0; bit_index--) begin
-      if (vector[bit_index]) begin
-        index = ChanW'(bit_index);
-      end
-    end
-    return index;
+    return lowest_set(ChanSpan'(vector));
   endfunction
 
   // Priority mask

@@ -96,4 +96,24 @@ package lfg_chan_sched_pkg;
   localparam logic [2:0] HaltTimeLost = 3'd3;
   localparam logic [2:0] HaltBandLost = 3'd4;
 
+  localparam int unsigned ChanSpan = 1 << ChanW;
+
+  // Lowest set bit of a channel vector, or zero for none, as a tree of
+  // pairwise selects so that its depth grows with ChanW only
+  function automatic logic [ChanW-1:0] lowest_set(input logic [ChanSpan-1:0] vector);
+    logic [ChanSpan-1:0]            found;
+    logic [ChanSpan-1:0][ChanW-1:0] index;
+    for (int node = 0; node < ChanSpan; node++) begin
+      found[node] = vector[node];
+      index[node] = ChanW'(node);
+    end
+    for (int level = 0; level < ChanW; level++) begin
+      for (int node = 0; node < (ChanSpan >> (level + 1)); node++) begin
+        index[node] = found[2*node] ? index[2*node] : index[2*node+1];
+        found[node] = found[2*node] || found[2*node+1];
+      end
+    end
+    return found[0] ? index[0] : '0;
+  endfunction
+
 endpackage

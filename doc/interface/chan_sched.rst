@@ -354,10 +354,13 @@ fraction is BUSYn / CYCLES after a clear.
      - Bit 0 clears CYCLES and the four engine counters, bit 1 clears
        MAX_LAG. A count in the clearing cycle is kept.
 
-Other offsets of the page answer PSLVERR. Every access is answered in the
-cycle after it is taken, STAMP reads one cycle later, NEXT_EPOCH reads when
+Other offsets of the page answer PSLVERR. Every access is answered two
+cycles after it is taken, STAMP reads one cycle later, NEXT_EPOCH reads when
 the context read port grants them (within a few cycles) and commit writes
-when the control logic has decided them (within a few cycles).
+when the control logic has decided them (within a few cycles). The access is
+decided in the cycle before its answer. When a bank flip or a copy-forward of
+the addressed channel falls in the cycle it is taken, the access is taken
+again in the next cycle, which adds two cycles.
 
 Reset
 ^^^^^

@@ -3,9 +3,10 @@
 // We answer the scheduler part of every channel window and the scheduler's
 // global page. Both configuration banks of every channel sit here, the shadow
 // bank behind the window and the active bank feeding the control logic and
-// the prefetches. An access is taken in one cycle and answered in the next,
-// except that stamp reads wait one cycle for their RAM, next-epoch reads wait
-// for the context read port and commits wait for the control logic's decision.
+// the prefetches. An access selects its channel's state in one cycle, is
+// decided in the next and answered in the one after, except that stamp reads
+// wait one cycle for their RAM, next-epoch reads wait for the context read
+// port and commits wait for the control logic's decision.
 module lfg_chan_sched_regs
   import lfg_pkg::*;
   import lfg_chan_sched_pkg::*;
@@ -85,78 +86,107 @@ module lfg_chan_sched_regs
   localparam logic [RegW-1:0] SpacingLow = RegW'(SpacingMin);
   localparam logic [RegW-1:0] SpacingHigh = RegW'(SpacingMax);
   localparam logic [LagW-1:0] LagOverrunW = LagW'(LagOverrun);
+  localparam int unsigned PadChannels = 1 << AddrW;
+
+  // One channel's state as the access sees it
+  typedef struct packed {
+    logic              active;
+    chan_cfg_t         bank0;
+    chan_cfg_t         bank1;
+    logic [2:0]        state;
+    logic [CauseW-1:0] causes;
+    logic [LagSW-1:0]  lag;
+    logic              pending;
+    logic              guard;
+    logic              lock;
+  } chan_view_t;
 
   // Configuration banks
-  chan_cfg_t [  Channels-1:0]               bank0_q;
-  chan_cfg_t [  Channels-1:0]               bank1_q;
+  chan_cfg_t  [   Channels-1:0]               bank0_q;
+  chan_cfg_t  [   Channels-1:0]               bank1_q;
 
-  // Access
-  logic                                     take;
-  logic                                     ack_q;
-  logic                                     err_q;
-  logic      [      RegW-1:0]               rdata_q;
-  logic                                     stamp_lo_q;
-  logic                                     stamp_hi_q;
-  logic                                     epoch_wait_q;
-  logic                                     epoch_asked_q;
-  logic                                     commit_wait_q;
-  logic                                     commit_band_ok_q;
-  logic                                     stamp_rd_valid;
-  logic      [    BlockW-1:0]               stamp_rd_data;
-  logic      [  Channels-1:0]               stamped_q;
-  logic                                     stamp_valid_q;
+  // Access, select stage then decide stage
+  logic                                       take;
+  logic                                       decide;
+  logic                                       decide_q;
+  logic                                       stale;
+  logic                                       copy_hit_q;
+  logic                                       ctrl_hit_q;
+  logic                                       write_q;
+  logic       [       RegW-1:0]               wdata_q;
+  logic       [     RegW/8-1:0]               wstrb_q;
+  logic       [   ApbAddrW-1:0]               addr_q;
+  chan_view_t [PadChannels-1:0]               views;
+  chan_view_t                                 view_q;
+  logic       [PadChannels-1:0]               active_pad;
+  logic       [PadChannels-1:0]               stamped_pad;
+  chan_cfg_t  [PadChannels-1:0]               active_cfg_pad;
+  chan_cfg_t  [PadChannels-1:0]               shadow_cfg_pad;
+  logic                                       ack_q;
+  logic                                       err_q;
+  logic       [       RegW-1:0]               rdata_q;
+  logic                                       stamp_lo_q;
+  logic                                       stamp_hi_q;
+  logic                                       epoch_wait_q;
+  logic                                       epoch_asked_q;
+  logic                                       commit_wait_q;
+  logic                                       commit_band_ok_q;
+  logic                                       stamp_rd_valid;
+  logic       [     BlockW-1:0]               stamp_rd_data;
+  logic       [   Channels-1:0]               stamped_q;
+  logic                                       stamp_valid_q;
 
   // Decode
-  logic                                     in_window;
-  logic                                     in_global;
-  logic      [ChanFieldW-1:0]               chan_field;
-  logic      [     ChanW-1:0]               chan;
-  logic      [     AddrW-1:0]               chan_index;
-  logic      [           7:0]               offset;
-  logic      [      RegW-1:0]               strobe_bits;
-  logic                                     shadow_bank;
-  chan_cfg_t                                shadow_cfg;
-  logic                                     active_band;
-  logic                                     active_engine;
-  logic                                     copy_busy;
+  logic                                       in_window;
+  logic                                       in_global;
+  logic       [ ChanFieldW-1:0]               chan_field;
+  logic       [      ChanW-1:0]               chan;
+  logic       [      AddrW-1:0]               chan_index;
+  logic       [            7:0]               offset;
+  logic       [       RegW-1:0]               strobe_bits;
+  logic                                       shadow_bank;
+  chan_cfg_t                                  shadow_cfg;
+  logic                                       active_band;
+  logic                                       active_engine;
+  logic                                       copy_busy;
 
-  // Addressed channel, selected without leaving the arrays
-  logic                                     sel_active;
-  chan_cfg_t                                sel_bank0;
-  chan_cfg_t                                sel_bank1;
-  logic      [           2:0]               sel_state;
-  logic      [    CauseW-1:0]               sel_causes;
-  logic      [     LagSW-1:0]               sel_lag;
-  logic                                     sel_stamped;
-  logic                                     sel_lock;
-  logic                                     sel_pending;
-  logic                                     sel_guard;
+  // Addressed channel
+  logic                                       sel_active;
+  chan_cfg_t                                  sel_bank0;
+  chan_cfg_t                                  sel_bank1;
+  logic       [            2:0]               sel_state;
+  logic       [     CauseW-1:0]               sel_causes;
+  logic       [      LagSW-1:0]               sel_lag;
+  logic                                       sel_stamped;
+  logic                                       sel_lock;
+  logic                                       sel_pending;
+  logic                                       sel_guard;
 
   // Statistics
-  logic      [  CounterW-1:0]               cycles_q;
-  logic      [NumEngines-1:0][CounterW-1:0] busy_q;
-  logic      [NumEngines-1:0][CounterW-1:0] bursts_q;
-  logic      [NumEngines-1:0][CounterW-1:0] bursts_plus_one;
-  logic      [NumEngines-1:0][CounterW-1:0] busy_cap_q;
-  logic      [NumEngines-1:0][CounterW-1:0] bursts_cap_q;
-  logic      [      LagW-1:0]               max_lag_q;
-  logic      [      LagW-1:0]               max_lag_next;
+  logic       [   CounterW-1:0]               cycles_q;
+  logic       [ NumEngines-1:0][CounterW-1:0] busy_q;
+  logic       [ NumEngines-1:0][CounterW-1:0] bursts_q;
+  logic       [ NumEngines-1:0][CounterW-1:0] bursts_plus_one;
+  logic       [ NumEngines-1:0][CounterW-1:0] busy_plus_one;
+  logic       [ NumEngines-1:0][CounterW-1:0] busy_cap_q;
+  logic       [ NumEngines-1:0][CounterW-1:0] bursts_cap_q;
+  logic       [       LagW-1:0]               max_lag_q;
+  logic       [       LagW-1:0]               max_lag_next;
 
   // Access outcome
-  logic                                     acc_err;
-  logic      [      RegW-1:0]               acc_rdata;
-  logic                                     acc_stamp_lo;
-  logic                                     acc_stamp_hi;
-  logic                                     acc_epoch;
-  logic                                     acc_capture;
-  logic                                     acc_cfg_write;
-  logic                                     acc_spacing_write;
-  logic      [      RegW-1:0]               merged;
-  logic                                     acc_stop;
-  logic                                     acc_clear;
-  logic                                     acc_ctrl;
-  logic                                     acc_commit;
-  logic      [           2:0]               cmd_bits;
+  logic                                       acc_err;
+  logic       [       RegW-1:0]               acc_rdata;
+  logic                                       acc_stamp_lo;
+  logic                                       acc_stamp_hi;
+  logic                                       acc_epoch;
+  logic                                       acc_capture;
+  logic                                       acc_cfg_write;
+  logic                                       acc_spacing_write;
+  logic       [       RegW-1:0]               merged;
+  logic                                       acc_stop;
+  logic                                       acc_clear;
+  logic                                       acc_commit;
+  logic       [            2:0]               cmd_bits;
 
   function automatic logic [RegW-1:0] merge_bytes(input logic [RegW-1:0] old_value,
                                                   input logic [RegW-1:0] new_value,
@@ -164,57 +194,95 @@ module lfg_chan_sched_regs
     return (old_value & ~mask) | (new_value & mask);
   endfunction
 
-  assign take = req && !ack_q && !epoch_wait_q && !commit_wait_q;
+  // The wide per-channel select takes a cycle of its own. The decide stage
+  // redoes it when a copy-forward or a bank flip touched the channel in
+  // between, because a write must merge into and land in the current shadow.
+  assign take   = req && !ack_q && !epoch_wait_q && !commit_wait_q && !decide_q;
+  assign stale  = in_window && (copy_hit_q || (active_pad[chan_index] != view_q.active));
+  assign decide = decide_q && !stale;
+
+  // Padded views, indexed as a balanced mux
+  always_comb begin
+    views          = '0;
+    active_pad     = '0;
+    stamped_pad    = '0;
+    active_cfg_pad = '0;
+    shadow_cfg_pad = '0;
+    for (int index = 0; index < Channels; index++) begin
+      views[index] = '{
+          active: active[index],
+          bank0: bank0_q[index],
+          bank1: bank1_q[index],
+          state: state[index],
+          causes: causes[index],
+          lag: lag[index],
+          pending: pending[index],
+          guard: guard_open[index],
+          lock: lock[index]
+      };
+      active_pad[index] = active[index];
+      stamped_pad[index] = stamped_q[index];
+      active_cfg_pad[index] = active[index] ? bank1_q[index] : bank0_q[index];
+      shadow_cfg_pad[index] = active[index] ? bank0_q[index] : bank1_q[index];
+    end
+  end
+
+  // Select stage
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      decide_q <= 1'b0;
+    end else begin
+      decide_q <= take;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take) begin
+      addr_q <= addr;
+      write_q <= write;
+      wdata_q <= wdata;
+      wstrb_q <= wstrb;
+      view_q <= views[AddrW'(addr[8+:ChanW])];
+      copy_hit_q <= copy_valid && (copy_chan == addr[8+:ChanW]);
+      ctrl_hit_q <= (addr[ApbAddrW-1:8] == GlobalPage) && (addr[7:0] == OffCtrl) && write && wstrb[0];
+    end
+  end
 
   // Address decode
   always_comb begin
-    in_window  = (addr[ApbAddrW-1:ApbAddrW-4] == ChanWindowPage);
-    in_global  = (addr[ApbAddrW-1:8] == GlobalPage);
-    chan_field = addr[15:8];
+    in_window  = (addr_q[ApbAddrW-1:ApbAddrW-4] == ChanWindowPage);
+    in_global  = (addr_q[ApbAddrW-1:8] == GlobalPage);
+    chan_field = addr_q[15:8];
     chan       = chan_field[ChanW-1:0];
     chan_index = AddrW'(chan);
-    offset     = addr[7:0];
+    offset     = addr_q[7:0];
     if (chan_field >= ChanFieldW'(Channels)) begin
       in_window = 1'b0;
     end
     for (int byte_index = 0; byte_index < RegW / 8; byte_index++) begin
-      strobe_bits[byte_index*8+:8] = {8{wstrb[byte_index]}};
+      strobe_bits[byte_index*8+:8] = {8{wstrb_q[byte_index]}};
     end
   end
 
-  always_comb begin
-    sel_active  = 1'b0;
-    sel_bank0   = CfgReset;
-    sel_bank1   = CfgReset;
-    sel_state   = '0;
-    sel_causes  = '0;
-    sel_lag     = '0;
-    sel_stamped = 1'b0;
-    sel_lock    = 1'b0;
-    sel_pending = 1'b0;
-    sel_guard   = 1'b0;
-    for (int index = 0; index < Channels; index++) begin
-      if (chan == ChanW'(index)) begin
-        sel_active  = active[index];
-        sel_bank0   = bank0_q[index];
-        sel_bank1   = bank1_q[index];
-        sel_state   = state[index];
-        sel_causes  = causes[index];
-        sel_lag     = lag[index];
-        sel_stamped = stamped_q[index];
-        sel_lock    = lock[index];
-        sel_pending = pending[index];
-        sel_guard   = guard_open[index];
-      end
-    end
-  end
+  // The lock is sampled with the view. It rises only when a commit written
+  // through this block is accepted, which is over before the next access.
+  assign sel_active    = view_q.active;
+  assign sel_bank0     = view_q.bank0;
+  assign sel_bank1     = view_q.bank1;
+  assign sel_state     = view_q.state;
+  assign sel_causes    = view_q.causes;
+  assign sel_lag       = view_q.lag;
+  assign sel_pending   = view_q.pending;
+  assign sel_guard     = view_q.guard;
+  assign sel_lock      = view_q.lock;
+  assign sel_stamped   = stamped_pad[chan_index];
 
-  assign shadow_bank = !sel_active;
-  assign shadow_cfg  = shadow_bank ? sel_bank1 : sel_bank0;
+  assign shadow_bank   = !sel_active;
+  assign shadow_cfg    = shadow_bank ? sel_bank1 : sel_bank0;
   assign active_band   = shadow_bank ? sel_bank0.band : sel_bank1.band;
   assign active_engine = shadow_bank ? sel_bank0.engine : sel_bank1.engine;
-  assign copy_busy   = (copy_valid && (copy_chan == chan)) || sel_lock;
-  assign cmd_bits    = wdata[CmdGuarded:CmdStop];
+  assign copy_busy     = (copy_valid && (copy_chan == chan)) || sel_lock;
+  assign cmd_bits      = wdata_q[CmdGuarded:CmdStop];
 
   // Access decision
   always_comb begin
@@ -228,29 +296,28 @@ module lfg_chan_sched_regs
     acc_spacing_write = 1'b0;
     acc_stop          = 1'b0;
     acc_clear         = 1'b0;
-    acc_ctrl          = 1'b0;
     acc_commit        = 1'b0;
     merged            = '0;
 
-    if (addr[1:0] != 2'b00) begin
+    if (addr_q[1:0] != 2'b00) begin
       acc_err = 1'b1;
     end else if (in_window) begin
       case (offset)
         OffCmd: begin
-          if (!write) begin
+          if (!write_q) begin
             acc_err = 1'b1;
-          end else if (wstrb[0] && (wdata[CmdCommit] || wdata[CmdGuarded])) begin
+          end else if (wstrb_q[0] && (wdata_q[CmdCommit] || wdata_q[CmdGuarded])) begin
             // A commit needs exactly one command bit, and the control logic
             // decides the rest
             acc_err    = !$onehot(cmd_bits);
             acc_commit = !acc_err;
           end else begin
-            acc_stop = wstrb[0] && wdata[CmdStop];
+            acc_stop = wstrb_q[0] && wdata_q[CmdStop];
           end
         end
         OffStatus: begin
-          if (write) begin
-            acc_clear = wstrb[1];
+          if (write_q) begin
+            acc_clear = wstrb_q[1];
           end else begin
             acc_rdata[2:0] = sel_state;
             acc_rdata[StatusBankBit] = sel_active;
@@ -261,17 +328,17 @@ module lfg_chan_sched_regs
           end
         end
         OffStampLo: begin
-          acc_err      = write;
-          acc_stamp_lo = !write;
+          acc_err      = write_q;
+          acc_stamp_lo = !write_q;
         end
         OffStampHi: begin
-          acc_err      = write;
-          acc_stamp_hi = !write;
+          acc_err      = write_q;
+          acc_stamp_hi = !write_q;
         end
         OffCfg: begin
-          merged = merge_bytes(RegW'({shadow_cfg.mode, shadow_cfg.engine, shadow_cfg.band}), wdata,
-                               strobe_bits);
-          if (write) begin
+          merged = merge_bytes(RegW'({shadow_cfg.mode, shadow_cfg.engine, shadow_cfg.band}),
+                               wdata_q, strobe_bits);
+          if (write_q) begin
             acc_err = copy_busy || (merged[3:2] == SigModeIllegal);
             acc_cfg_write = !acc_err;
           end else begin
@@ -279,8 +346,8 @@ module lfg_chan_sched_regs
           end
         end
         OffSpacing: begin
-          merged = merge_bytes(RegW'(shadow_cfg.spacing), wdata, strobe_bits);
-          if (write) begin
+          merged = merge_bytes(RegW'(shadow_cfg.spacing), wdata_q, strobe_bits);
+          if (write_q) begin
             acc_err = copy_busy || (merged < SpacingLow) || (merged > SpacingHigh);
             acc_spacing_write = !acc_err;
           end else begin
@@ -288,46 +355,43 @@ module lfg_chan_sched_regs
           end
         end
         OffLag: begin
-          acc_err = write;
+          acc_err = write_q;
           acc_rdata[LagW-1:0] = sel_lag[LagSW-1] ? '0 : sel_lag[LagW-1:0];
         end
         OffNextEpoch: begin
-          acc_err   = write;
-          acc_epoch = !write;
+          acc_err   = write_q;
+          acc_epoch = !write_q;
         end
         default: acc_err = 1'b1;
       endcase
     end else if (in_global) begin
       case (offset)
         OffCycles: begin
-          acc_err     = write;
-          acc_capture = !write;
+          acc_err     = write_q;
+          acc_capture = !write_q;
           acc_rdata   = cycles_q;
         end
         OffBusy0: begin
-          acc_err   = write;
+          acc_err   = write_q;
           acc_rdata = busy_cap_q[0];
         end
         OffBusy1: begin
-          acc_err   = write;
+          acc_err   = write_q;
           acc_rdata = busy_cap_q[1];
         end
         OffBursts0: begin
-          acc_err   = write;
+          acc_err   = write_q;
           acc_rdata = bursts_cap_q[0];
         end
         OffBursts1: begin
-          acc_err   = write;
+          acc_err   = write_q;
           acc_rdata = bursts_cap_q[1];
         end
         OffMaxLag: begin
-          acc_err   = write;
+          acc_err   = write_q;
           acc_rdata = RegW'(max_lag_q);
         end
-        OffCtrl: begin
-          acc_err  = !write;
-          acc_ctrl = write && wstrb[0];
-        end
+        OffCtrl: acc_err = !write_q;
         default: acc_err = 1'b1;
       endcase
     end else begin
@@ -354,7 +418,7 @@ module lfg_chan_sched_regs
       ack_q      <= 1'b0;
       stamp_lo_q <= 1'b0;
       stamp_hi_q <= 1'b0;
-      if (take) begin
+      if (decide) begin
         err_q   <= acc_err;
         rdata_q <= acc_err ? '0 : acc_rdata;
         if (!acc_err && acc_epoch) begin
@@ -364,7 +428,7 @@ module lfg_chan_sched_regs
         end else if (!acc_err && acc_commit) begin
           commit_wait_q    <= 1'b1;
           commit_chan      <= chan;
-          commit_guarded   <= wdata[CmdGuarded];
+          commit_guarded   <= wdata_q[CmdGuarded];
           commit_band_ok_q <= (shadow_cfg.band == active_band);
         end else begin
           ack_q      <= 1'b1;
@@ -418,7 +482,7 @@ module lfg_chan_sched_regs
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       stamp_valid_q <= 1'b0;
-    end else if (take) begin
+    end else if (decide) begin
       stamp_valid_q <= in_window && sel_stamped;
     end
   end
@@ -430,7 +494,7 @@ module lfg_chan_sched_regs
       .WIDTH(BlockW)
   ) u_stamp_ram (
       .clk    (clk),
-      .rd_en  (take && (acc_stamp_lo || acc_stamp_hi)),
+      .rd_en  (decide && (acc_stamp_lo || acc_stamp_hi)),
       .rd_addr(chan_index),
       .rd_data(stamp_rd_data),
       .wr_en  (stamp_write && (stamp_write_chan < ChanW'(Channels))),
@@ -447,12 +511,12 @@ module lfg_chan_sched_regs
       cause_clear_chan  <= '0;
       cause_clear_bits  <= '0;
     end else begin
-      stop_valid        <= take && !acc_err && acc_stop;
-      cause_clear_valid <= take && !acc_err && acc_clear;
-      if (take) begin
+      stop_valid        <= decide && !acc_err && acc_stop;
+      cause_clear_valid <= decide && !acc_err && acc_clear;
+      if (decide) begin
         stop_chan        <= chan;
         cause_clear_chan <= chan;
-        cause_clear_bits <= wdata[StatusCauseLsb+:CauseW];
+        cause_clear_bits <= wdata_q[StatusCauseLsb+:CauseW];
       end
     end
   end
@@ -466,7 +530,7 @@ module lfg_chan_sched_regs
         bank1_q[index] <= CfgReset;
       end
     end else begin
-      if (take && acc_cfg_write) begin
+      if (decide && acc_cfg_write) begin
         if (shadow_bank) begin
           bank1_q[chan_index].band   <= merged[0];
           bank1_q[chan_index].engine <= merged[1];
@@ -477,7 +541,7 @@ module lfg_chan_sched_regs
           bank0_q[chan_index].mode   <= sig_mode_e'(merged[3:2]);
         end
       end
-      if (take && acc_spacing_write) begin
+      if (decide && acc_spacing_write) begin
         if (shadow_bank) begin
           bank1_q[chan_index].spacing <= merged[SpacingW-1:0];
         end else begin
@@ -506,21 +570,15 @@ module lfg_chan_sched_regs
           (bank1_q[index].mode == SIG_BPSK10);
     end
     for (int engine = 0; engine < NumEngines; engine++) begin
-      pick_cfg[engine]     = CfgReset;
-      pick_new_cfg[engine] = CfgReset;
-      for (int index = 0; index < Channels; index++) begin
-        if (pick_chan[engine] == ChanW'(index)) begin
-          pick_cfg[engine]     = active[index] ? bank1_q[index] : bank0_q[index];
-          pick_new_cfg[engine] = active[index] ? bank0_q[index] : bank1_q[index];
-        end
-      end
+      pick_cfg[engine]     = active_cfg_pad[AddrW'(pick_chan[engine])];
+      pick_new_cfg[engine] = shadow_cfg_pad[AddrW'(pick_chan[engine])];
     end
   end
 
   // Statistics, a clear stores the increment of the same cycle
   always_comb begin
     max_lag_next = max_lag_q;
-    if (take && acc_ctrl && wdata[CtrlClearMaxLag]) begin
+    if (decide_q && ctrl_hit_q && wdata_q[CtrlClearMaxLag]) begin
       max_lag_next = '0;
     end
     for (int engine = 0; engine < NumEngines; engine++) begin
@@ -534,10 +592,11 @@ module lfg_chan_sched_regs
     end
   end
 
-  // The issue bit comes late from the picker check, so it only selects the sum
+  // The issue and busy bits come late, so they only select the sums
   always_comb begin
     for (int engine = 0; engine < NumEngines; engine++) begin
       bursts_plus_one[engine] = bursts_q[engine] + 1'b1;
+      busy_plus_one[engine]   = busy_q[engine] + 1'b1;
     end
   end
 
@@ -551,7 +610,7 @@ module lfg_chan_sched_regs
       max_lag_q    <= '0;
     end else begin
       max_lag_q <= max_lag_next;
-      if (take && acc_ctrl && wdata[CtrlClearCounters]) begin
+      if (decide_q && ctrl_hit_q && wdata_q[CtrlClearCounters]) begin
         cycles_q <= CounterW'(1);
         for (int engine = 0; engine < NumEngines; engine++) begin
           busy_q[engine]   <= CounterW'(engine_busy[engine]);
@@ -560,13 +619,15 @@ module lfg_chan_sched_regs
       end else begin
         cycles_q <= cycles_q + 1'b1;
         for (int engine = 0; engine < NumEngines; engine++) begin
-          busy_q[engine] <= busy_q[engine] + CounterW'(engine_busy[engine]);
+          if (engine_busy[engine]) begin
+            busy_q[engine] <= busy_plus_one[engine];
+          end
           if (issue[engine]) begin
             bursts_q[engine] <= bursts_plus_one[engine];
           end
         end
       end
-      if (take && acc_capture && !acc_err) begin
+      if (decide && acc_capture) begin
         busy_cap_q   <= busy_q;
         bursts_cap_q <= bursts_q;
       end

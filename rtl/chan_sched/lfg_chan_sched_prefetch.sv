@@ -250,6 +250,9 @@ module lfg_chan_sched_prefetch
     if (ctx_valid) begin
       state_q <= ctx_state;
       words_q <= ctx_words;
+      // Ten times the code word is formed as the word arrives, away from the
+      // word register's fan-out. One context read is made per issue.
+      ten_q   <= {ctx_words.code_fw, 3'b000} + {2'b00, ctx_words.code_fw, 1'b0};
     end
   end
 
@@ -297,7 +300,6 @@ module lfg_chan_sched_prefetch
       prod_hl_q <= words_q.code_fw[FreqW-1:HalfW] * DownLow;
       prod_lh_q <= words_q.code_fw[HalfW-1:0] * DownHigh;
       prod_ll_q <= words_q.code_fw[HalfW-1:0] * DownLow;
-      ten_q     <= {words_q.code_fw, 3'b000} + {2'b00, words_q.code_fw, 1'b0};
     end
     if (conv_pipe_q[0]) begin
       mid_q  <= {1'b0, prod_hl_q} + {1'b0, prod_lh_q};

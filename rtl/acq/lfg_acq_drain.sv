@@ -58,7 +58,8 @@ module lfg_acq_drain
   logic      [RowLanes-1:0][PowerW-1:0] old_q;
   logic      [RowLanes-1:0][PowerW-1:0] old_hold_q;
   logic      [RowLanes-1:0][PowerW-1:0] power_q;
-  logic      [RowLanes-1:0][PowerW-1:0] total_q;
+  logic      [RowLanes-1:0][  PowerW:0] sum_q;
+  logic      [RowLanes-1:0][PowerW-1:0] total;
   logic      [  StoreW-1:0]             store_rdata;
 
   function automatic sat_t saturate(input lane_acc_t value, input logic [ShiftW-1:0] amount);
@@ -134,12 +135,17 @@ module lfg_acq_drain
   end
 
   // Noncoherent sum, saturating at 2^32 - 1. The first interval's zero is
-  // selected a stage earlier, so only the carry-out follows the add.
+  // selected a stage earlier, and the sum is registered with its carry so
+  // that the saturation falls on the way to the store and the selector.
   always_ff @(posedge clk) begin
-    logic [PowerW:0] sum;
     for (int lane = 0; lane < RowLanes; lane++) begin
-      sum = {1'b0, old_hold_q[lane]} + {1'b0, power_q[lane]};
-      total_q[lane] <= sum[PowerW] ? '1 : sum[PowerW-1:0];
+      sum_q[lane] <= {1'b0, old_hold_q[lane]} + {1'b0, power_q[lane]};
+    end
+  end
+
+  always_comb begin
+    for (int lane = 0; lane < RowLanes; lane++) begin
+      total[lane] = sum_q[lane][PowerW] ? '1 : sum_q[lane][PowerW-1:0];
     end
   end
 
@@ -154,10 +160,10 @@ module lfg_acq_drain
       .rd_data(store_rdata),
       .wr_en  (valid_q[5] && !final_q[5]),
       .wr_addr(row_q[5]),
-      .wr_data(total_q)
+      .wr_data(total)
   );
 
   assign word_valid = valid_q[5] && final_q[5];
-  assign word_power = total_q;
+  assign word_power = total;
 
 endmodule

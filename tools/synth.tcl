@@ -59,8 +59,13 @@ read_rtl -top $top {*}$sources
 link_design $top
 read_sdc $sdc
 
-synthesize -effort medium
+# Inner stages guide the equivalence checker and leave the netlist as it is
 file mkdir $out_dir
+if {[info exists ::env(SYNTH_STAGES)] && $::env(SYNTH_STAGES)} {
+  synthesize -effort medium -stages $out_dir/stages
+} else {
+  synthesize -effort medium
+}
 write_verilog $out_dir/$top.v
 
 # Worst slack and total negative slack of the endpoints that one clock captures

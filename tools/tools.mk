@@ -37,11 +37,13 @@ tool-elab:
 # is missing or not understood. The slack of report_checks, with ideal clocks
 # and unbuffered fan-out, goes into summary.rpt beside it.
 SYNTH_THREADS ?= $(shell nproc)
+SYNTH_STAGES ?= 0
+SYNTH_ESTIMATE_GATE ?= 1
 
 .PHONY: tool-synth
 tool-synth:
 	@mkdir -p $(SYNTH_DIR)
-	set -o pipefail; FLOW_HOME=$(FLOW_HOME) SYNTH_THREADS=$(SYNTH_THREADS) \
+	set -o pipefail; FLOW_HOME=$(FLOW_HOME) SYNTH_THREADS=$(SYNTH_THREADS) SYNTH_STAGES=$(SYNTH_STAGES) \
 	  $(SYNTH) tools/synth.tcl $(SYNTH_LIST) $(SYNTH_TOP) $(SYNTH_SDC) $(SYNTH_DIR) \
 	  2>&1 | tee $(SYNTH_DIR).log
 	@! grep '^ERROR' $(SYNTH_DIR).log
@@ -50,8 +52,12 @@ tool-synth:
 	@note=$$(grep -h '\[FLOW-040\]' $(SYNTH_DIR).log) || { echo "synth: no FLOW-040 note in the log"; exit 1; }; \
 	echo "estimate $${note#*] }" >> $(SYNTH_DIR)/summary.rpt; \
 	cat $(SYNTH_DIR)/summary.rpt; \
-	if echo "$$note" | grep -q 'missed'; then echo "synth: the layout estimate misses the clock"; exit 1; fi; \
-	echo "$$note" | grep -Eq 'is met with [0-9.]+ ps to spare' || { echo "synth: FLOW-040 note not understood"; exit 1; }
+	if echo "$$note" | grep -q 'missed'; then \
+	  echo "synth: the layout estimate misses the clock"; \
+	  if [ "$(SYNTH_ESTIMATE_GATE)" = 1 ]; then exit 1; fi; \
+	else \
+	  echo "$$note" | grep -Eq 'is met with [0-9.]+ ps to spare' || { echo "synth: FLOW-040 note not understood"; exit 1; }; \
+	fi
 	@awk '$$1 == "clock" && $$6 + 0 < 0 { print "synth: report_checks shows negative slack on " $$2 ", see failing.rpt" }' \
 	  $(SYNTH_DIR)/summary.rpt
 
@@ -70,3 +76,75 @@ tool-check:
 	  command -v $$tool > /dev/null || { echo "tools: $$tool is not on PATH"; status=1; }; \
 	done; \
 	exit $$status
+
+# Layout under OpenROAD-flow-scripts, with laypnr as the flow's OpenROAD and
+# the netlist of tool-synth handed in. Every run starts from an empty folder,
+# so a new netlist never meets the stages of an old one. The flow's own log
+# and the time of each stage go to flow.log and stages.log beside it.
+PNR_CORES ?= $(shell nproc)
+
+.PHONY: tool-layout
+tool-layout:
+	rm -rf $(PNR_DIR)
+	mkdir -p $(PNR_DIR)
+	set -o pipefail; cd $(PNR_DIR) && \
+	  $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) \
+	  SYNTH_NETLIST_FILES=$(abspath $(PNR_NETLIST)) OPENROAD_EXE=$(shell command -v $(ROUTER)) \
+	  NUM_CORES=$(PNR_CORES) 2>&1 | tee flow.log > /dev/null
+	@grep -h '^Elapsed time' $(PNR_DIR)/logs/asap7/*/base/*.log > /dev/null || { echo "layout: no stage times"; exit 1; }
+	@for log in $(PNR_DIR)/logs/asap7/*/base/[1-6]_*.log; do \
+	  printf '%-28s %s\n' $$(basename $$log .log) "$$(grep -h '^Elapsed time' $$log | sed 's/\[h:\]min:sec.*//')"; \
+	done | tee $(PNR_DIR)/stages.log
+
+# Equivalence of a routed netlist with the RTL. eqcheck refuses inputs in its
+# working folder, so the reference, the boxes and a copy of the netlist go one
+# folder below it. Both clocks are listed, and with two clocks the control
+# rule is off, so glitches and crossings are left to the timing checks. Only
+# exit 0 passes: 2 is an open answer, never a pass.
+comma := ,
+empty :=
+space := $(empty) $(empty)
+EQ_LIB_DIR  = $(FLOW_HOME)/platforms/asap7/lib/NLDM
+EQ_CELLS    = $(foreach group,AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz \
+                OA_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib SIMPLE_RVT_SS_nldm_211120.lib.gz, \
+                $(EQ_LIB_DIR)/asap7sc7p5t_$(group))
+EQ_MACROS   = $(sort $(wildcard $(EQ_LIB_DIR)/fakeram*.lib $(EQ_LIB_DIR)/fakeregfile*.lib))
+EQ_CLOCKS  ?= clk smp_clk
+EQ_WALL    ?= 7200
+EQ_THREADS ?= 4
+
+.PHONY: tool-eqcheck
+tool-eqcheck:
+	rm -rf $(EQ_DIR)
+	mkdir -p $(EQ_DIR)/in
+	set -o pipefail; $(SYNTH) ref --top $(EQ_TOP) $(foreach lib,$(EQ_MACROS),--lib $(lib)) \
+	  --findings $(EQ_DIR)/in/findings.txt -o $(EQ_DIR)/in/ref.v -f $(EQ_LIST) 2>&1 | tee $(EQ_DIR)/ref.log
+	cp $(EQ_NETLIST) $(EQ_DIR)/in/net.v
+	{ echo "input_paths:"; \
+	  echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
+	  echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
+	  echo "verilog_design1_top: '$(EQ_TOP)'"; \
+	  echo "verilog_design2_top: '$(EQ_TOP)'"; \
+	  echo "liberty_files: [$(subst $(space),$(comma)$(space),$(foreach lib,$(EQ_CELLS) $(EQ_MACROS),'$(lib)'))]"; \
+	  echo "mode: replace"; \
+	  echo "golden_x: free"; \
+	  echo "coarse_cells: true"; \
+	  echo "clock: [$(subst $(space),$(comma)$(space),$(EQ_CLOCKS))]"; \
+	  echo "control_rule: off"; \
+	  $(if $(wildcard $(EQ_HINTS)),echo "hints: ['$(abspath $(EQ_HINTS))']";) \
+	  echo "report_json: report.json"; \
+	  echo "log_file: eqcheck.log"; \
+	  echo "threads: $(EQ_THREADS)"; \
+	  echo "budget_wall_s: $(EQ_WALL)"; \
+	} > $(EQ_DIR)/job.yaml
+	cd $(EQ_DIR) && $(EQUIV) --config job.yaml; status=$$?; \
+	case $$status in \
+	  0) echo "eqcheck: equivalent";; \
+	  1) echo "eqcheck: NOT equivalent, see $(EQ_DIR)/eqcheck.log";; \
+	  2) echo "eqcheck: no answer within the budget, which fails the check";; \
+	  *) echo "eqcheck: the check could not run (exit $$status)";; \
+	esac; \
+	exit $$status
+
+# Gate-level runs take the cell models without their timing
+GATE_SIM_OPTIONS ?= -nospecify

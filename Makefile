@@ -32,7 +32,7 @@ endif
 VERILATOR_LINT := verilator --lint-only -Wall --timing $(WAIVERS)
 SLANG_LINT     := slang --quiet
 
-.PHONY: all lint test throughput isolation accuracy acq-speed snap-stall elab synth synth-reduced coverage formal mutants pnr format clean
+.PHONY: all lint test throughput isolation accuracy acq-speed snap-stall elab synth synth-reduced coverage formal mutants pnr pnr-full layout layout-report eqcheck gate format clean
 all: lint test elab
 
 $(BUILD)/lint/%.f: FORCE
@@ -140,8 +140,66 @@ formal:
 mutants:
 	python3 dv/mutants/run.py -j $(JOBS) $(MUTANTS)
 
+# Layout of the reduced build, then the routed netlist against the RTL. The
+# synthesis estimate may miss here, since the routed result is what we judge.
+PNR_BUILD   ?= reduced
+PNR_DIR     := $(BUILD)/pnr/$(PNR_BUILD)
+PNR_NETLIST := $(BUILD)/synth/$(PNR_BUILD)/$(TOP).v
+PNR_LIST     = $(if $(filter full,$(PNR_BUILD)),$(FULL_LIST),$(REDUCED_LIST))
+PNR_ROUTED  := $(PNR_DIR)/results/asap7/$(TOP)/base/6_final.v
+
 pnr:
-	@echo "pnr: the layout flow is not set up yet"; exit 1
+	$(MAKE) synth-reduced SYNTH_ESTIMATE_GATE=0 SYNTH_STAGES=1
+	$(MAKE) layout PNR_BUILD=reduced
+	@status=0; \
+	$(MAKE) layout-report PNR_BUILD=reduced || status=1; \
+	$(MAKE) eqcheck PNR_BUILD=reduced || status=1; \
+	exit $$status
+
+# The full build once, outside CI
+pnr-full:
+	$(MAKE) synth SYNTH_ESTIMATE_GATE=0
+	$(MAKE) layout PNR_BUILD=full
+	$(MAKE) layout-report PNR_BUILD=full
+
+layout:
+	@test -f $(PNR_NETLIST) || { echo "layout: no netlist at $(PNR_NETLIST)"; exit 1; }
+	$(MAKE) -s -f tools/tools.mk tool-layout PNR_DIR=$(PNR_DIR) PNR_NETLIST=$(PNR_NETLIST) \
+	  PNR_CONFIG=syn/pnr/config.mk
+
+layout-report:
+	python3 syn/pnr/layout_report.py $(PNR_DIR)
+
+# Routed netlist against the RTL, with the macros as boxes
+eqcheck:
+	@test -f $(PNR_ROUTED) || { echo "eqcheck: no routed netlist at $(PNR_ROUTED)"; exit 1; }
+	$(MAKE) -s -f tools/tools.mk tool-eqcheck EQ_DIR=$(BUILD)/eqcheck/$(PNR_BUILD) EQ_TOP=$(TOP) \
+	  EQ_LIST=$(PNR_LIST) EQ_NETLIST=$(PNR_ROUTED) EQ_HINTS=$(BUILD)/synth/$(PNR_BUILD)/stages
+
+# Routed reduced netlist in the top-level bench with the kit's cell models,
+# from unknown values. The netlist's module is renamed so that the bench's
+# wrapper can stand in for the RTL top level.
+GATE_NETLIST ?= $(PNR_ROUTED)
+GATE_DIR     := $(BUILD)/gate
+GATE_CELLS    = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v)) \
+                $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+GATE_TESTS   ?= top_gate_regs top_gate_windows
+
+gate:
+	@test -f $(GATE_NETLIST) || { echo "gate: no netlist at $(GATE_NETLIST)"; exit 1; }
+	@mkdir -p $(GATE_DIR)
+	sed 's/^module $(TOP)(/module $(TOP)_netlist(/' $(GATE_NETLIST) > $(GATE_DIR)/$(TOP)_netlist.v
+	grep -q '^module $(TOP)_netlist(' $(GATE_DIR)/$(TOP)_netlist.v
+	{ echo "+define+LFG_GATE"; \
+	  echo "$(GATE_SIM_OPTIONS)"; \
+	  echo "rtl/pkg/lfg_pkg.sv"; \
+	  cat $(MACRO_LIST); \
+	  printf '%s\n' $(GATE_CELLS); \
+	  echo "$(GATE_DIR)/$(TOP)_netlist.v"; \
+	  echo "dv/tb/lfg_tb_gate_top.sv"; \
+	  grep '^dv/tb/' dv/tb/top_tb.f; \
+	} > $(GATE_DIR)/top_tb_gate.f
+	python3 dv/run.py --long -j 2 $(GATE_TESTS)
 
 format:
 	verible-verilog-format --inplace $$(find rtl dv -name '*.sv')

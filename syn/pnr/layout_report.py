@@ -40,16 +40,24 @@ def corner_figures(path):
     return figures
 
 
-def drc_count(report, log):
+def drc_count(report, metrics_path):
     """Violations left by the router. Its report lists one 'violation type' line per violation, and the
-    log's last count must agree."""
+    route step's metric must agree."""
     listed = sum(1 for line in read_text(report).splitlines() if line.startswith("violation type:"))
-    counts = re.findall(r"Number of violations = (\d+)", read_text(log))
-    if not counts:
-        raise ReportError(f"{log}: no count of violations")
-    if int(counts[-1]) != listed:
-        raise ReportError(f"{log} counts {counts[-1]} violations and {report} lists {listed}")
+    metrics = read_metrics(metrics_path)
+    counts = [value for key, value in metrics.items() if key.endswith("route__drc_errors")]
+    if len(counts) != 1:
+        raise ReportError(f"{metrics_path}: {len(counts)} route__drc_errors figures, not one")
+    if int(counts[0]) != listed:
+        raise ReportError(f"{metrics_path} counts {counts[0]} violations and {report} lists {listed}")
     return listed
+
+
+def read_metrics(path):
+    try:
+        return json.loads(read_text(path))
+    except json.JSONDecodeError as error:
+        raise ReportError(f"{path}: {error}") from None
 
 
 def metric(metrics, path, key):
@@ -74,12 +82,9 @@ def main():
     logs = args.flow_dir / "logs" / stem
     try:
         corners = corner_figures(reports / "6_corners.rpt")
-        violations = drc_count(reports / "5_route_drc.rpt", logs / "5_2_route.log")
+        violations = drc_count(reports / "5_route_drc.rpt", logs / "5_2_route.json")
         metrics_path = logs / "6_report.json"
-        try:
-            metrics = json.loads(read_text(metrics_path))
-        except json.JSONDecodeError as error:
-            raise ReportError(f"{metrics_path}: {error}") from None
+        metrics = read_metrics(metrics_path)
         cells = metric(metrics, metrics_path, "finish__design__instance__count__stdcell")
         macros = metric(metrics, metrics_path, "finish__design__instance__count__macros")
         core_area = metric(metrics, metrics_path, "finish__design__core__area")

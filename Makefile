@@ -158,9 +158,12 @@ pnr:
 
 # The full build once, outside CI
 pnr-full:
-	$(MAKE) synth SYNTH_ESTIMATE_GATE=0
+	$(MAKE) synth SYNTH_ESTIMATE_GATE=0 SYNTH_STAGES=1
 	$(MAKE) layout PNR_BUILD=full
-	$(MAKE) layout-report PNR_BUILD=full
+	@status=0; \
+	$(MAKE) layout-report PNR_BUILD=full || status=1; \
+	$(MAKE) eqcheck PNR_BUILD=full || status=1; \
+	exit $$status
 
 layout:
 	@test -f $(PNR_NETLIST) || { echo "layout: no netlist at $(PNR_NETLIST)"; exit 1; }

@@ -32,7 +32,7 @@ endif
 VERILATOR_LINT := verilator --lint-only -Wall --timing $(WAIVERS)
 SLANG_LINT     := slang --quiet
 
-.PHONY: all lint test throughput isolation accuracy acq-speed snap-stall elab synth synth-reduced coverage formal mutants pnr pnr-full layout layout-report eqcheck gate format clean
+.PHONY: all lint test throughput isolation accuracy acq-speed snap-stall elab synth synth-reduced coverage formal mutants pnr pnr-full layout layout-report equivalence gate format clean
 all: lint test elab
 
 $(BUILD)/lint/%.f: FORCE
@@ -172,7 +172,7 @@ pnr:
 	$(MAKE) layout PNR_BUILD=reduced
 	@status=0; \
 	$(MAKE) layout-report PNR_BUILD=reduced || status=1; \
-	$(MAKE) eqcheck PNR_BUILD=reduced || status=1; \
+	$(MAKE) equivalence PNR_BUILD=reduced || status=1; \
 	exit $$status
 
 # The full build once, outside CI
@@ -181,7 +181,7 @@ pnr-full:
 	$(MAKE) layout PNR_BUILD=full
 	@status=0; \
 	$(MAKE) layout-report PNR_BUILD=full || status=1; \
-	$(MAKE) eqcheck PNR_BUILD=full || status=1; \
+	$(MAKE) equivalence PNR_BUILD=full || status=1; \
 	exit $$status
 
 layout:
@@ -193,8 +193,8 @@ layout-report:
 	python3 syn/pnr/layout_report.py $(PNR_DIR)
 
 # Routed netlist against the RTL, with the macros as boxes
-eqcheck:
-	@test -f $(PNR_ROUTED) || { echo "eqcheck: no routed netlist at $(PNR_ROUTED)"; exit 1; }
+equivalence:
+	@test -f $(PNR_ROUTED) || { echo "equivalence: no routed netlist at $(PNR_ROUTED)"; exit 1; }
 	$(MAKE) -s -f tools/tools.mk tool-eqcheck EQ_DIR=$(BUILD)/eqcheck/$(PNR_BUILD) EQ_TOP=$(TOP) \
 	  EQ_LIST=$(PNR_LIST) EQ_NETLIST=$(PNR_ROUTED) EQ_HINTS=$(BUILD)/synth/$(PNR_BUILD)/stages
 

@@ -115,11 +115,15 @@ synth-unit: $(if $(UNIT),$(BUILD)/lint/$(UNIT).f)
 	$(MAKE) -s -f tools/tools.mk tool-synth SYNTH_LIST=$(BUILD)/lint/$(UNIT).f SYNTH_TOP=lfg_$(UNIT) \
 	  SYNTH_SDC=syn/lfg_unit.sdc SYNTH_DIR=$(BUILD)/synth/$(UNIT)
 
+# Every test of make test in Verilator, then line and branch figures per unit
+# and the cover points' counts. A failed run still leaves the report to read.
 coverage:
 	rm -rf $(BUILD)/coverage
-	python3 dv/run.py --coverage -j $(JOBS)
-	verilator_coverage --write-info $(BUILD)/coverage/coverage.info $(BUILD)/coverage/*.dat
-	verilator_coverage --annotate $(BUILD)/coverage/annotated $(BUILD)/coverage/*.dat
+	@started=$$(date +%s); status=0; \
+	python3 dv/run.py --coverage -j $(JOBS) || status=1; \
+	python3 dv/coverage_report.py || status=1; \
+	echo "coverage: $$(( $$(date +%s) - started )) s of wall clock on $(JOBS) jobs"; \
+	exit $$status
 
 formal:
 	@mkdir -p $(BUILD)/formal

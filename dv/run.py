@@ -2,12 +2,17 @@
 """Run the self-checking tests under dv/tests, in the simulator or in Verilator for coverage."""
 
 import argparse
+import functools
+import hashlib
+import itertools
 import os
+import queue
 import shlex
 import shutil
 import signal
 import subprocess
 import sys
+import threading
 import time
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
@@ -107,17 +112,48 @@ def make_tool(target, variables):
     return f"make -s --no-print-directory -C {shlex.quote(str(REPO))} -f tools/tools.mk {target} {assignments}"
 
 
-def run_one(name, config, seed, coverage, deadline):
+def run_one(name, config, seed, binary, deadline):
     """One run of one test; any error in the runner itself counts as a failure of the run."""
     started = time.monotonic()
     try:
-        return run_steps(name, config, seed, coverage, deadline)
+        return run_steps(name, config, seed, binary, deadline)
     except Exception as error:
-        log = BUILD / ("coverage" if coverage else "tests") / name / f"s{seed}" / "run.log"
+        log = BUILD / ("coverage" if binary else "tests") / name / f"s{seed}" / "run.log"
         return name, seed, False, f"runner error: {error}", time.monotonic() - started, log
 
 
-def run_steps(name, config, seed, coverage, deadline):
+def source_words(config, name):
+    """The absolute file list of a test, with the reduced build's define in front."""
+    words = flatten((TESTS / name / config["files"]).resolve(), [], frozenset())
+    if config["config"] == "reduced":
+        words.insert(0, "+define+LFG_REDUCED")
+    return words
+
+
+def coverage_build(top, words, jobs, deadline):
+    """Build one Verilator binary with coverage for a top module and file list; returns (binary, reason)."""
+    digest = hashlib.sha1("\n".join([top] + words).encode()).hexdigest()[:10]
+    build_dir = BUILD / "coverage" / "bin" / f"{top}_{digest}"
+    shutil.rmtree(build_dir, ignore_errors=True)
+    build_dir.mkdir(parents=True)
+    files = build_dir / "files.f"
+    files.write_text("\n".join(words) + "\n")
+    log = build_dir / "build.log"
+    command = (f"verilator --binary --timing --assert --coverage-line --coverage-user "
+               f"-Wno-fatal -Wno-lint -Wno-style --x-initial unique --x-assign unique --build-jobs {jobs} "
+               f"-MAKEFLAGS OPT_SLOW=-O0 "
+               f"-Mdir {shlex.quote(str(build_dir / 'obj'))} --top-module {top} -f {shlex.quote(str(files))} "
+               f"-o {shlex.quote('V' + top)}")
+    code, timed_out = run_command(command, build_dir, log, deadline)
+    binary = build_dir / "obj" / ("V" + top)
+    if timed_out or code != 0 or not binary.is_file():
+        where = log.relative_to(REPO)
+        return None, f"Verilator build {'timed out' if timed_out else 'failed'}, see {where}"
+    return binary, ""
+
+
+def run_steps(name, config, seed, binary, deadline):
+    coverage = binary is not None
     root = BUILD / ("coverage" if coverage else "tests") / name
     run_dir = root / f"s{seed}"
     shutil.rmtree(run_dir, ignore_errors=True)
@@ -129,12 +165,10 @@ def run_steps(name, config, seed, coverage, deadline):
         return name, seed, ok, reason, time.monotonic() - started, log
 
     try:
-        words = flatten((TESTS / name / config["files"]).resolve(), [], frozenset())
+        words = source_words(config, name)
     except ConfigError as error:
         log.write_text(f"{error}\n")
         return result(False, str(error))
-    if config["config"] == "reduced":
-        words.insert(0, "+define+LFG_REDUCED")
     files = run_dir / "files.f"
     files.write_text("\n".join(words) + "\n")
     timeout = float(config["timeout"])
@@ -145,32 +179,23 @@ def run_steps(name, config, seed, coverage, deadline):
         if timed_out or code != 0:
             return result(False, "prepare timed out" if timed_out else f"prepare exited {code}")
 
-    if coverage:
-        obj = run_dir / "obj"
-        build = (f"verilator --binary --timing --assert --coverage-line --coverage-user "
-                 f"-Wno-fatal -Wno-lint -Wno-style --x-initial unique --x-assign unique "
-                 f"-Mdir {shlex.quote(str(obj))} --top-module {config['top']} -f {shlex.quote(str(files))} "
-                 f"-o {shlex.quote('V' + config['top'])}")
-        code, timed_out = run_command(build, run_dir, log, deadline)
-        if timed_out or code != 0:
-            return result(False, "Verilator build failed")
-
-    def sim_command(plusargs):
+    def sim_command(plusargs, data):
         if coverage:
-            return (f"{shlex.quote(str(obj / ('V' + config['top'])))} +verilator+seed+{seed} "
-                    f"+verilator+rand+reset+2 +verilator+coverage+file+coverage.dat {plusargs}")
+            return (f"{shlex.quote(str(binary))} +verilator+seed+{seed} "
+                    f"+verilator+rand+reset+2 +verilator+coverage+file+{data} {plusargs}")
         return make_tool("tool-sim", {"SIM_FILES": files, "SIM_TOP": config["top"], "SIM_SEED": seed,
                                       "SIM_ARGS": plusargs, "RUN_DIR": run_dir})
 
     # A test with several runs simulates each from its own case folder, and its compare step then judges them
-    # together. Every run is simulated even when an earlier one failed. In a coverage build the last run's data
-    # is kept.
+    # together. Every run is simulated even when an earlier one failed, and under coverage each run writes its
+    # own data file.
     runs = config["runs"].split() or [""]
     failures = []
     for run in runs:
         sim_log = run_dir / (f"sim_{run}.log" if run else "sim.log")
         plusargs = f"{config['plusargs']} +CASE_DIR={run}" if run else config["plusargs"]
-        code, timed_out = run_command(sim_command(plusargs), run_dir, sim_log, timeout)
+        data = f"coverage_{run}.dat" if run else "coverage.dat"
+        code, timed_out = run_command(sim_command(plusargs, data), run_dir, sim_log, timeout)
         text = sim_log.read_text(errors="replace")
         lines = [line.strip() for line in text.splitlines()]
         label = f"run {run}: " if run else ""
@@ -190,11 +215,74 @@ def run_steps(name, config, seed, coverage, deadline):
         if timed_out or code != 0:
             return result(False, "compare timed out" if timed_out else f"compare exited {code}")
     if coverage:
-        data = run_dir / "coverage.dat"
-        if not data.is_file():
-            return result(False, "no coverage data written")
-        shutil.copy(data, BUILD / "coverage" / f"{name}_s{seed}.dat")
+        for run in runs:
+            data = run_dir / (f"coverage_{run}.dat" if run else "coverage.dat")
+            if not data.is_file():
+                return result(False, f"no coverage data written in {data.name}")
+        for run in runs:
+            data = run_dir / (f"coverage_{run}.dat" if run else "coverage.dat")
+            shutil.copy(data, BUILD / "coverage" / "data" / f"{name}_s{seed}{'_' + run if run else ''}.dat")
     return result(True)
+
+
+def coverage_runs(jobs, workers):
+    """Build each distinct top module and file list once, then run its tests on the shared binary.
+
+    Builds and runs share the workers, and the task with the longest expected time goes first, judged by the
+    test timeouts. Yields the outcome of every run as it ends."""
+    data_dir = BUILD / "coverage" / "data"
+    shutil.rmtree(data_dir, ignore_errors=True)
+    data_dir.mkdir(parents=True)
+    groups = {}
+    for name, config, seed in jobs:
+        try:
+            words = source_words(config, name)
+        except ConfigError as error:
+            yield name, seed, False, str(error), 0.0, BUILD / "coverage" / name / f"s{seed}" / "run.log"
+            continue
+        groups.setdefault((config["top"], tuple(words)), []).append((name, config, seed))
+
+    tasks = queue.PriorityQueue()
+    outcomes = queue.Queue()
+    order = itertools.count()
+
+    def build_then_run(top, words, members):
+        try:
+            binary, reason = coverage_build(top, list(words), 1, 3600)
+        except Exception as error:
+            binary, reason = None, f"runner error in the build: {error}"
+        for name, config, seed in members:
+            if binary is None:
+                log = BUILD / "coverage" / name / f"s{seed}" / "run.log"
+                outcomes.put((name, seed, False, reason, 0.0, log))
+            else:
+                task = functools.partial(run_one, name, config, seed, binary, 1800)
+                tasks.put((-float(config["timeout"]), next(order), task, True))
+
+    for (top, words), members in groups.items():
+        longest = max(float(config["timeout"]) for _, config, _ in members)
+        tasks.put((-longest - 600.0, next(order), functools.partial(build_then_run, top, words, members), False))
+
+    def worker():
+        while True:
+            _, _, task, is_run = tasks.get()
+            if task is None:
+                return
+            try:
+                if is_run:
+                    outcomes.put(task())
+                else:
+                    task()
+            except Exception as error:
+                print(f"coverage: runner error: {error}", flush=True)
+
+    threads = [threading.Thread(target=worker, daemon=True) for _ in range(max(1, workers))]
+    for thread in threads:
+        thread.start()
+    for _ in range(sum(len(members) for members in groups.values())):
+        yield outcomes.get()
+    for _ in threads:
+        tasks.put((float("inf"), next(order), None, False))
 
 
 def main():
@@ -226,15 +314,14 @@ def main():
             continue
         jobs += [(name, config, seed) for seed in seeds]
 
-    if args.coverage:
-        (BUILD / "coverage").mkdir(parents=True, exist_ok=True)
-        for name, _, seed in jobs:
-            (BUILD / "coverage" / f"{name}_s{seed}.dat").unlink(missing_ok=True)
-
+    started = time.monotonic()
     with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = [pool.submit(run_one, name, config, seed, args.coverage, 1800) for name, config, seed in jobs]
-        for future in futures:
-            name, seed, ok, reason, seconds, log = future.result()
+        if args.coverage:
+            results = coverage_runs(jobs, args.jobs)
+        else:
+            futures = [pool.submit(run_one, name, config, seed, None, 1800) for name, config, seed in jobs]
+            results = (future.result() for future in futures)
+        for name, seed, ok, reason, seconds, log in results:
             label = f"{name} s{seed}"
             where = log.parent.relative_to(REPO)
             if name in known:
@@ -247,6 +334,8 @@ def main():
                 failed += 1
                 print(f"FAIL       {label} ({seconds:.1f} s) {reason}, see {where}", flush=True)
 
+    if args.coverage:
+        print(f"coverage runs took {time.monotonic() - started:.0f} s of wall clock on {args.jobs} jobs")
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
 

@@ -55,5 +55,10 @@ bind lfg_chan_sched lfg_chan_sched_checker u_checker (
     .halt            (rcfg.halt),
     .wb_sw_dump      ({wb[1].sw_dump, wb[0].sw_dump}),
     .bank0           (u_regs.bank0_q),
-    .bank1           (u_regs.bank1_q)
+    .bank1           (u_regs.bank1_q),
+    .wb_events       ({wb[1].events, wb[0].events}),
+    .accept_valid    (rcfg.accept_valid),
+    .accept_chan     (rcfg.accept_chan),
+    .wr_chan         (ctx.wr_chan),
+    .wr_start        (ctx.wr_start)
 );

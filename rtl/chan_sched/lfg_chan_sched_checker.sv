@@ -68,7 +68,14 @@ module lfg_chan_sched_checker
     input logic [NumChannels-1:0]                 halt,
     input logic [ NumEngines-1:0]                 wb_sw_dump,
     input chan_cfg_t [NumChannels-1:0]            bank0,
-    input chan_cfg_t [NumChannels-1:0]            bank1
+    input chan_cfg_t [NumChannels-1:0]            bank1,
+
+    // Cover points only
+    input logic [NumEngines-1:0][EventsW-1:0]     wb_events,
+    input logic                                   accept_valid,
+    input logic [     ChanW-1:0]                  accept_chan,
+    input logic [     ChanW-1:0]                  wr_chan,
+    input logic                                   wr_start
 );
 
   localparam int unsigned SlotCycles = 68;
@@ -429,5 +436,103 @@ module lfg_chan_sched_checker
     failures++;
     $error("register access not answered in %0d cycles", RegTimeout);
   end
+
+  // Cover points. A commit completes where complete_valid meets an armed
+  // channel, and in that cycle the active bank is still the old one. A burst
+  // made a dump when it returned more events than its latch accounts for.
+  logic      [NumChannels-1:0] burst_latch_q;
+  logic      [NumChannels-1:0] accept_in_flight_q;
+  logic      [ NumEngines-1:0] commit_done;
+  chan_cfg_t [ NumEngines-1:0] cfg_old;
+  chan_cfg_t [ NumEngines-1:0] cfg_new;
+  logic      [ NumEngines-1:0] dump_wb;
+  logic      [ NumEngines-1:0] commit_on_dump;
+  logic      [ NumEngines-1:0] commit_in_dump_burst;
+  logic      [ NumEngines-1:0] mode_change;
+  logic      [ NumEngines-1:0] engine_change;
+  logic      [ NumEngines-1:0] spacing_change;
+  logic      [NumChannels-1:0] migrating;
+  logic      [NumChannels-1:0] overrun;
+
+  always_comb begin
+    for (int engine = 0; engine < NumEngines; engine++) begin
+      commit_done[engine] = complete_valid[engine] &&
+          (complete_chan[engine] < ChanW'(NumChannels)) && armed[complete_chan[engine]];
+      cfg_old[engine] = active[complete_chan[engine]] ? bank1[complete_chan[engine]] :
+          bank0[complete_chan[engine]];
+      cfg_new[engine] = active[complete_chan[engine]] ? bank0[complete_chan[engine]] :
+          bank1[complete_chan[engine]];
+      mode_change[engine] = commit_done[engine] && (cfg_old[engine].mode != cfg_new[engine].mode);
+      engine_change[engine] = commit_done[engine] &&
+          (cfg_old[engine].engine != cfg_new[engine].engine);
+      spacing_change[engine] = commit_done[engine] &&
+          (cfg_old[engine].spacing != cfg_new[engine].spacing);
+      dump_wb[engine] = wb_valid[engine] && (wb_chan[engine] < ChanW'(NumChannels)) &&
+          (wb_events[engine] > EventsW'(burst_latch_q[wb_chan[engine]]));
+      commit_on_dump[engine] = dump_wb[engine] && accept_valid && (accept_chan == wb_chan[engine]);
+      commit_in_dump_burst[engine] = dump_wb[engine] && accept_in_flight_q[wb_chan[engine]];
+    end
+    for (int chan = 0; chan < NumChannels; chan++) begin
+      migrating[chan] = armed[chan] && (bank0[chan].engine != bank1[chan].engine);
+      overrun[chan]   = (lag[chan] == LagMax);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst_n !== 1'b1) begin
+      burst_latch_q      <= '0;
+      accept_in_flight_q <= '0;
+    end else begin
+      for (int engine = 0; engine < NumEngines; engine++) begin
+        if (desc_valid[engine] && desc_ready[engine]) begin
+          burst_latch_q[desc[engine].chan] <= desc[engine].latch;
+        end
+        if (wb_valid[engine] && (wb_chan[engine] < ChanW'(NumChannels))) begin
+          accept_in_flight_q[wb_chan[engine]] <= 1'b0;
+        end
+      end
+      if (accept_valid && (accept_chan < ChanW'(NumChannels)) &&
+          (inflight[0][accept_chan] || inflight[1][accept_chan])) begin
+        accept_in_flight_q[accept_chan] <= 1'b1;
+      end
+    end
+  end
+
+  c_commit_on_dump :
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1) commit_on_dump != '0);
+  c_commit_in_dump_burst :
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1) commit_in_dump_burst != '0);
+  c_change_mode_bpsk1 :
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      (mode_change[0] && (cfg_new[0].mode == SIG_BPSK1)) ||
+      (mode_change[1] && (cfg_new[1].mode == SIG_BPSK1)));
+  c_change_mode_boc11 :
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      (mode_change[0] && (cfg_new[0].mode == SIG_BOC11)) ||
+      (mode_change[1] && (cfg_new[1].mode == SIG_BOC11)));
+  c_change_mode_bpsk10 :
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      (mode_change[0] && (cfg_new[0].mode == SIG_BPSK10)) ||
+      (mode_change[1] && (cfg_new[1].mode == SIG_BPSK10)));
+  c_change_engine_0_to_1 :
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      (engine_change[0] && cfg_new[0].engine) || (engine_change[1] && cfg_new[1].engine));
+  c_change_engine_1_to_0 :
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      (engine_change[0] && !cfg_new[0].engine) || (engine_change[1] && !cfg_new[1].engine));
+  c_change_spacing :
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1) spacing_change != '0);
+  c_change_several_sched :
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1) (32'($countones(
+      {mode_change[0], engine_change[0], spacing_change[0]}
+  )) >= 2) || (32'($countones(
+      {mode_change[1], engine_change[1], spacing_change[1]}
+  )) >= 2));
+  c_restore_during_migration :
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      wr_req && wr_ack && !wr_start && (wr_chan < ChanW'(NumChannels)) &&
+      ((migrating & ~(NumChannels'(1) << wr_chan)) != '0));
+  c_overrun :
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1) overrun != '0);
 
 endmodule

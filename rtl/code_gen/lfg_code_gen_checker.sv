@@ -28,7 +28,10 @@ module lfg_code_gen_checker
     input logic         [CfgAddrW-1:0] cfg_wr_addr,
     input logic         [         2:0] code_req,
     input logic         [         2:0] code_gnt,
-    input logic                        code_ram_ready
+    input logic                        code_ram_ready,
+
+    // Cover points only: the secondary bit flips at the window's wrap
+    input logic [1:0] sec_flip
 );
 
   localparam int unsigned ResponseLimit = 32;
@@ -209,5 +212,50 @@ module lfg_code_gen_checker
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1) (code_gnt & ~code_req) == '0);
   a_code_grant_ready :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1) (code_gnt != '0) |-> code_ram_ready);
+
+  // Cover points. The wrap sample is where the prompt, WindowLead chips past
+  // the base, first reaches the wrap offset, as the engine places its dump.
+  function automatic logic [SampleInBlockW:0] wrap_sample(input chip_req_t request,
+                                                          input chip_window_t window);
+    logic [63:0] position;
+    logic [63:0] previous;
+    wrap_sample = (SampleInBlockW + 1)'(SamplesPerBlock);
+    for (int n = SamplesPerBlock - 1; n >= 0; n--) begin
+      position = (64'(WindowLead) << 32) + 64'(request.code_frac) + 64'(n) * 64'(request.code_fw);
+      previous = position - 64'(request.code_fw);
+      if (((previous >> 32) < 64'(window.wrap_off)) && ((position >> 32) >= 64'(window.wrap_off))) begin
+        wrap_sample = (SampleInBlockW + 1)'(n);
+      end
+    end
+  endfunction
+
+  chip_req_t [1:0] cover_req_q;
+  logic      [1:0] flip_mid_group;
+
+  always_ff @(posedge clk) begin
+    if (chip0_req_valid && chip0_req_ready) cover_req_q[0] <= chip0_req;
+    if (chip1_req_valid && chip1_req_ready) cover_req_q[1] <= chip1_req;
+  end
+
+  // A wrap off the first lane of its eight-sample group
+  always @(posedge clk) begin
+    logic [SampleInBlockW:0] sample;
+    flip_mid_group <= '0;
+    if (chip0_rsp_valid && chip0_rsp.wrap && sec_flip[0] && !cover_req_q[0].sw.valid) begin
+      sample = wrap_sample(cover_req_q[0], chip0_rsp);
+      flip_mid_group[0] <= (sample[2:0] != '0) && !sample[SampleInBlockW];
+    end
+    if (chip1_rsp_valid && chip1_rsp.wrap && sec_flip[1] && !cover_req_q[1].sw.valid) begin
+      sample = wrap_sample(cover_req_q[1], chip1_rsp);
+      flip_mid_group[1] <= (sample[2:0] != '0) && !sample[SampleInBlockW];
+    end
+  end
+
+  c_wrap_sec_flip :
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      (chip0_rsp_valid && chip0_rsp.wrap && sec_flip[0]) ||
+      (chip1_rsp_valid && chip1_rsp.wrap && sec_flip[1]));
+  c_period_end_sec_flip_in_group :
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1) flip_mid_group != '0);
 
 endmodule

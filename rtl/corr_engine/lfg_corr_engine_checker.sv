@@ -365,4 +365,12 @@ module lfg_corr_engine_checker
       run |-> run_car_fw == slot_car_fw && run_code_fw == slot_code_fw)
   else $error("engine %0d: burst word copies differ from the running slot", EngineId);
 
+  // Cover points
+  c_period_end_mid_group :
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      group_valid && (group_dump_side != '0) && !group_dump_side[0]);
+  c_switch_mid_group :
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      group_valid && group_switched && (group_new != '0) && !group_new[0]);
+
 endmodule

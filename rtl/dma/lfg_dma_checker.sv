@@ -272,4 +272,18 @@ module lfg_dma_checker
     end
   end
 
+  // Cover points
+  logic [NumRings-1:0] dropped;
+
+  assign dropped = unit_valid & unit_ready & ~unit_accept;
+
+  c_drop_obs :
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1) dropped[RING_OBS]);
+  c_drop_snap :
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1) dropped[RING_SNAP]);
+  c_drop_acq :
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1) dropped[RING_ACQ]);
+  c_error_response :
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1) err_event != '0);
+
 endmodule

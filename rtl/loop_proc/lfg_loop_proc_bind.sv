@@ -39,5 +39,12 @@ bind lfg_loop_proc lfg_loop_proc_checker u_checker (
     .dump_retire   (retire_valid && retire_kind == LOOP_DUMP),
     .integ_req     (integ.req),
     .integ_chan    (integ.chan),
-    .integ_ack     (integ.ack)
+    .integ_ack     (integ.ack),
+    .issue_bank    (issue.bank),
+    .cfg_a_wr_en   (u_cfg.a_wr_en),
+    .cfg_a_wr_addr (u_cfg.a_wr_addr),
+    .cfg_a_wr_data (u_cfg.a_wr_data),
+    .cfg_b_wr_en   (u_cfg.b_wr_en),
+    .cfg_b_wr_addr (u_cfg.b_wr_addr),
+    .cfg_b_wr_data (u_cfg.b_wr_data)
 );

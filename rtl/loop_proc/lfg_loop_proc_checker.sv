@@ -42,7 +42,16 @@ module lfg_loop_proc_checker
     input logic                          dump_retire,
     input logic                          integ_req,
     input logic        [      ChanW-1:0] integ_chan,
-    input logic                          integ_ack
+    input logic                          integ_ack,
+
+    // Cover points only: the issuing event's bank and the configuration RAM writes
+    input logic                                 issue_bank,
+    input logic                                 cfg_a_wr_en,
+    input logic   [$clog2(2 * NumChannels)-1:0] cfg_a_wr_addr,
+    input cfg_a_t                               cfg_a_wr_data,
+    input logic                                 cfg_b_wr_en,
+    input logic   [$clog2(2 * NumChannels)-1:0] cfg_b_wr_addr,
+    input cfg_b_t                               cfg_b_wr_data
 );
 
   localparam int CordicLimit = 2 ** 29;
@@ -180,5 +189,90 @@ module lfg_loop_proc_checker
 
   a_park_order :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1) park_pop |-> parked > 0 || park_push);
+
+  // Cover points. We keep a copy of both configuration banks from the RAM
+  // writes, and note the entry each dump used. The first dump of a channel in
+  // the other bank compares its entry with the one noted, because the
+  // copy-forward has already overwritten the old bank by then. Entries never
+  // written read as the reset values, and a start or restore (an init)
+  // begins the channel afresh.
+  localparam int unsigned Entries = 2 * NumChannels;
+
+  cfg_a_t [    Entries-1:0] model_a;
+  cfg_b_t [    Entries-1:0] model_b;
+  cfg_a_t [NumChannels-1:0] used_a_q;
+  cfg_b_t [NumChannels-1:0] used_b_q;
+  logic   [NumChannels-1:0] dumped_q;
+  logic   [NumChannels-1:0] dump_bank_q;
+  cfg_a_t                   new_a;
+  cfg_b_t                   new_b;
+  logic                     issue_dump;
+  logic                     bank_change;
+  logic                     bandwidth_change;
+  logic                     order_change;
+  logic                     integ_change;
+  logic                     comp_change;
+
+  always_comb begin
+    logic [ChanIdxW-1:0] chan;
+    chan = ChanIdxW'(issue_chan);
+    new_a = model_a[(issue_bank?NumChannels : 0)+32'(chan)];
+    new_b = model_b[(issue_bank?NumChannels : 0)+32'(chan)];
+    issue_dump = issue_valid && (issue_kind == LOOP_DUMP) && (32'(issue_chan) < NumChannels);
+    bank_change = issue_dump && dumped_q[chan] && (dump_bank_q[chan] != issue_bank);
+    bandwidth_change = bank_change && (used_b_q[chan].gain != new_b.gain);
+    order_change = bank_change && (used_a_q[chan].loop.order != new_a.loop.order);
+    integ_change = bank_change && (used_a_q[chan].loop.int_len != new_a.loop.int_len);
+    comp_change = bank_change && (used_a_q[chan].loop.comp != new_a.loop.comp);
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst_n !== 1'b1) begin
+      for (int entry = 0; entry < Entries; entry++) begin
+        model_a[entry] <= CfgAReset;
+        model_b[entry] <= CfgBReset;
+      end
+      dumped_q <= '0;
+    end else begin
+      if (cfg_a_wr_en && (32'(cfg_a_wr_addr) < Entries)) model_a[cfg_a_wr_addr] <= cfg_a_wr_data;
+      if (cfg_b_wr_en && (32'(cfg_b_wr_addr) < Entries)) model_b[cfg_b_wr_addr] <= cfg_b_wr_data;
+      if (issue_valid && (32'(issue_chan) < NumChannels) && (issue_kind == LOOP_INIT)) begin
+        dumped_q[ChanIdxW'(issue_chan)] <= 1'b0;
+      end
+      if (issue_dump) begin
+        dumped_q[ChanIdxW'(issue_chan)]    <= 1'b1;
+        dump_bank_q[ChanIdxW'(issue_chan)] <= issue_bank;
+        used_a_q[ChanIdxW'(issue_chan)]    <= new_a;
+        used_b_q[ChanIdxW'(issue_chan)]    <= new_b;
+      end
+    end
+  end
+
+  c_change_bandwidth :
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1) bandwidth_change);
+  c_change_order_1 :
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1) order_change && new_a.loop.order == 2'd1);
+  c_change_order_2 :
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1) order_change && new_a.loop.order == 2'd2);
+  c_change_order_3 :
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1) order_change && new_a.loop.order == 2'd3);
+  c_change_integ_1ms :
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1) integ_change && new_a.loop.int_len == 3'd0);
+  c_change_integ_2ms :
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1) integ_change && new_a.loop.int_len == 3'd1);
+  c_change_integ_4ms :
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1) integ_change && new_a.loop.int_len == 3'd2);
+  c_change_integ_5ms :
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1) integ_change && new_a.loop.int_len == 3'd3);
+  c_change_integ_10ms :
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1) integ_change && new_a.loop.int_len == 3'd4);
+  c_change_integ_20ms :
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1) integ_change && new_a.loop.int_len == 3'd5);
+  c_change_component :
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1) comp_change);
+  c_change_several_loop :
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1) 32'($countones(
+      {bandwidth_change, order_change, integ_change, comp_change}
+  )) >= 2);
 
 endmodule

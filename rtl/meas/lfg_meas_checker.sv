@@ -360,4 +360,34 @@ module lfg_meas_checker
         )
     );
 
+  // Cover points: consecutive epochs one period apart at 1 kHz and at 1 Hz,
+  // within a tick either way for the steered fraction
+  localparam logic [TickW-1:0] Period1kHz = TickW'(40_920);
+  localparam logic [TickW-1:0] Period1Hz = TickW'(40_920_000);
+
+  logic [TickW-1:0] cover_tick_q;
+  logic             cover_seen_q;
+  logic [TickW-1:0] cover_step;
+
+  assign cover_step = reach_tick - cover_tick_q;
+
+  always_ff @(posedge clk) begin
+    if (rst_n !== 1'b1 || time_lost) begin
+      cover_seen_q <= 1'b0;
+    end else if (reach) begin
+      cover_tick_q <= reach_tick;
+      cover_seen_q <= 1'b1;
+    end
+  end
+
+  c_epoch_1khz :
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      reach && cover_seen_q && (cover_step >= Period1kHz - 1) && (cover_step <= Period1kHz + 1));
+  c_epoch_1hz :
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      reach && cover_seen_q && (cover_step >= Period1Hz - 1) && (cover_step <= Period1Hz + 1));
+  c_epoch_slots_full :
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      reach && !time_lost && (slots_used == SlotCountW'(EpochSlots)));
+
 endmodule

@@ -10,6 +10,7 @@ bind lfg_reconfig lfg_reconfig_checker u_checker (
     .slot_busy     (slot_busy_q),
     .free_slot     (free_slot),
     .cause         (cause_q),
+    .halt          (sched.halt),
     .accept_valid  (sched.accept_valid),
     .accept_chan   (sched.accept_chan),
     .accept_guarded(sched.accept_guarded),

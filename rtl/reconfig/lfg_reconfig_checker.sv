@@ -13,6 +13,7 @@ module lfg_reconfig_checker
     input logic [ GuardSlots-1:0]                 slot_busy,
     input logic [ GuardSlotW-1:0]                 free_slot,
     input logic [NumChannels-1:0][           3:0] cause,
+    input logic [NumChannels-1:0]                 halt,
 
     input logic             accept_valid,
     input logic [ChanW-1:0] accept_chan,
@@ -115,5 +116,25 @@ module lfg_reconfig_checker
       end
     end
   end
+
+  // Cover points. Causes: 2 rollback, 3 guard passed.
+  logic [NumChannels-1:0] passed;
+  logic [NumChannels-1:0] rolled_back;
+
+  always_comb begin
+    for (int chan = 0; chan < NumChannels; chan++) begin
+      passed[chan]      = cause[chan][3];
+      rolled_back[chan] = cause[chan][2];
+    end
+  end
+
+  c_guard_pass :
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1) passed != '0);
+  c_guard_rollback :
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1) rolled_back != '0);
+  c_halt_in_guard :
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1) (halt & guard_open) != '0);
+  c_guarded_accept :
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1) accept_valid && accept_guarded);
 
 endmodule

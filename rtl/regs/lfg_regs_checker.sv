@@ -81,4 +81,20 @@ module lfg_regs_checker
     end
   end
 
+  // Cover points
+  c_pslverr :
+  cover property (psel && penable && pready && pslverr);
+  c_irq_epoch :
+  cover property ($rose(irq[IRQ_EPOCH]));
+  c_irq_snapshot :
+  cover property ($rose(irq[IRQ_SNAPSHOT]));
+  c_irq_acq :
+  cover property ($rose(irq[IRQ_ACQ]));
+  c_irq_channel :
+  cover property ($rose(irq[IRQ_CHANNEL]));
+  c_irq_time :
+  cover property ($rose(irq[IRQ_TIME]));
+  c_irq_error :
+  cover property ($rose(irq[IRQ_ERROR]));
+
 endmodule

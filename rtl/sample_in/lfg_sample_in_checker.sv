@@ -173,4 +173,22 @@ module lfg_sample_in_checker
     end
   end
 
+  // Cover points
+  logic [TickW-1:0] cover_tick_q;
+  logic             cover_seen_q;
+
+  always_ff @(posedge clk) begin
+    if (rst_n !== 1'b1 || time_lost) begin
+      cover_seen_q <= 1'b0;
+    end else if (word_done) begin
+      cover_tick_q <= wr_tick;
+      cover_seen_q <= 1'b1;
+    end
+  end
+
+  c_tick_wrap :
+  cover property (word_done && cover_seen_q && cover_tick_q[TickW-1] && !wr_tick[TickW-1]);
+  c_time_lost :
+  cover property (time_lost);
+
 endmodule

@@ -164,6 +164,8 @@ module lfg_tb_loop_replay;
     int last_of_chan[NumChannels];
     int burst = -1;
     item_t item;
+    // Scanned into plain words first, because Verilator cannot scan into a
+    // field of a packed struct
     logic [31:0] value[14];
     foreach (last_of_chan[c]) last_of_chan[c] = -1;
     fd  = $fopen(stim_path, "r");
@@ -262,12 +264,14 @@ module lfg_tb_loop_replay;
         end
         "I": begin
           item.kind = ITEM_INIT;
-          void'($fscanf(fd, " %h %h %h", item.chan, item.words.car_fw, item.words.code_fw));
+          void'($fscanf(fd, " %h %h %h", item.chan, value[0], value[1]));
+          item.words = '{car_fw: value[0], code_fw: value[1]};
         end
         "J": begin
           item.kind = ITEM_INIT;
           item.full = 1'b1;
-          void'($fscanf(fd, " %h %h %h", item.chan, item.words.car_fw, item.words.code_fw));
+          void'($fscanf(fd, " %h %h %h", item.chan, value[0], value[1]));
+          item.words = '{car_fw: value[0], code_fw: value[1]};
           read_image(fd, item.image);
         end
         "M": begin

@@ -21,6 +21,7 @@ REPO = Path(__file__).resolve().parent.parent
 TESTS = REPO / "dv" / "tests"
 BUILD = REPO / "build"
 KNOWN_FAILURES = TESTS / "known_failures.txt"
+NOT_UNDER_COVERAGE = TESTS / "not_under_coverage.txt"
 PATH_OPTIONS = ("-v", "-y", "-I")
 
 
@@ -84,10 +85,11 @@ def flatten(list_file, out, seen):
     return out
 
 
-def known_failures():
+def known_failures(path=KNOWN_FAILURES):
+    """Test names with their reasons, one a line, name and reason split by a tab."""
     known = {}
-    if KNOWN_FAILURES.is_file():
-        for line in KNOWN_FAILURES.read_text().splitlines():
+    if path.is_file():
+        for line in path.read_text().splitlines():
             if line.strip() and not line.startswith("#"):
                 name, _, reason = line.partition("\t")
                 known[name.strip()] = reason.strip()
@@ -230,9 +232,14 @@ def coverage_runs(jobs, workers):
 
     Builds and runs share the workers, and the task with the longest expected time goes first, judged by the
     test timeouts. Yields the outcome of every run as it ends."""
+    # Only the data of the tests in this run is replaced, so a few tests can be run again on their own
     data_dir = BUILD / "coverage" / "data"
-    shutil.rmtree(data_dir, ignore_errors=True)
-    data_dir.mkdir(parents=True)
+    data_dir.mkdir(parents=True, exist_ok=True)
+    for name, _, seed in jobs:
+        for data in data_dir.glob(f"{name}_s{seed}.dat"):
+            data.unlink()
+        for data in data_dir.glob(f"{name}_s{seed}_*.dat"):
+            data.unlink()
     groups = {}
     for name, config, seed in jobs:
         try:
@@ -299,6 +306,7 @@ def main():
         parser.error("--long needs test names")
     names = args.tests or sorted(d.name for d in TESTS.iterdir() if (d / "test.cfg").is_file())
     known = known_failures()
+    skipped = known_failures(NOT_UNDER_COVERAGE) if args.coverage else {}
     jobs = []
     failed = 0
     passed = 0
@@ -311,6 +319,9 @@ def main():
         except (ConfigError, ValueError) as error:
             print(f"FAIL       {name}: {error}", flush=True)
             failed += 1
+            continue
+        if name in skipped:
+            print(f"NOT RUN    {name} under coverage: {skipped[name]}", flush=True)
             continue
         jobs += [(name, config, seed) for seed in seeds]
 

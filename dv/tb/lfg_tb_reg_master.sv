@@ -23,6 +23,12 @@ module lfg_tb_reg_master (
   task automatic access (input bit write, input bit [ApbAddrW-1:0] addr, input bit [RegW-1:0] wdata,
                          input bit [RegW/8-1:0] wstrb, output bit [RegW-1:0] rdata, output bit err);
     int unsigned waited;
+    // A request right after another waits a cycle, so the previous release
+    // lands first. Verilator commits the release after this task's request
+    // when both fall in one time step, and the request would be lost.
+    if (bus.req) begin
+      @(posedge clk);
+    end
     bus.req   <= 1'b1;
     bus.write <= write;
     bus.addr  <= addr;

@@ -877,9 +877,11 @@ module lfg_tb_loop_replay;
           end
         end
       end
-    end else if (upd.retire_valid === 1'b1 || upd.upd_valid === 1'b1 || latch.valid === 1'b1 ||
-                 init.ack === 1'b1 || regs.ack === 1'b1 || guard.valid === 1'b1 ||
-                 image.valid === 1'b1 || integ.ack === 1'b1) begin
+    end else if ((cycle > 0) && (upd.retire_valid === 1'b1 || upd.upd_valid === 1'b1 ||
+                 latch.valid === 1'b1 || init.ack === 1'b1 || regs.ack === 1'b1 ||
+                 guard.valid === 1'b1 || image.valid === 1'b1 || integ.ack === 1'b1)) begin
+      // From the second edge on, because the outputs hold their initial
+      // values until the first reset edge, random ones in Verilator
       $error("cycle %0d: output pulse while in reset", cycle);
       errors++;
     end

@@ -249,13 +249,16 @@ def coverage_runs(jobs, workers):
             continue
         groups.setdefault((config["top"], tuple(words)), []).append((name, config, seed))
 
+    # Verilator compiles one C++ file per build job, and with one job the whole top level is a single file
+    # that takes many times longer, so every build gets at least two.
+    build_jobs = max(2, workers // 2)
     tasks = queue.PriorityQueue()
     outcomes = queue.Queue()
     order = itertools.count()
 
     def build_then_run(top, words, members):
         try:
-            binary, reason = coverage_build(top, list(words), 1, 3600)
+            binary, reason = coverage_build(top, list(words), build_jobs, 3600)
         except Exception as error:
             binary, reason = None, f"runner error in the build: {error}"
         for name, config, seed in members:

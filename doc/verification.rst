@@ -382,6 +382,126 @@ Neither fault is equivalent at its own module's outputs, so a proof would
 take the whole loop processor or the queue together with the sequencer, and
 no eqy run was made for them.
 
+Coverage
+--------
+
+``make coverage`` runs every test of ``make test`` in Verilator with line,
+branch and user coverage, then prints the figures of each unit. Tests that
+share a top module and file list share one Verilator binary, so the suite
+needs one build per testbench configuration (33 at present) rather than one
+per test and seed. The runs are spread over ``JOBS`` workers (all cores by
+default), and the longest tests start first. The bound checkers are active as
+in ``make test``, and a run passes only as it does there: exit code zero and
+a ``TEST PASSED`` line. Every run writes its own data file into
+``build/coverage/data``, and a test with several runs writes one per run.
+
+``dv/coverage_report.py`` merges the data files with ``verilator_coverage``
+and counts, per folder under ``rtl/``, the files of that unit. Checkers,
+binds and the macros' simulation models are not counted, and neither is
+anything under ``dv/``. The interfaces under ``rtl/if`` hold no assertion
+code and are counted as their own unit. A line counts as reached when one of
+Verilator's line points that spans it was hit in any instance and any test.
+A branch is one arm of an ``if``, ``case`` or conditional operator at one
+place in the source, summed over instances. The merged data, an lcov file,
+Verilator's annotated sources and a list of every line and branch never
+reached (``uncovered.txt``) are left in ``build/coverage``.
+
+The target fails on a test that does not build or pass, on a missing or
+unreadable data file, on a unit without data, on a unit under 90% of lines or
+branches, and on a cover point never hit. Two lists soften that, each a test
+or cover point name and a reason on one line, separated by a tab.
+``dv/tests/not_under_coverage.txt`` names tests that are not run in
+Verilator, and ``dv/tests/known_uncovered.txt`` names cover points that no
+test reaches yet. Both are known issues of the release.
+
+Code that can never be reached is kept out of the count with Verilator's
+``// verilator coverage_off`` and ``// verilator coverage_on`` comments, with
+the reason beside them. Reachable logic is never excluded.
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points are SVA cover properties in the bound checkers, so they
+count in every testbench that binds the unit. The report prints each one's
+hits summed over the suite.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Checker
+     - Hit when
+   * - ``c_commit_on_dump``
+     - Scheduler
+     - A commit is accepted in the cycle the write-back of a burst holding
+       the channel's dump lands
+   * - ``c_commit_in_dump_burst``
+     - Scheduler
+     - A commit is accepted while the burst holding the channel's dump is
+       on an engine
+   * - ``c_period_end_sec_flip_in_group``
+     - Code generator
+     - A window wraps to the next code period off the first sample of an
+       eight-sample group, and the secondary code bit changes there
+   * - ``c_wrap_sec_flip``, ``c_period_end_mid_group``,
+       ``c_switch_mid_group``
+     - Code generator, engine
+     - The same without the group position, a period end inside a group,
+       and a bank switch inside a group
+   * - ``c_change_bandwidth``, ``c_change_order_1`` to ``_3``,
+       ``c_change_integ_1ms`` to ``_20ms``, ``c_change_component``,
+       ``c_change_several_loop``
+     - Loop processor
+     - The first dump of a channel in its other bank finds the loop
+       coefficients, the order (to 1, 2 or 3), the integration length (to
+       each of the six), the component, or two or more of these changed
+   * - ``c_change_mode_bpsk1``, ``_boc11``, ``_bpsk10``,
+       ``c_change_engine_0_to_1``, ``_1_to_0``, ``c_change_spacing``,
+       ``c_change_several_sched``
+     - Scheduler
+     - A commit completes with a new signal mode, engine or tap spacing, or
+       two or more of these
+   * - ``c_guard_pass``, ``c_guard_rollback``, ``c_guarded_accept``
+     - Reconfiguration
+     - A guard window passes, a rollback is decided, a guarded commit is
+       accepted
+   * - ``c_halt_in_guard``
+     - Reconfiguration
+     - A channel halts while its guard window is open
+   * - ``c_restore_during_migration``
+     - Scheduler
+     - A restore writes its context while another channel is armed for a
+       move to the other engine
+   * - ``c_drop_obs``, ``c_drop_snap``, ``c_drop_acq``,
+       ``c_error_response``
+     - DMA
+     - A whole unit is refused for lack of space on each ring, and an error
+       response arrives
+   * - ``c_epoch_1khz``, ``c_epoch_1hz``, ``c_epoch_slots_full``
+     - Measurement
+     - Two consecutive epochs 40,920 or 40,920,000 ticks apart (one tick
+       either way), and an epoch reached with every slot in use
+   * - ``c_tick_wrap``, ``c_time_lost``
+     - Sample input
+     - The 48-bit tick wraps between two words, and time is lost
+   * - ``c_overrun``
+     - Scheduler
+     - A channel's lag reaches the overrun limit
+   * - ``c_pslverr``, ``c_irq_epoch``, ``c_irq_snapshot``, ``c_irq_acq``,
+       ``c_irq_channel``, ``c_irq_time``, ``c_irq_error``
+     - Registers
+     - An APB access answers PSLVERR, and each of the six interrupt
+       outputs rises
+
+Note that the loop processor's change points compare the entries that two
+dumps used, and a rollback begins the channel afresh with its restore, so a
+rollback's return to the old bank is not counted as a change.
+
+Results
+~~~~~~~
+
+RESULTS_PLACEHOLDER
+
 Cases still planned
 -------------------
 

@@ -230,8 +230,9 @@ def run_steps(name, config, seed, binary, deadline):
 def coverage_runs(jobs, workers):
     """Build each distinct top module and file list once, then run its tests on the shared binary.
 
-    Builds and runs share the workers, and the task with the longest expected time goes first, judged by the
-    test timeouts. Yields the outcome of every run as it ends."""
+    Builds and runs share the workers. A run whose binary is ready goes before any build, and among runs and
+    among builds the longest expected first, judged by the test timeouts. Yields the outcome of every run as
+    it ends."""
     # Only the data of the tests in this run is replaced, so a few tests can be run again on their own
     data_dir = BUILD / "coverage" / "data"
     data_dir.mkdir(parents=True, exist_ok=True)
@@ -267,11 +268,11 @@ def coverage_runs(jobs, workers):
                 outcomes.put((name, seed, False, reason, 0.0, log))
             else:
                 task = functools.partial(run_one, name, config, seed, binary, 1800)
-                tasks.put((-float(config["timeout"]), next(order), task, True))
+                tasks.put(((0, -float(config["timeout"])), next(order), task, True))
 
     for (top, words), members in groups.items():
         longest = max(float(config["timeout"]) for _, config, _ in members)
-        tasks.put((-longest - 600.0, next(order), functools.partial(build_then_run, top, words, members), False))
+        tasks.put(((1, -longest), next(order), functools.partial(build_then_run, top, words, members), False))
 
     def worker():
         while True:
@@ -292,7 +293,7 @@ def coverage_runs(jobs, workers):
     for _ in range(sum(len(members) for members in groups.values())):
         yield outcomes.get()
     for _ in threads:
-        tasks.put((float("inf"), next(order), None, False))
+        tasks.put(((2, 0.0), next(order), None, False))
 
 
 def main():

@@ -122,9 +122,11 @@ def main():
             branches[(unit, source, int(fields["l"]), fields.get("n", ""), fields.get("o", ""))] += count
 
     units = sorted({key[0] for key in lines} | {key[0] for key in branches})
+    # Every unit with its own file list must have data. The interfaces and the package have no list and
+    # appear only where they hold code.
     missing = sorted(path.name for path in RTL.iterdir()
                      if path.is_dir() and path.name not in EXCLUDED_UNITS and path.name not in units
-                     and any(unit_of(file) for file in path.glob("*.sv")))
+                     and (path / f"{path.name}.f").is_file())
     status = 0
     print(f"coverage: {len(runs)} data files merged")
     print(f"{'unit':12} {'lines':>15} {'branches':>15}")

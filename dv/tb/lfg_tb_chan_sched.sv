@@ -317,6 +317,12 @@ module lfg_tb_chan_sched;
     int waited = 0;
     bit to_rcfg;
     to_rcfg = (addr[19:16] == 4'h1) && (addr[7:0] >= 8'he0);
+    // A request right after another waits a cycle, so the previous release
+    // lands first. Verilator commits the release after this request when both
+    // fall in one time step, and the request would be lost.
+    if (reg_bus.req || rcfg_bus.req) begin
+      @(posedge clk);
+    end
     reg_bus.req    <= !to_rcfg;
     rcfg_bus.req   <= to_rcfg;
     reg_bus.write  <= write;

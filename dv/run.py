@@ -183,8 +183,10 @@ def run_steps(name, config, seed, binary, deadline):
 
     def sim_command(plusargs, data):
         if coverage:
+            # Every variable starts at zero. Random two-state values at time zero would trip the checkers'
+            # guards against unknown enables before the first reset edge, where the simulator has X.
             return (f"{shlex.quote(str(binary))} +verilator+seed+{seed} "
-                    f"+verilator+rand+reset+2 +verilator+coverage+file+{data} {plusargs}")
+                    f"+verilator+rand+reset+0 +verilator+coverage+file+{data} {plusargs}")
         return make_tool("tool-sim", {"SIM_FILES": files, "SIM_TOP": config["top"], "SIM_SEED": seed,
                                       "SIM_ARGS": plusargs, "RUN_DIR": run_dir})
 

@@ -500,7 +500,60 @@ rollback's return to the old bank is not counted as a change.
 Results
 ~~~~~~~
 
-RESULTS_PLACEHOLDER
+A complete ``make coverage`` has not been run yet. The figures below come
+from a partial run of the unit tests (``dv/run.py --coverage -j 3`` with the
+top-level tests left out) on a shared machine, stopped after 28 of the 215
+runs had written data, so they show the method and are not the suite's
+result. Units without a line here had no data in that run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Lines
+     - Branches
+     - Tests with data
+   * - acq
+     - 502 of 529 (94.9%)
+     - 334 of 346 (96.5%)
+     - All ten ``acq_*`` tests
+   * - code_gen
+     - 395 of 401 (98.5%)
+     - 338 of 352 (96.0%)
+     - ``code_gen_fill``, ``code_gen_seek`` and ``code_gen_switch``
+   * - loop_proc
+     - 923 of 977 (94.5%)
+     - 217 of 230 (94.3%)
+     - Every ``loop_*`` test but ``loop_model_exact``, ``loop_proc_basic``
+       and ``loop_proc_reduced``
+   * - meas
+     - 246 of 405 (60.7%)
+     - 137 of 268 (51.1%)
+     - ``meas_grid_1hz`` only
+
+No code carries an exclusion comment so far.
+
+Some tests needed their testbench changed before they ran in Verilator, and
+some still fail there while they pass in the simulator:
+
+* The unit register masters (``lfg_tb_reg_master`` and the scheduler
+  testbench's own) released and raised the request in one time step for
+  back-to-back accesses. Verilator commits the two writes in the order of
+  the statements, not of execution, so the second access was lost. They now
+  wait a cycle between accesses.
+* The loop replay testbench scanned words into fields of a packed struct,
+  which Verilator cannot compile, and it checked for output pulses at the
+  first edge, before reset had reached the outputs.
+* Verilator runs now start every variable at zero. With random values the
+  RAM wrappers' range checks fired at the first edge in the scheduler
+  tests, and ``code_gen_reduced`` read a never-written code RAM word as
+  nonzero. The partial run above still started from random values.
+* In that run ``loop_model_exact`` stopped with no progress after about
+  400,000 cycles, ``code_gen_model`` reported a response with no request
+  outstanding, and the ``tb_engine`` tests (``engine_model``,
+  ``engine_model_switch``, ``engine_period_edge``, ``engine_reset``) saw no
+  write-back after the first burst. Whether these remain with the zero
+  start is not known, and their cause has not been found.
 
 Cases still planned
 -------------------

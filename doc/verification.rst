@@ -502,9 +502,10 @@ Results
 
 A complete ``make coverage`` has not been run yet. The figures below come
 from a partial run of the unit tests (``dv/run.py --coverage -j 3`` with the
-top-level tests left out) on a shared machine, stopped after 28 of the 215
-runs had written data, so they show the method and are not the suite's
-result. Units without a line here had no data in that run.
+top-level tests left out) on a shared machine, stopped after 28 runs had
+written data, and of the 26 scheduler runs repeated after the fixes below,
+54 of the 215 runs in all. They show the method and are not the suite's
+result. Units without a line here had no data.
 
 .. list-table::
    :header-rows: 1
@@ -517,6 +518,10 @@ result. Units without a line here had no data in that run.
      - 502 of 529 (94.9%)
      - 334 of 346 (96.5%)
      - All ten ``acq_*`` tests
+   * - chan_sched
+     - 516 of 520 (99.2%)
+     - 297 of 302 (98.3%)
+     - Every ``chan_sched_*`` test
    * - code_gen
      - 395 of 401 (98.5%)
      - 338 of 352 (96.0%)
@@ -530,6 +535,10 @@ result. Units without a line here had no data in that run.
      - 246 of 405 (60.7%)
      - 137 of 268 (51.1%)
      - ``meas_grid_1hz`` only
+   * - reconfig
+     - 248 of 262 (94.7%)
+     - 177 of 186 (95.2%)
+     - Every ``chan_sched_*`` test
 
 No code carries an exclusion comment so far.
 

@@ -382,6 +382,188 @@ Neither fault is equivalent at its own module's outputs, so a proof would
 take the whole loop processor or the queue together with the sequencer, and
 no eqy run was made for them.
 
+Coverage
+--------
+
+``make coverage`` runs every test of ``make test`` in Verilator with line,
+branch and user coverage, then prints the figures of each unit. Tests that
+share a top module and file list share one Verilator binary, so the suite
+needs one build per testbench configuration (33 at present) rather than one
+per test and seed. The runs are spread over ``JOBS`` workers (all cores by
+default), and the longest tests start first. The bound checkers are active as
+in ``make test``, and a run passes only as it does there: exit code zero and
+a ``TEST PASSED`` line. Every run writes its own data file into
+``build/coverage/data``, and a test with several runs writes one per run.
+
+``dv/coverage_report.py`` merges the data files with ``verilator_coverage``
+and counts, per folder under ``rtl/``, the files of that unit. Checkers,
+binds and the macros' simulation models are not counted, and neither is
+anything under ``dv/``. The interfaces under ``rtl/if`` hold no assertion
+code and are counted as their own unit. A line counts as reached when one of
+Verilator's line points that spans it was hit in any instance and any test.
+A branch is one arm of an ``if``, ``case`` or conditional operator at one
+place in the source, summed over instances. The merged data, an lcov file,
+Verilator's annotated sources and a list of every line and branch never
+reached (``uncovered.txt``) are left in ``build/coverage``.
+
+The target fails on a test that does not build or pass, on a missing or
+unreadable data file, on a unit without data, on a unit under 90% of lines or
+branches, and on a cover point never hit. Two lists soften that, each a test
+or cover point name and a reason on one line, separated by a tab.
+``dv/tests/not_under_coverage.txt`` names tests that are not run in
+Verilator, and ``dv/tests/known_uncovered.txt`` names cover points that no
+test reaches yet. Both are known issues of the release.
+
+Code that can never be reached is kept out of the count with Verilator's
+``// verilator coverage_off`` and ``// verilator coverage_on`` comments, with
+the reason beside them. Reachable logic is never excluded.
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points are SVA cover properties in the bound checkers, so they
+count in every testbench that binds the unit. The report prints each one's
+hits summed over the suite.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Checker
+     - Hit when
+   * - ``c_commit_on_dump``
+     - Scheduler
+     - A commit is accepted in the cycle the write-back of a burst holding
+       the channel's dump lands
+   * - ``c_commit_in_dump_burst``
+     - Scheduler
+     - A commit is accepted while the burst holding the channel's dump is
+       on an engine
+   * - ``c_period_end_sec_flip_in_group``
+     - Code generator
+     - A window wraps to the next code period off the first sample of an
+       eight-sample group, and the secondary code bit changes there
+   * - ``c_wrap_sec_flip``, ``c_period_end_mid_group``,
+       ``c_switch_mid_group``
+     - Code generator, engine
+     - The same without the group position, a period end inside a group,
+       and a bank switch inside a group
+   * - ``c_change_bandwidth``, ``c_change_order_1`` to ``_3``,
+       ``c_change_integ_1ms`` to ``_20ms``, ``c_change_component``,
+       ``c_change_several_loop``
+     - Loop processor
+     - The first dump of a channel in its other bank finds the loop
+       coefficients, the order (to 1, 2 or 3), the integration length (to
+       each of the six), the component, or two or more of these changed
+   * - ``c_change_mode_bpsk1``, ``_boc11``, ``_bpsk10``,
+       ``c_change_engine_0_to_1``, ``_1_to_0``, ``c_change_spacing``,
+       ``c_change_several_sched``
+     - Scheduler
+     - A commit completes with a new signal mode, engine or tap spacing, or
+       two or more of these
+   * - ``c_guard_pass``, ``c_guard_rollback``, ``c_guarded_accept``
+     - Reconfiguration
+     - A guard window passes, a rollback is decided, a guarded commit is
+       accepted
+   * - ``c_halt_in_guard``
+     - Reconfiguration
+     - A channel halts while its guard window is open
+   * - ``c_restore_during_migration``
+     - Scheduler
+     - A restore writes its context while another channel is armed for a
+       move to the other engine
+   * - ``c_drop_obs``, ``c_drop_snap``, ``c_drop_acq``,
+       ``c_error_response``
+     - DMA
+     - A whole unit is refused for lack of space on each ring, and an error
+       response arrives
+   * - ``c_epoch_1khz``, ``c_epoch_1hz``, ``c_epoch_slots_full``
+     - Measurement
+     - Two consecutive epochs 40,920 or 40,920,000 ticks apart (one tick
+       either way), and an epoch reached with every slot in use
+   * - ``c_tick_wrap``, ``c_time_lost``
+     - Sample input
+     - The 48-bit tick wraps between two words, and time is lost
+   * - ``c_overrun``
+     - Scheduler
+     - A channel's lag reaches the overrun limit
+   * - ``c_pslverr``, ``c_irq_epoch``, ``c_irq_snapshot``, ``c_irq_acq``,
+       ``c_irq_channel``, ``c_irq_time``, ``c_irq_error``
+     - Registers
+     - An APB access answers PSLVERR, and each of the six interrupt
+       outputs rises
+
+Note that the loop processor's change points compare the entries that two
+dumps used, and a rollback begins the channel afresh with its restore, so a
+rollback's return to the old bank is not counted as a change.
+
+Results
+~~~~~~~
+
+A complete ``make coverage`` has not been run yet. The figures below come
+from a partial run of the unit tests (``dv/run.py --coverage -j 3`` with the
+top-level tests left out) on a shared machine, stopped after 28 runs had
+written data, and of the 26 scheduler runs repeated after the fixes below,
+54 of the 215 runs in all. They show the method and are not the suite's
+result. Units without a line here had no data.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Lines
+     - Branches
+     - Tests with data
+   * - acq
+     - 502 of 529 (94.9%)
+     - 334 of 346 (96.5%)
+     - All ten ``acq_*`` tests
+   * - chan_sched
+     - 516 of 520 (99.2%)
+     - 297 of 302 (98.3%)
+     - Every ``chan_sched_*`` test
+   * - code_gen
+     - 395 of 401 (98.5%)
+     - 338 of 352 (96.0%)
+     - ``code_gen_fill``, ``code_gen_seek`` and ``code_gen_switch``
+   * - loop_proc
+     - 923 of 977 (94.5%)
+     - 217 of 230 (94.3%)
+     - Every ``loop_*`` test but ``loop_model_exact``, ``loop_proc_basic``
+       and ``loop_proc_reduced``
+   * - meas
+     - 246 of 405 (60.7%)
+     - 137 of 268 (51.1%)
+     - ``meas_grid_1hz`` only
+   * - reconfig
+     - 248 of 262 (94.7%)
+     - 177 of 186 (95.2%)
+     - Every ``chan_sched_*`` test
+
+No code carries an exclusion comment so far.
+
+Some tests needed their testbench changed before they ran in Verilator, and
+some still fail there while they pass in the simulator:
+
+* The unit register masters (``lfg_tb_reg_master`` and the scheduler
+  testbench's own) released and raised the request in one time step for
+  back-to-back accesses. Verilator commits the two writes in the order of
+  the statements, not of execution, so the second access was lost. They now
+  wait a cycle between accesses.
+* The loop replay testbench scanned words into fields of a packed struct,
+  which Verilator cannot compile, and it checked for output pulses at the
+  first edge, before reset had reached the outputs.
+* Verilator runs now start every variable at zero. With random values the
+  RAM wrappers' range checks fired at the first edge in the scheduler
+  tests, and ``code_gen_reduced`` read a never-written code RAM word as
+  nonzero. The partial run above still started from random values.
+* In that run ``loop_model_exact`` stopped with no progress after about
+  400,000 cycles, ``code_gen_model`` reported a response with no request
+  outstanding, and the ``tb_engine`` tests (``engine_model``,
+  ``engine_model_switch``, ``engine_period_edge``, ``engine_reset``) saw no
+  write-back after the first burst. Whether these remain with the zero
+  start is not known, and their cause has not been found.
+
 Cases still planned
 -------------------
 

@@ -164,6 +164,8 @@ module lfg_tb_loop_replay;
     int last_of_chan[NumChannels];
     int burst = -1;
     item_t item;
+    // Scanned into plain words first, because Verilator cannot scan into a
+    // field of a packed struct
     logic [31:0] value[14];
     foreach (last_of_chan[c]) last_of_chan[c] = -1;
     fd  = $fopen(stim_path, "r");
@@ -262,12 +264,14 @@ module lfg_tb_loop_replay;
         end
         "I": begin
           item.kind = ITEM_INIT;
-          void'($fscanf(fd, " %h %h %h", item.chan, item.words.car_fw, item.words.code_fw));
+          void'($fscanf(fd, " %h %h %h", item.chan, value[0], value[1]));
+          item.words = '{car_fw: value[0], code_fw: value[1]};
         end
         "J": begin
           item.kind = ITEM_INIT;
           item.full = 1'b1;
-          void'($fscanf(fd, " %h %h %h", item.chan, item.words.car_fw, item.words.code_fw));
+          void'($fscanf(fd, " %h %h %h", item.chan, value[0], value[1]));
+          item.words = '{car_fw: value[0], code_fw: value[1]};
           read_image(fd, item.image);
         end
         "M": begin
@@ -873,9 +877,11 @@ module lfg_tb_loop_replay;
           end
         end
       end
-    end else if (upd.retire_valid === 1'b1 || upd.upd_valid === 1'b1 || latch.valid === 1'b1 ||
-                 init.ack === 1'b1 || regs.ack === 1'b1 || guard.valid === 1'b1 ||
-                 image.valid === 1'b1 || integ.ack === 1'b1) begin
+    end else if ((cycle > 0) && (upd.retire_valid === 1'b1 || upd.upd_valid === 1'b1 ||
+                 latch.valid === 1'b1 || init.ack === 1'b1 || regs.ack === 1'b1 ||
+                 guard.valid === 1'b1 || image.valid === 1'b1 || integ.ack === 1'b1)) begin
+      // From the second edge on, because the outputs hold their initial
+      // values until the first reset edge, random ones in Verilator
       $error("cycle %0d: output pulse while in reset", cycle);
       errors++;
     end

@@ -1,10 +1,10 @@
 // Loop configuration banks: APB access to the shadow bank and copy-forward
 //
-// Each bank entry is split over two RAMs, one read when an event issues and
-// one read just before the filters. A small sequencer serves the register bus,
-// the copy-forward and the integration query of a commit, borrowing a read
-// port only in a cycle the pipeline leaves free. Entries never written since
-// reset read as the reset values, so the RAMs need no clearing.
+// Each bank entry is split over two RAMs, one read just after an event issues
+// and one read just before the filters. A small sequencer serves the register
+// bus, the copy-forward and the integration query of a commit, borrowing a
+// read port only in a cycle the pipeline leaves free. Entries never written
+// since reset read as the reset values, so the RAMs need no clearing.
 module lfg_loop_cfg
   import lfg_pkg::*;
   import lfg_loop_pkg::*;
@@ -18,7 +18,6 @@ module lfg_loop_cfg
     input  logic                               pipe_a_bank,
     input  logic             [   ChanIdxW-1:0] pipe_a_chan,
     output cfg_a_t                             cfg_a,
-    output logic                               a_port_busy,
     input  logic                               pipe_b_req,
     input  logic                               pipe_b_bank,
     input  logic             [   ChanIdxW-1:0] pipe_b_chan,
@@ -28,7 +27,9 @@ module lfg_loop_cfg
     input  logic             [            4:0] integ_bs_phase
 );
 
-  localparam int unsigned Entries = 2 * NumChannels;
+  // The bank bit is the top address bit, which leaves a gap above the last
+  // channel of each bank but keeps an add off the address
+  localparam int unsigned Entries = 2 * 2 ** ChanIdxW;
   localparam int unsigned EntryW = $clog2(Entries);
   localparam int unsigned NumRegs = 16;
 
@@ -60,6 +61,7 @@ module lfg_loop_cfg
     CFG_ACK_ERROR,
     CFG_GAP,
     CFG_INTEG_ACTIVE,
+    CFG_INTEG_HOLD,
     CFG_INTEG_SHADOW,
     CFG_INTEG_DONE
   } cfg_state_e;
@@ -73,7 +75,7 @@ module lfg_loop_cfg
   endfunction
 
   function automatic logic [EntryW-1:0] entry(input logic which, input logic [ChanIdxW-1:0] chan);
-    return which ? EntryW'(chan) + EntryW'(NumChannels) : EntryW'(chan);
+    return {which, chan};
   endfunction
 
   function automatic logic in_a(input reg_idx_e idx);
@@ -205,28 +207,27 @@ module lfg_loop_cfg
     end
   end
 
-  // Read ports: the sequencer takes port A outright and port B when the
-  // pipeline leaves it free
+  // Read ports: the sequencer takes a port when the pipeline leaves it free
   always_comb begin
     seq_a_read = 1'b0;
     seq_b_read = 1'b0;
     seq_bank   = shadow_q;
     case (state_q)
       CFG_COPY_READ: begin
-        seq_a_read = !pipe_b_req;
-        seq_b_read = !pipe_b_req;
+        seq_a_read = !pipe_a_req && !pipe_b_req;
+        seq_b_read = !pipe_a_req && !pipe_b_req;
         seq_bank   = chan_bit(bank.active, chan_q);
       end
       CFG_INTEG_ACTIVE: begin
-        seq_a_read = 1'b1;
+        seq_a_read = !pipe_a_req;
         seq_bank   = chan_bit(bank.active, chan_q);
       end
       CFG_INTEG_SHADOW: begin
-        seq_a_read = 1'b1;
+        seq_a_read = !pipe_a_req;
         seq_bank   = !chan_bit(bank.active, chan_q);
       end
       CFG_ACCESS_READ: begin
-        seq_a_read = in_a(idx_q);
+        seq_a_read = in_a(idx_q) && !pipe_a_req;
         seq_b_read = !in_a(idx_q) && !pipe_b_req;
       end
       default: ;
@@ -235,21 +236,48 @@ module lfg_loop_cfg
   end
 
   always_comb begin
-    a_port_busy = seq_a_read;
-    a_rd_en = seq_a_read || pipe_a_req;
+    a_rd_en   = seq_a_read || pipe_a_req;
     a_rd_addr = seq_a_read ? seq_addr : entry(pipe_a_bank, pipe_a_chan);
-    b_rd_en = seq_b_read || pipe_b_req;
+    b_rd_en   = seq_b_read || pipe_b_req;
     b_rd_addr = seq_b_read ? seq_addr : entry(pipe_b_bank, pipe_b_chan);
   end
 
   assign cfg_a = read_valid_a_q ? a_rd_data : CfgAReset;
   assign cfg_b = read_valid_b_q ? b_rd_data : CfgBReset;
 
+  // Written flags of both banks are looked up at once and the bank picks one
+  logic [1:0] seq_valid_a;
+  logic [1:0] seq_valid_b;
+  logic [1:0] pipe_valid_a;
+  logic [1:0] pipe_valid_b;
+
+  always_comb begin
+    for (int b = 0; b < 2; b++) begin
+      seq_valid_a[b]  = chan_bit(valid_a_q[b], chan_q);
+      seq_valid_b[b]  = chan_bit(valid_b_q[b], chan_q);
+      pipe_valid_a[b] = chan_bit(valid_a_q[b], ChanW'(pipe_a_chan));
+      pipe_valid_b[b] = chan_bit(valid_b_q[b], ChanW'(pipe_b_chan));
+    end
+  end
+
   always_ff @(posedge clk) begin
-    if (seq_a_read) read_valid_a_q <= chan_bit(valid_a_q[seq_bank], chan_q);
-    else if (pipe_a_req) read_valid_a_q <= chan_bit(valid_a_q[pipe_a_bank], ChanW'(pipe_a_chan));
-    if (seq_b_read) read_valid_b_q <= chan_bit(valid_b_q[seq_bank], chan_q);
-    else if (pipe_b_req) read_valid_b_q <= chan_bit(valid_b_q[pipe_b_bank], ChanW'(pipe_b_chan));
+    if (seq_a_read) read_valid_a_q <= seq_valid_a[seq_bank];
+    else if (pipe_a_req) read_valid_a_q <= pipe_valid_a[pipe_a_bank];
+    if (seq_b_read) read_valid_b_q <= seq_valid_b[seq_bank];
+    else if (pipe_b_req) read_valid_b_q <= pipe_valid_b[pipe_b_bank];
+  end
+
+  // The bus holds the write until the ack, so it is taken with the request
+  logic              write_q;
+  logic [  RegW-1:0] wdata_q;
+  logic [RegW/8-1:0] wstrb_q;
+
+  always_ff @(posedge clk) begin
+    if (state_q == CFG_IDLE) begin
+      write_q <= reg_bus.write;
+      wdata_q <= reg_bus.wdata;
+      wstrb_q <= reg_bus.wstrb;
+    end
   end
 
   // Access result
@@ -263,15 +291,15 @@ module lfg_loop_cfg
 
   always_comb begin
     for (int i = 0; i < RegW / 8; i++) begin
-      strobe_mask[8*i+:8] = {8{reg_bus.wstrb[i]}};
+      strobe_mask[8*i+:8] = {8{wstrb_q[i]}};
     end
     current_word = read_reg(idx_q, cfg_a, cfg_b);
-    merged_word = (current_word & ~strobe_mask) | (reg_bus.wdata & strobe_mask);
+    merged_word = (current_word & ~strobe_mask) | (wdata_q & strobe_mask);
     write_blocked = chan_bit(pending_q, chan_q) || chan_bit(bank.lock, chan_q) ||
         (bank.copy_valid && (bank.copy_chan == chan_q)) ||
         (bank.flip_valid && (bank.flip_chan == chan_q)) ||
         (chan_bit(bank.active, chan_q) == shadow_q);
-    write_ok = reg_bus.write && !write_blocked && legal(idx_q, merged_word);
+    write_ok = write_q && !write_blocked && legal(idx_q, merged_word);
 
     new_a = cfg_a;
     new_b = cfg_b;
@@ -378,14 +406,19 @@ module lfg_loop_cfg
         end
         CFG_ACCESS_DONE: begin
           ack_q   <= 1'b1;
-          err_q   <= reg_bus.write && !write_ok;
-          rdata_q <= reg_bus.write ? '0 : current_word;
+          err_q   <= write_q && !write_ok;
+          rdata_q <= write_q ? '0 : current_word;
           if (a_wr_en) valid_a_q[wr_bank][ChanIdxW'(chan_q)] <= 1'b1;
           if (b_wr_en) valid_b_q[wr_bank][ChanIdxW'(chan_q)] <= 1'b1;
           state_q <= CFG_GAP;
         end
-        CFG_INTEG_ACTIVE: state_q <= CFG_INTEG_SHADOW;
-        CFG_INTEG_SHADOW: state_q <= CFG_INTEG_DONE;
+        CFG_INTEG_ACTIVE: begin
+          if (seq_a_read) state_q <= CFG_INTEG_HOLD;
+        end
+        CFG_INTEG_HOLD: state_q <= CFG_INTEG_SHADOW;
+        CFG_INTEG_SHADOW: begin
+          if (seq_a_read) state_q <= CFG_INTEG_DONE;
+        end
         CFG_INTEG_DONE: state_q <= CFG_GAP;
         CFG_ACK_ERROR: begin
           ack_q   <= 1'b1;
@@ -414,7 +447,7 @@ module lfg_loop_cfg
   logic                    shadow_sync;
 
   always_ff @(posedge clk) begin
-    if (state_q == CFG_INTEG_SHADOW) begin
+    if (state_q == CFG_INTEG_HOLD) begin
       integ_src_q   <= cfg_a.loop.bit_src;
       integ_len_q   <= cfg_a.loop.int_len;
       integ_start_q <= cfg_a.bit_start;

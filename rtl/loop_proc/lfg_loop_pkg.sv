@@ -37,15 +37,17 @@ package lfg_loop_pkg;
   localparam logic [PliW-1:0] PliInit = 16'd16384;
   localparam int unsigned PromptIdx = 2 * TAP_P;
 
-  // Pipeline timing, in cycles after the issue cycle
-  localparam int unsigned StageFrontOut = 8;
+  // Pipeline timing, in cycles after the issue cycle. The RAMs are read in
+  // the cycle after issue and the front takes their data one cycle later.
+  localparam int unsigned StageFront = 2;
+  localparam int unsigned StageFrontOut = StageFront + 7;
   localparam int unsigned CordicLatency = 19;
   localparam int unsigned RecipLatency = 10;
   localparam int unsigned StageBack = StageFrontOut + CordicLatency;
   localparam int unsigned BackLatency = 26;
   localparam int unsigned GuardLead = 2;
   localparam int unsigned StageRetire = StageBack + BackLatency;
-  localparam int unsigned StageStateAWrite = 4;
+  localparam int unsigned StageStateAWrite = StageFront + 3;
 
   typedef struct packed {
     logic                sp_en;

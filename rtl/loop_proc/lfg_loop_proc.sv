@@ -5,7 +5,7 @@
 // until its channel's previous event has retired. The front stages sum dumps
 // into integrations, two CORDICs and a reciprocal form the discriminators,
 // and the back stages run the filters, lock and C/N0 before the loop state is
-// written and the event retires 53 cycles after it issued. Loop inits and
+// written and the event retires 54 cycles after it issued. Loop inits and
 // image reads take the same path as events.
 module lfg_loop_proc
   import lfg_pkg::*;
@@ -97,7 +97,10 @@ module lfg_loop_proc
   logic                         image_busy_q;
   logic                         image_ok;
   logic                         rr_q;
-  logic                         a_port_busy;
+  logic                         init_req_q;
+  logic       [      ChanW-1:0] init_chan_q;
+  logic                         image_req_q;
+  logic       [      ChanW-1:0] image_chan_q;
   logic                         head_ok          [   NumEngines];
   logic                         init_ok;
   ctl_t                         issue;
@@ -120,31 +123,47 @@ module lfg_loop_proc
     return (32'(chan) < NumChannels) ? flags[ChanIdxW'(chan)] : 1'b0;
   endfunction
 
+  // Init and image requests are registered before the scoreboard lookup,
+  // because both hold until answered. The answer cycle clears the copy, so a
+  // request is not seen again after its ack.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      init_req_q  <= 1'b0;
+      image_req_q <= 1'b0;
+    end else begin
+      init_req_q  <= init.req && !init.ack;
+      image_req_q <= image.req && !image.valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    init_chan_q  <= init.chan;
+    image_chan_q <= image.chan;
+  end
+
   always_comb begin
     for (int e = 0; e < NumEngines; e++) begin
       head_ok[e] = head_valid[e] && !chan_flag(busy_q, head_chan[e]);
     end
-    init_ok = init.req && !init_busy_q && (32'(init.chan) < NumChannels) &&
-        !chan_flag(busy_q, init.chan) && !chan_flag(queued_any, init.chan);
-    image_ok = image.req && !image_busy_q && (32'(image.chan) < NumChannels) &&
-        !chan_flag(busy_q, image.chan) && !chan_flag(queued_any, image.chan);
+    init_ok = init_req_q && !init_busy_q && (32'(init_chan_q) < NumChannels) &&
+        !chan_flag(busy_q, init_chan_q) && !chan_flag(queued_any, init_chan_q);
+    image_ok = image_req_q && !image_busy_q && (32'(image_chan_q) < NumChannels) &&
+        !chan_flag(busy_q, image_chan_q) && !chan_flag(queued_any, image_chan_q);
 
     issue = '0;
     pop[0] = 1'b0;
     pop[1] = 1'b0;
-    if (!a_port_busy) begin
-      if (init_ok) begin
-        issue = '{valid: 1'b1, kind: LOOP_INIT, src: 1'b0, chan: init.chan, bank: 1'b0};
-      end else if (image_ok) begin
-        issue = '{valid: 1'b1, kind: LOOP_IMAGE, src: 1'b0, chan: image.chan, bank: 1'b0};
-      end else if (head_ok[rr_q] || head_ok[!rr_q]) begin
-        issue.valid = 1'b1;
-        issue.src = head_ok[rr_q] ? rr_q : !rr_q;
-        issue.kind = (head_kind[issue.src] == EVT_LATCH) ? LOOP_LATCH : LOOP_DUMP;
-        issue.chan = head_chan[issue.src];
-        issue.bank = head_bank[issue.src];
-        pop[issue.src] = 1'b1;
-      end
+    if (init_ok) begin
+      issue = '{valid: 1'b1, kind: LOOP_INIT, src: 1'b0, chan: init_chan_q, bank: 1'b0};
+    end else if (image_ok) begin
+      issue = '{valid: 1'b1, kind: LOOP_IMAGE, src: 1'b0, chan: image_chan_q, bank: 1'b0};
+    end else if (head_ok[rr_q] || head_ok[!rr_q]) begin
+      issue.valid = 1'b1;
+      issue.src = head_ok[rr_q] ? rr_q : !rr_q;
+      issue.kind = (head_kind[issue.src] == EVT_LATCH) ? LOOP_LATCH : LOOP_DUMP;
+      issue.chan = head_chan[issue.src];
+      issue.bank = head_bank[issue.src];
+      pop[issue.src] = 1'b1;
     end
   end
 
@@ -192,16 +211,23 @@ module lfg_loop_proc
     end
   end
 
-  // Bit sync per channel for the integration query, as the front state holds it
+  // Bit sync per channel for the integration query, as the front state holds
+  // it. The query holds its channel until the ack and takes several cycles,
+  // so the channel is registered ahead of the lookup.
   logic [NumChannels-1:0]      bs_found_q;
   logic [NumChannels-1:0][4:0] bs_phase_q;
+  logic [      ChanW-1:0]      integ_chan_q;
   logic [            4:0]      integ_bs_phase;
+
+  always_ff @(posedge clk) begin
+    integ_chan_q <= integ.chan;
+  end
 
   always_comb begin
     logic [2**ChanW-1:0][4:0] padded;
     padded = '0;
     padded[NumChannels-1:0] = bs_phase_q;
-    integ_bs_phase = padded[integ.chan];
+    integ_bs_phase = padded[integ_chan_q];
   end
 
   always_ff @(posedge clk) begin
@@ -225,17 +251,16 @@ module lfg_loop_proc
       .reg_bus       (reg_bus),
       .bank          (bank),
       .chan_active   (busy_q | queued_any),
-      .pipe_a_req    (issue.valid),
-      .pipe_a_bank   (issue.bank),
-      .pipe_a_chan   (ChanIdxW'(issue.chan)),
+      .pipe_a_req    (ctl_q[1].valid),
+      .pipe_a_bank   (ctl_q[1].bank),
+      .pipe_a_chan   (ChanIdxW'(ctl_q[1].chan)),
       .cfg_a         (cfg_a),
-      .a_port_busy   (a_port_busy),
       .pipe_b_req    (ctl_q[StageBack-2].valid),
       .pipe_b_bank   (ctl_q[StageBack-2].bank),
       .pipe_b_chan   (ChanIdxW'(ctl_q[StageBack-2].chan)),
       .cfg_b         (cfg_b_read),
       .integ         (integ),
-      .integ_bs_found(chan_flag(bs_found_q, integ.chan)),
+      .integ_bs_found(chan_flag(bs_found_q, integ_chan_q)),
       .integ_bs_phase(integ_bs_phase)
   );
 
@@ -248,12 +273,23 @@ module lfg_loop_proc
   // Front state RAM
   state_a_t     state_a_raw;
   logic         state_a_valid;
+  logic         front_plock;
   ctl_t         front_ctl;
   evt_payload_u front_payload;
 
-  assign front_ctl = ctl_q[1];
-  assign front_payload = front_ctl.src ? pop_payload[1] : pop_payload[0];
-  assign state_a_valid = chan_flag(chan_valid_q, front_ctl.chan);
+  assign front_ctl = ctl_q[StageFront];
+
+  // The payload is chosen by source a cycle ahead of the front
+  logic unused_front_src;
+  assign unused_front_src = front_ctl.src;
+
+  // The scoreboard keeps the channel's own init and dumps out of the
+  // pipeline, so its flags can be looked up a cycle before the front
+  always_ff @(posedge clk) begin
+    front_payload <= ctl_q[1].src ? pop_payload[1] : pop_payload[0];
+    state_a_valid <= chan_flag(chan_valid_q, ctl_q[1].chan);
+    front_plock   <= chan_flag(plock_q, ctl_q[1].chan);
+  end
   assign state_a_write_en = ctl_q[StageStateAWrite].valid &&
       (ctl_q[StageStateAWrite].kind inside {LOOP_DUMP, LOOP_INIT});
 
@@ -262,8 +298,8 @@ module lfg_loop_proc
       .WIDTH($bits(state_a_t))
   ) u_state_a (
       .clk    (clk),
-      .rd_en  (issue.valid),
-      .rd_addr(ChanIdxW'(issue.chan)),
+      .rd_en  (ctl_q[1].valid),
+      .rd_addr(ChanIdxW'(ctl_q[1].chan)),
       .rd_data(state_a_raw),
       .wr_en  (state_a_write_en),
       .wr_addr(ChanIdxW'(ctl_q[StageStateAWrite].chan)),
@@ -291,7 +327,7 @@ module lfg_loop_proc
       .state_raw    (state_a_raw),
       .state_valid  (state_a_valid),
       .cfg          (cfg_a),
-      .plock        (chan_flag(plock_q, front_ctl.chan)),
+      .plock        (front_plock),
       .load_full    (init.full),
       .load_image   (init.image),
       .state_next   (state_a_next),
@@ -377,7 +413,7 @@ module lfg_loop_proc
 
   lfg_loop_delay #(
       .WIDTH($bits(back_cfg_t)),
-      .DEPTH(StageBack - 1)
+      .DEPTH(StageBack - StageFront)
   ) u_cfg_delay (
       .clk(clk),
       .d  (front_cfg),
@@ -399,7 +435,7 @@ module lfg_loop_proc
 
   lfg_loop_delay #(
       .WIDTH($bits(rate_change_e)),
-      .DEPTH(StageBack - 1)
+      .DEPTH(StageBack - StageFront)
   ) u_rate_delay (
       .clk(clk),
       .d  (rate_front),

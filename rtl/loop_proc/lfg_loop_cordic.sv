@@ -4,7 +4,8 @@
 // four-quadrant mode), shifted so the larger one has its top bit at 28 (the
 // amount is found one stage ahead of the shift), and
 // rotated onto the x axis one iteration per stage. The magnitude is dropped,
-// so the CORDIC gain never needs correcting.
+// so the CORDIC gain never needs correcting. Each stage registers the
+// direction of the next one beside its result.
 module lfg_loop_cordic
   import lfg_loop_pkg::*;
   import lfg_loop_tables_pkg::*;
@@ -32,6 +33,8 @@ module lfg_loop_cordic
   logic [4:0] up_shift_q;
   vec_t       norm_q;
   vec_t       iter_q     [Iterations];
+  logic [1:0] x_down_q   [Iterations];
+  logic       y_down_q   [Iterations];
 
   // Fold into the right half plane
   always_ff @(posedge clk) begin
@@ -69,17 +72,55 @@ module lfg_loop_cordic
     up_shift_q <= up_shift;
   end
 
-  always_ff @(posedge clk) begin
+  logic signed [AngleW-1:0] norm_x;
+  logic signed [AngleW-1:0] norm_y;
+
+  always_comb begin
     if (down_q) begin
-      norm_q.x <= scale_q.x >>> 1;
-      norm_q.y <= scale_q.y >>> 1;
+      norm_x = scale_q.x >>> 1;
+      norm_y = scale_q.y >>> 1;
     end else begin
-      norm_q.x <= scale_q.x <<< up_shift_q;
-      norm_q.y <= scale_q.y <<< up_shift_q;
+      norm_x = scale_q.x <<< up_shift_q;
+      norm_y = scale_q.y <<< up_shift_q;
     end
+  end
+
+  // The sign of y steers 66 selects, so the direction is registered in three
+  // more copies that differ from it only for a zero vector. The x halves take
+  // two copies that are both set there and the y halves take one copy and
+  // the sign, both clear there, so each word still turns one way and a zero
+  // vector stays zero. Synthesis keeps all four, each with a quarter of the
+  // load.
+  function automatic logic [2:0] directions(input logic negative, input logic zero);
+    return {negative ^ zero, negative || zero, negative && !zero};
+  endfunction
+
+  always_ff @(posedge clk) begin
+    norm_q.x <= norm_x;
+    norm_q.y <= norm_y;
     norm_q.z <= scale_q.z;
     norm_q.zero <= scale_q.zero;
+    {x_down_q[0], y_down_q[0]} <= directions(norm_y[AngleW-1], scale_q.zero);
   end
+
+  // One rotation of a coordinate, a plus or minus b, as two halves with the
+  // upper half added for both carries. Synthesis built the whole word as one
+  // ripple adder that missed the clock behind the direction's fan-out. The
+  // halves take their own copy of the direction (subtract[0] low, [1] high).
+  localparam int unsigned HalfW = AngleW / 2;
+
+  function automatic logic [AngleW-1:0] rotate(
+      input logic [AngleW-1:0] a, input logic [AngleW-1:0] b, input logic [1:0] subtract);
+    logic [AngleW-1:0] operand;
+    logic [HalfW:0] low;
+    logic [HalfW-1:0] high_plain;
+    logic [HalfW-1:0] high_carry;
+    operand = {b[AngleW-1:HalfW] ^ {HalfW{subtract[1]}}, b[HalfW-1:0] ^ {HalfW{subtract[0]}}};
+    low = {1'b0, a[HalfW-1:0]} + {1'b0, operand[HalfW-1:0]} + (HalfW + 1)'(subtract[0]);
+    high_plain = a[AngleW-1:HalfW] + operand[AngleW-1:HalfW];
+    high_carry = a[AngleW-1:HalfW] + operand[AngleW-1:HalfW] + 1'b1;
+    return {low[HalfW] ? high_carry : high_plain, low[HalfW-1:0]};
+  endfunction
 
   // Iterations
   for (genvar i = 0; i < Iterations; i++) begin : g_iter
@@ -95,23 +136,23 @@ module lfg_loop_cordic
     logic [AngleW-1:0] turn;
     assign turn = step_in.zero ? '0 : (step_in.y >= 0) ? atan_step(4'(i)) : -atan_step(4'(i));
 
-    // Both directions are added and the sign of y picks one at the end, so
-    // its fan-out is buffered while the adds run
-    logic signed [AngleW-1:0] x_plus;
-    logic signed [AngleW-1:0] x_minus;
-    logic signed [AngleW-1:0] y_plus;
-    logic signed [AngleW-1:0] y_minus;
+    logic signed [AngleW-1:0] x_next;
+    logic signed [AngleW-1:0] y_next;
 
-    assign x_plus  = step_in.x + (step_in.y >>> i);
-    assign x_minus = step_in.x - (step_in.y >>> i);
-    assign y_plus  = step_in.y + (step_in.x >>> i);
-    assign y_minus = step_in.y - (step_in.x >>> i);
+    assign x_next = rotate(step_in.x, step_in.y >>> i, x_down_q[i]);
+    assign y_next = rotate(step_in.y, step_in.x >>> i, ~{step_in.y[AngleW-1], y_down_q[i]});
 
     always_ff @(posedge clk) begin
       iter_q[i].zero <= step_in.zero;
       iter_q[i].z <= step_in.z + turn;
-      iter_q[i].x <= step_in.y[AngleW-1] ? x_minus : x_plus;
-      iter_q[i].y <= step_in.y[AngleW-1] ? y_plus : y_minus;
+      iter_q[i].x <= x_next;
+      iter_q[i].y <= y_next;
+    end
+
+    if (i + 1 < Iterations) begin : g_direction
+      always_ff @(posedge clk) begin
+        {x_down_q[i+1], y_down_q[i+1]} <= directions(y_next[AngleW-1], step_in.zero);
+      end
     end
   end
 

@@ -207,6 +207,8 @@ module lfg_loop_front
     logic [NumSums-1:0][NormW-1:0] norm;
     logic [NormW-1:0]              prev_i;
     logic [NormW-1:0]              prev_q;
+    logic [NormW-1:0]              cur_i;
+    logic [NormW-1:0]              cur_q;
     logic [NormW-1:0]              cn0_i;
     logic [NormW-1:0]              cn0_q;
     logic [SumW-1:0]               prompt_i;
@@ -230,6 +232,10 @@ module lfg_loop_front
     s3_d.four_quadrant = (s2_q.comp == COMP_PILOT);
     s3_d.prev_i = s2_q.old.prev_i;
     s3_d.prev_q = s2_q.old.prev_q;
+    // The FLL products take their own copy of the prompt, zero where the
+    // filters ignore them, so the prompt flops drive only the squares
+    s3_d.cur_i = (s2_q.complete && s2_q.fll_ok) ? s3_d.norm[PromptIdx] : '0;
+    s3_d.cur_q = (s2_q.complete && s2_q.fll_ok) ? s3_d.norm[PromptQIdx] : '0;
     s3_d.cn0_i = s2_q.cn0_i;
     s3_d.cn0_q = s2_q.cn0_q;
     s3_d.prompt_i = s2_q.acc[PromptIdx];
@@ -297,13 +303,13 @@ module lfg_loop_front
       right[k] = $signed(s3_q.norm[k]);
     end
     left[NumSums]    = $signed(s3_q.prev_i);
-    right[NumSums]   = $signed(s3_q.norm[PromptQIdx]);
+    right[NumSums]   = $signed(s3_q.cur_q);
     left[NumSums+1]  = $signed(s3_q.prev_q);
-    right[NumSums+1] = $signed(s3_q.norm[PromptIdx]);
+    right[NumSums+1] = $signed(s3_q.cur_i);
     left[NumSums+2]  = $signed(s3_q.prev_i);
-    right[NumSums+2] = $signed(s3_q.norm[PromptIdx]);
+    right[NumSums+2] = $signed(s3_q.cur_i);
     left[NumSums+3]  = $signed(s3_q.prev_q);
-    right[NumSums+3] = $signed(s3_q.norm[PromptQIdx]);
+    right[NumSums+3] = $signed(s3_q.cur_q);
     left[NumSums+4]  = $signed(s3_q.cn0_i);
     right[NumSums+4] = $signed(s3_q.cn0_i);
     left[NumSums+5]  = $signed(s3_q.cn0_q);

@@ -33,6 +33,7 @@ module lfg_loop_filter
     output logic         [IntegW-1:0] code_next,
     output logic         [ FreqW-1:0] car_fw,
     output logic         [ FreqW-1:0] code_fw,
+    output logic         [ FreqW-1:0] base_next,
     output logic                      forced
 );
 
@@ -219,9 +220,10 @@ module lfg_loop_filter
     );
     next[4].low = stage_q[3].rate[LowW-1:0] + stage_q[3].rate_in[LowW-1:0];
 
-    // Rate integrator
+    // Rate integrator. Each integrator chooses between its old and new value
+    // as soon as the new one is known, so later stages carry only one.
     next[5] = stage_q[4];
-    if (stage_q[4].order == 2'd3) begin
+    if (stage_q[4].complete && stage_q[4].order == 2'd3) begin
       next[5].rate_new = sat40(
         {
           add_upper(
@@ -256,38 +258,30 @@ module lfg_loop_filter
     next[8] = stage_q[7];
     next[8].low = stage_q[7].freq[LowW-1:0] + stage_q[7].freq_sum[LowW-1:0];
     next[9] = stage_q[8];
-    next[9].freq_new = sat40(
-      {
-        add_upper(
-          UpperW'($signed(
-              stage_q[8].freq[IntegW-1:LowW]
-          )),
-          UpperW'($signed(
-              stage_q[8].freq_sum[34:LowW]
-          )),
-          stage_q[8].low[LowW]
-        ),
-        stage_q[8].low[LowW-1:0]
-      }
+    next[9].freq_new = !stage_q[8].complete ? stage_q[8].freq : sat40(
+      {add_upper(
+        UpperW'($signed(
+            stage_q[8].freq[IntegW-1:LowW]
+        )),
+        UpperW'($signed(
+            stage_q[8].freq_sum[34:LowW]
+        )),
+        stage_q[8].low[LowW]), stage_q[8].low[LowW-1:0]}
     );
 
     // Carrier word
     next[10] = stage_q[9];
     next[10].low = stage_q[9].freq_new[LowW-1:0] + stage_q[9].term[TERM_PLL1][LowW-1:0];
     next[11] = stage_q[10];
-    next[11].car = sat_word(
-      {
-        add_upper(
-          UpperW'($signed(
-              stage_q[10].freq_new[IntegW-1:LowW]
-          )),
-          UpperW'($signed(
-              stage_q[10].term[TERM_PLL1][31:LowW]
-          )),
-          stage_q[10].low[LowW]
-        ),
-        stage_q[10].low[LowW-1:IntegW-FreqW]
-      }
+    next[11].car = !stage_q[10].complete ? stage_q[10].last_car : sat_word(
+      {add_upper(
+        UpperW'($signed(
+            stage_q[10].freq_new[IntegW-1:LowW]
+        )),
+        UpperW'($signed(
+            stage_q[10].term[TERM_PLL1][31:LowW]
+        )),
+        stage_q[10].low[LowW]), stage_q[10].low[LowW-1:IntegW-FreqW]}
     );
 
     // Carrier aiding
@@ -327,11 +321,11 @@ module lfg_loop_filter
       stage_q[17].low[LowW-1:0]
     };
     next[19] = stage_q[18];
-    next[19].low = stage_q[18].code_new[LowW-1:0] + stage_q[18].aid_sum[LowW-1:0];
+    next[19].low = stage_q[18].code_pre[LowW-1:0] + stage_q[18].aid_sum[LowW-1:0];
     next[20] = stage_q[19];
     begin
       logic [UpperW:0] upper;
-      upper = (UpperW + 1)'($signed(stage_q[19].code_new[IntegW-1:LowW])) + (UpperW + 1)
+      upper = (UpperW + 1)'($signed(stage_q[19].code_pre[IntegW-1:LowW])) + (UpperW + 1)
           '($signed(stage_q[19].aid_sum[IntegW:LowW])) + (UpperW + 1)'(stage_q[19].low[LowW]);
       next[20].code_sum = {upper, stage_q[19].low[LowW-1:0]};
     end
@@ -411,7 +405,7 @@ module lfg_loop_filter
 
     // Words of the update: the new words, or the last ones when the dump
     // completed nothing, and the code word converted on a rate change
-    next[22].car_out = stage_q[21].complete ? stage_q[21].car : stage_q[21].last_car;
+    next[22].car_out = stage_q[21].car;
     next[22].word_in = stage_q[21].complete ? stage_q[21].code_word : stage_q[21].last_code;
     next[23].word_up = 36'({stage_q[22].word_in, 3'b0}) + 36'({stage_q[22].word_in, 1'b0});
     next[23].word_part[0] = stage_q[22].word_in[15:0] * TenthLow;
@@ -436,8 +430,9 @@ module lfg_loop_filter
   end
 
   // Outputs
-  assign freq_next = stage_q[Last].complete ? stage_q[Last].freq_new : stage_q[Last].freq;
-  assign rate_next = stage_q[Last].complete ? stage_q[Last].rate_new : stage_q[Last].rate;
+  assign freq_next = stage_q[Last].freq_new;
+  assign rate_next = stage_q[Last].rate_new;
+  assign base_next = stage_q[Last].base;
   assign code_next = stage_q[Last].code_conv;
   assign car_fw = stage_q[Last].car_out;
   assign code_fw = stage_q[Last].word_out;

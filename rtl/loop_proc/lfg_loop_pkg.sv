@@ -138,6 +138,37 @@ package lfg_loop_pkg;
     logic [FreqW-1:0]     last_code;
   } state_b_t;
 
+  // Loop state fields that the lock and C/N0 stages update
+  typedef struct packed {
+    logic [PliW-1:0]      pli;
+    logic                 plock;
+    logic                 present;
+    logic                 side;
+    logic [SpCountW-1:0]  sp_cnt;
+    logic [SlipW-1:0]     slips;
+    logic [S2W-1:0]       s2;
+    logic [S4W-1:0]       s4;
+    logic [WinCountW-1:0] n;
+    logic [Cn0W-1:0]      cn0;
+  } status_t;
+
+  function automatic status_t status_of(input state_b_t b);
+    return
+    '{
+        pli: b.pli,
+        plock: b.plock,
+        present: b.present,
+        side: b.side,
+        sp_cnt: b.sp_cnt,
+        slips: b.slips,
+        s2: b.s2,
+        s4: b.s4,
+        n: b.n,
+        cn0: b.cn0
+    }
+    ;
+  endfunction
+
   // Latch event parked while it passes the pipeline
   typedef struct packed {
     latch_core_t     core;

@@ -468,17 +468,18 @@ module lfg_loop_proc
   );
 
   // Back
-  logic     [IntegW-1:0] freq_next;
-  logic     [IntegW-1:0] rate_next;
-  logic     [IntegW-1:0] code_next;
-  logic     [ FreqW-1:0] car_fw;
-  logic     [ FreqW-1:0] code_fw;
-  state_b_t              status_next;
-  logic                  status_lock_lost;
-  logic                  retire_complete;
-  logic                  retire_forced;
-  logic                  guard_complete;
-  logic                  guard_locked;
+  logic    [IntegW-1:0] freq_next;
+  logic    [IntegW-1:0] rate_next;
+  logic    [IntegW-1:0] code_next;
+  logic    [ FreqW-1:0] car_fw;
+  logic    [ FreqW-1:0] code_fw;
+  logic    [ FreqW-1:0] base_next;
+  status_t              status_next;
+  logic                 status_lock_lost;
+  logic                 retire_complete;
+  logic                 retire_forced;
+  logic                 guard_complete;
+  logic                 guard_locked;
 
   lfg_loop_filter u_filter (
       .clk        (clk),
@@ -501,6 +502,7 @@ module lfg_loop_proc
       .code_next  (code_next),
       .car_fw     (car_fw),
       .code_fw    (code_fw),
+      .base_next  (base_next),
       .forced     (retire_forced)
   );
 
@@ -513,7 +515,7 @@ module lfg_loop_proc
       .side_enable   (back_cfg.side_enable),
       .window        (back_cfg.window),
       .cfg           (cfg_b.status),
-      .state         (state_b),
+      .state         (status_of(state_b)),
       .state_next    (status_next),
       .lock_lost     (status_lock_lost),
       .guard_complete(guard_complete),
@@ -529,15 +531,27 @@ module lfg_loop_proc
       .q  (retire_complete)
   );
 
+  // The words of a dump that completed nothing and changed no rate are the
+  // last words, so they are always the new last words
   always_comb begin
-    state_b_next = status_next;
-    state_b_next.freq = freq_next;
-    state_b_next.rate = rate_next;
-    state_b_next.code = code_next;
-    if (retire_complete || retire_forced) begin
-      state_b_next.last_car  = car_fw;
-      state_b_next.last_code = code_fw;
-    end
+    state_b_next = '{
+        freq: freq_next,
+        rate: rate_next,
+        code: code_next,
+        base: base_next,
+        pli: status_next.pli,
+        plock: status_next.plock,
+        present: status_next.present,
+        side: status_next.side,
+        sp_cnt: status_next.sp_cnt,
+        slips: status_next.slips,
+        s2: status_next.s2,
+        s4: status_next.s4,
+        n: status_next.n,
+        cn0: status_next.cn0,
+        last_car: car_fw,
+        last_code: code_fw
+    };
     state_b_write = state_b_next;
     if (retire_kind == LOOP_INIT) begin
       if (init.full) begin

@@ -22,8 +22,8 @@ module lfg_loop_status
     input  logic                   side_enable,
     input  logic        [     2:0] window,
     input  status_cfg_t            cfg,
-    input  state_b_t               state,
-    output state_b_t               state_next,
+    input  status_t                state,
+    output status_t                state_next,
     output logic                   lock_lost,
     output logic                   guard_complete,
     output logic                   guard_locked
@@ -40,6 +40,7 @@ module lfg_loop_status
   localparam int unsigned M2HighW = M2W - SplitW;
   localparam int unsigned MomentW = 2 * M2W + 2;
   localparam int unsigned LowWordW = 32;
+  localparam int unsigned HighWordW = MomentW - LowWordW;
   localparam int unsigned PowerW = MomentW / 2 + 4;
   localparam logic signed [15:0] DbPerOctave = 16'sd12330;
   localparam logic [SpCountW-1:0] SpFull = '1;
@@ -58,60 +59,18 @@ module lfg_loop_status
   } log_norm_t;
 
   typedef struct packed {
-    logic                       complete;
-    logic                       side_hit;
-    logic                       side_enable;
-    logic [2:0]                 window;
-    status_cfg_t                cfg;
-    state_b_t                   old;
-    state_b_t                   upd;
-    logic [15:0]                power;
-    logic [16:0]                abs_err;
-    logic [31:0]                power_sq;
-    logic signed [17:0]         pli_diff;
-    logic [LowW:0]              low;
-    logic                       window_end;
-    logic                       lost;
-    logic [M2W-1:0]             m2;
-    logic [M4W-1:0]             m4;
-    logic [1:0][23:0]           low_part;
-    logic [M2W-1:0]             middle;
-    logic [2*M2HighW-1:0]       high_sq;
-    logic [LowWordW:0]          pair_low;
-    logic [1:0][23:0]           sqrt_part;
-    logic [6:0]                 signal_length;
-    logic [6:0]                 noise_length;
-    logic [1:0][22:0]           log_part_signal;
-    logic [1:0][22:0]           log_part_noise;
-    logic [MomentW-1:0]         square_term;
-    logic [MomentW-1:0]         middle_term;
-    logic signed [LowWordW+1:0] moment_low;
-    logic signed [MomentW-1:0]  moment;
-    logic                       moment_pos;
-    sqrt_norm_t                 sqrt_norm;
-    logic [16:0]                sqrt_base;
-    logic signed [17:0]         sqrt_step;
-    logic signed [31:0]         sqrt_product;
-    logic [17:0]                sqrt_value;
-    logic [PowerW-1:0]          signal;
-    logic signed [PowerW:0]     noise;
-    logic                       noise_pos;
-    log_norm_t                  log_signal;
-    log_norm_t                  log_noise;
-    logic [16:0]                log_base_signal;
-    logic [16:0]                log_base_noise;
-    logic signed [17:0]         log_step_signal;
-    logic signed [17:0]         log_step_noise;
-    logic signed [31:0]         log_product_signal;
-    logic signed [31:0]         log_product_noise;
-    logic [LogW-1:0]            log_signal_value;
-    logic [LogW-1:0]            log_noise_value;
-    logic signed [15:0]         delta;
-    logic signed [31:0]         db_product;
-  } stage_t;
+    logic [15:0] offset;
+    logic [15:0] on;
+    logic [15:0] off;
+  } cn0_cfg_t;
 
-  stage_t stage_q[Stages];
-  stage_t next[Stages];
+  // Every stage holds the status as it will be written, already chosen
+  // between old and new by the complete flag, so no stage keeps both
+  typedef struct packed {
+    logic    complete;
+    logic    lost;
+    status_t stat;
+  } track_t;
 
   function automatic log_norm_t log_normalize(input logic [PowerW-1:0] value,
                                               input logic [6:0] length);
@@ -129,262 +88,563 @@ module lfg_loop_status
     return result;
   endfunction
 
-  always_comb begin
-    // Absolute error and power square
-    next[0] = '0;
-    next[0].complete = complete;
-    next[0].side_hit = side_hit;
-    next[0].side_enable = side_enable;
-    next[0].window = window;
-    next[0].cfg = cfg;
-    next[0].old = state;
-    next[0].upd = state;
-    next[0].abs_err = err_phase[ErrW-1] ? 17'(-$signed({err_phase[ErrW-1], err_phase})) :
-        17'(err_phase);
-    next[0].power = power;
-    next[0].power_sq = power * power;
+  track_t             track_q         [Stages];
 
-    // Moment sums, indicator difference
-    next[1] = stage_q[0];
-    next[1].pli_diff = $signed({1'b0, stage_q[0].abs_err}) - $signed({2'b0, stage_q[0].old.pli});
-    next[1].upd.s2 = stage_q[0].old.s2 + S2W'(stage_q[0].power);
-    next[1].low = stage_q[0].old.s4[LowW-1:0] + stage_q[0].power_sq[LowW-1:0];
-    next[1].upd.n = stage_q[0].old.n + 1'b1;
+  // Fields read far down the pipeline
+  cn0_cfg_t           cn0_cfg_late;
+  logic               window_end_late;
+  logic               moment_pos_late;
+  logic               noise_pos_late;
+  logic     [M2W-1:0] m2_late;
 
-    // Indicator, upper moment sum
-    next[2] = stage_q[1];
-    next[2].upd.pli = PliW'($signed({2'b0, stage_q[1].old.pli}) +
-                            (stage_q[1].pli_diff >>> stage_q[1].cfg.lock_shift));
-    next[2].upd.s4 = {
-      (S4W - LowW)'(stage_q[1].old.s4[S4W-1:LowW] + (S4W - LowW)'(stage_q[1].power_sq[31:LowW])
-          + (S4W - LowW)'(stage_q[1].low[LowW])),
-      stage_q[1].low[LowW-1:0]
-    };
-    next[2].window_end = (stage_q[1].upd.n >= (WinCountW'(1) << stage_q[1].window));
-    next[2].m2 = M2W'(stage_q[1].upd.s2 >> stage_q[1].window);
+  // Stage 0: absolute error and power square
+  typedef struct packed {
+    logic        side_hit;
+    logic        side_enable;
+    logic [2:0]  window;
+    logic [2:0]  lock_shift;
+    logic [15:0] lock_on;
+    logic [15:0] lock_off;
+    logic [15:0] power;
+    logic [16:0] abs_err;
+    logic [31:0] power_sq;
+  } stage0_t;
 
-    // Lock flags, slips, side peak, window means
-    next[3] = stage_q[2];
-    if (stage_q[2].old.plock) begin
-      next[3].upd.plock = !(stage_q[2].upd.pli > stage_q[2].cfg.lock_off);
-    end else begin
-      next[3].upd.plock = (stage_q[2].upd.pli <= stage_q[2].cfg.lock_on);
-    end
-    next[3].lost = stage_q[2].old.plock && !next[3].upd.plock;
-    next[3].upd.slips = stage_q[2].old.slips + SlipW'(next[3].lost);
-    if (!stage_q[2].side_enable) begin
-      next[3].upd.sp_cnt = '0;
-      next[3].upd.side   = 1'b0;
-    end else begin
-      if (stage_q[2].side_hit) begin
-        next[3].upd.sp_cnt = (stage_q[2].old.sp_cnt == SpFull) ? SpFull : stage_q[2].old.sp_cnt + 1'b1;
-      end else begin
-        next[3].upd.sp_cnt = (stage_q[2].old.sp_cnt == '0) ? '0 : stage_q[2].old.sp_cnt - 1'b1;
-      end
-      if (next[3].upd.sp_cnt == SpFull) begin
-        next[3].upd.side = 1'b1;
-      end else if (next[3].upd.sp_cnt == '0) begin
-        next[3].upd.side = 1'b0;
-      end
-    end
-    next[3].m4 = M4W'(stage_q[2].upd.s4 >> stage_q[2].window);
-
-    // Twice the second moment squared, as two terms from three partial
-    // products, the square of the low half from two byte products
-    begin
-      logic [ SplitW-1:0] low;
-      logic [M2HighW-1:0] high;
-      low = stage_q[2].m2[SplitW-1:0];
-      high = stage_q[2].m2[M2W-1:SplitW];
-      next[3].low_part[0] = 24'(low * low[7:0]);
-      next[3].low_part[1] = 24'(low * low[15:8]);
-      next[3].middle = high * low;
-      next[3].high_sq = high * high;
-    end
-
-    next[4] = stage_q[3];
-    begin
-      logic [2*SplitW-1:0] low_sq;
-      low_sq = 32'(stage_q[3].low_part[0]) + {stage_q[3].low_part[1], 8'd0};
-      next[4].square_term = MomentW'({stage_q[3].high_sq, low_sq, 1'b0});
-      next[4].middle_term = MomentW'(stage_q[3].middle) << (SplitW + 2);
-    end
-
-    // Signal moment, low word with its carry, then the high part
-    next[5] = stage_q[4];
-    next[5].pair_low = (LowWordW + 1)'(stage_q[4].square_term[LowWordW-1:0]) +
-        (LowWordW + 1)'(stage_q[4].middle_term[LowWordW-1:0]);
-
-    next[6] = stage_q[5];
-    next[6].moment_low = $signed({1'b0, stage_q[5].pair_low}) -
-        $signed({2'b0, stage_q[5].m4[LowWordW-1:0]});
-
-    next[7] = stage_q[6];
-    begin
-      logic [MomentW-LowWordW-1:0] upper;
-      upper = stage_q[6].square_term[MomentW-1:LowWordW] +
-          stage_q[6].middle_term[MomentW-1:LowWordW] -
-          (MomentW - LowWordW)'(stage_q[6].m4[M4W-1:LowWordW]) +
-          (MomentW - LowWordW)'($signed(stage_q[6].moment_low[LowWordW+1:LowWordW]));
-      next[7].moment = {upper, stage_q[6].moment_low[LowWordW-1:0]};
-    end
-
-    // Square root normalization
-    next[8] = stage_q[7];
-    next[8].moment_pos = (stage_q[7].moment > 0);
-    begin
-      logic [ 6:0] length;
-      logic [ 6:0] even;
-      logic [15:0] mantissa;
-      length = bit_length(64'(stage_q[7].moment[MomentW-2:0]));
-      // Pairs of bits keep the square root exact in the exponent
-      if (length >= 7'd16) begin
-        even = (length - 7'd15) & 7'h7e;
-        mantissa = 16'(stage_q[7].moment[MomentW-2:0] >> even);
-        next[8].sqrt_norm.shift_left = '0;
-        next[8].sqrt_norm.shift_right = even;
-      end else begin
-        even = (7'd16 - length) & 7'h7e;
-        mantissa = 16'(stage_q[7].moment[MomentW-2:0] << even);
-        next[8].sqrt_norm.shift_left = even;
-        next[8].sqrt_norm.shift_right = '0;
-      end
-      next[8].sqrt_norm.index = mantissa[15:10];
-      next[8].sqrt_norm.frac  = mantissa[9:0];
-    end
-
-    // Square root table
-    next[9] = stage_q[8];
-    next[9].sqrt_base = sqrt_point({1'b0, stage_q[8].sqrt_norm.index});
-    next[9].sqrt_step = $signed({1'b0, sqrt_point(7'(stage_q[8].sqrt_norm.index) + 7'd1)}) -
-        $signed({1'b0, sqrt_point({1'b0, stage_q[8].sqrt_norm.index})});
-
-    next[10] = stage_q[9];
-    next[10].sqrt_part[0] =
-        24'(stage_q[9].sqrt_step * $signed({1'b0, stage_q[9].sqrt_norm.frac[4:0]}));
-    next[10].sqrt_part[1] =
-        24'(stage_q[9].sqrt_step * $signed({1'b0, stage_q[9].sqrt_norm.frac[9:5]}));
-
-    next[11] = stage_q[10];
-    next[11].sqrt_product = 32'($signed(stage_q[10].sqrt_part[0])) +
-        (32'($signed(stage_q[10].sqrt_part[1])) <<< 5);
-
-    next[12] = stage_q[11];
-    next[12].sqrt_value = 18'(stage_q[11].sqrt_base) + 18'(stage_q[11].sqrt_product >>> 10);
-
-    // Scale to 16 sqrt(X)
-    next[13] = stage_q[12];
-    begin
-      logic signed [7:0] exponent;
-      exponent = $signed({1'b0, stage_q[12].sqrt_norm.shift_right[6:1]}) -
-          $signed({1'b0, stage_q[12].sqrt_norm.shift_left[6:1]}) - 8'sd4;
-      if (exponent >= 0) begin
-        next[13].signal = PowerW'(stage_q[12].sqrt_value << exponent);
-      end else begin
-        next[13].signal = PowerW'(stage_q[12].sqrt_value >> (-exponent));
-      end
-    end
-
-    // Noise moment
-    next[14] = stage_q[13];
-    next[14].noise = $signed({1'b0, PowerW'({stage_q[13].m2, 4'b0})}) -
-        $signed({1'b0, stage_q[13].signal});
-    next[14].noise_pos = 1'b0;
-
-    // Logarithms
-    next[15] = stage_q[14];
-    next[15].noise_pos = (stage_q[14].noise > 0);
-    next[15].signal_length = bit_length(64'(stage_q[14].signal));
-    next[15].noise_length = bit_length(64'(stage_q[14].noise[PowerW-1:0]));
-
-    next[16] = stage_q[15];
-    next[16].log_signal = log_normalize(stage_q[15].signal, stage_q[15].signal_length);
-    next[16].log_noise = log_normalize(stage_q[15].noise[PowerW-1:0], stage_q[15].noise_length);
-
-    next[17] = stage_q[16];
-    next[17].log_base_signal = log_point({1'b0, stage_q[16].log_signal.index});
-    next[17].log_step_signal = $signed({1'b0, log_point(7'(stage_q[16].log_signal.index) + 7'd1)}) -
-        $signed({1'b0, log_point({1'b0, stage_q[16].log_signal.index})});
-    next[17].log_base_noise = log_point({1'b0, stage_q[16].log_noise.index});
-    next[17].log_step_noise = $signed({1'b0, log_point(7'(stage_q[16].log_noise.index) + 7'd1)}) -
-        $signed({1'b0, log_point({1'b0, stage_q[16].log_noise.index})});
-
-    next[18] = stage_q[17];
-    next[18].log_part_signal[0] =
-        23'(stage_q[17].log_step_signal * $signed({1'b0, stage_q[17].log_signal.frac[4:0]}));
-    next[18].log_part_signal[1] =
-        23'(stage_q[17].log_step_signal * $signed({1'b0, stage_q[17].log_signal.frac[8:5]}));
-    next[18].log_part_noise[0] =
-        23'(stage_q[17].log_step_noise * $signed({1'b0, stage_q[17].log_noise.frac[4:0]}));
-    next[18].log_part_noise[1] =
-        23'(stage_q[17].log_step_noise * $signed({1'b0, stage_q[17].log_noise.frac[8:5]}));
-
-    next[19] = stage_q[18];
-    next[19].log_product_signal = 32'($signed(stage_q[18].log_part_signal[0])) +
-        (32'($signed(stage_q[18].log_part_signal[1])) <<< 5);
-    next[19].log_product_noise = 32'($signed(stage_q[18].log_part_noise[0])) +
-        (32'($signed(stage_q[18].log_part_noise[1])) <<< 5);
-
-    next[20] = stage_q[19];
-    next[20].log_signal_value = {1'b0, stage_q[19].log_signal.octave, 16'd0}
-        + LogW'(stage_q[19].log_base_signal) + LogW'(stage_q[19].log_product_signal >>> 9);
-    next[20].log_noise_value = {1'b0, stage_q[19].log_noise.octave, 16'd0}
-        + LogW'(stage_q[19].log_base_noise) + LogW'(stage_q[19].log_product_noise >>> 9);
-
-    next[21] = stage_q[20];
-    next[21].delta = 16'(($signed({1'b0, stage_q[20].log_signal_value}) -
-                          $signed({1'b0, stage_q[20].log_noise_value})) >>> 8);
-
-    next[22] = stage_q[21];
-    next[22].db_product = stage_q[21].delta * DbPerOctave;
-
-    // Estimate, signal-present flag, window restart
-    next[23] = stage_q[22];
-    begin
-      logic signed [31:0] estimate;
-      logic [Cn0W-1:0]    cn0;
-      estimate = (stage_q[22].db_product >>> 12) + 32'($signed(stage_q[22].cfg.cn0_offset));
-      if (!stage_q[22].moment_pos) begin
-        cn0 = '0;
-      end else if (!stage_q[22].noise_pos) begin
-        cn0 = '1;
-      end else if (estimate < 0) begin
-        cn0 = '0;
-      end else if (estimate > 32'sd65535) begin
-        cn0 = '1;
-      end else begin
-        cn0 = estimate[Cn0W-1:0];
-      end
-      if (stage_q[22].window_end) begin
-        next[23].upd.cn0 = cn0;
-        if (stage_q[22].old.present) begin
-          next[23].upd.present = !(cn0 < stage_q[22].cfg.cn0_off);
-        end else begin
-          next[23].upd.present = (cn0 >= stage_q[22].cfg.cn0_on);
-        end
-        next[23].upd.s2 = '0;
-        next[23].upd.s4 = '0;
-        next[23].upd.n  = '0;
-      end
-    end
-
-    // The code word conversion of the filters takes longer
-    for (int k = Estimate + 1; k < Stages; k++) begin
-      next[k] = stage_q[k-1];
-    end
-  end
+  stage0_t s0_q;
 
   always_ff @(posedge clk) begin
-    for (int s = 0; s < Stages; s++) begin
-      stage_q[s] <= next[s];
+    track_q[0] <= '{complete: complete, lost: 1'b0, stat: state};
+    s0_q.side_hit <= side_hit;
+    s0_q.side_enable <= side_enable;
+    s0_q.window <= window;
+    s0_q.lock_shift <= cfg.lock_shift;
+    s0_q.lock_on <= cfg.lock_on;
+    s0_q.lock_off <= cfg.lock_off;
+    s0_q.power <= power;
+    s0_q.abs_err <= err_phase[ErrW-1] ? 17'(-$signed(
+        {err_phase[ErrW-1], err_phase}
+    )) : 17'(err_phase);
+    s0_q.power_sq <= power * power;
+  end
+
+  lfg_loop_delay #(
+      .WIDTH($bits(cn0_cfg_t)),
+      .DEPTH(Estimate)
+  ) u_cn0_cfg_delay (
+      .clk(clk),
+      .d  ({cfg.cn0_offset, cfg.cn0_on, cfg.cn0_off}),
+      .q  (cn0_cfg_late)
+  );
+
+  // Stage 1: moment sums, indicator difference
+  typedef struct packed {
+    logic            side_hit;
+    logic            side_enable;
+    logic [2:0]      window;
+    logic [15:0]     lock_on;
+    logic [15:0]     lock_off;
+    logic [31:LowW]  power_sq_high;
+    logic [LowW:0]   low;
+    logic [PliW-1:0] pli_step;
+  } stage1_t;
+
+  stage1_t s1_q;
+
+  always_ff @(posedge clk) begin
+    logic signed [17:0] pli_diff;
+    track_q[1] <= track_q[0];
+    if (track_q[0].complete) begin
+      track_q[1].stat.s2 <= track_q[0].stat.s2 + S2W'(s0_q.power);
+      track_q[1].stat.n  <= track_q[0].stat.n + 1'b1;
+    end
+    s1_q.side_hit <= s0_q.side_hit;
+    s1_q.side_enable <= s0_q.side_enable;
+    s1_q.window <= s0_q.window;
+    s1_q.lock_on <= s0_q.lock_on;
+    s1_q.lock_off <= s0_q.lock_off;
+    s1_q.power_sq_high <= s0_q.power_sq[31:LowW];
+    s1_q.low <= track_q[0].stat.s4[LowW-1:0] + s0_q.power_sq[LowW-1:0];
+    // The indicator step is formed here and added in the next stage
+    pli_diff = $signed({1'b0, s0_q.abs_err}) - $signed({2'b0, track_q[0].stat.pli});
+    s1_q.pli_step <= PliW'(pli_diff >>> s0_q.lock_shift);
+  end
+
+  // Stage 2: indicator, upper moment sum, window means
+  typedef struct packed {
+    logic           side_hit;
+    logic           side_enable;
+    logic [2:0]     window;
+    logic [15:0]    lock_on;
+    logic [15:0]    lock_off;
+    logic [M2W-1:0] m2;
+  } stage2_t;
+
+  stage2_t s2_q;
+  logic    window_end_q;
+
+  always_ff @(posedge clk) begin
+    track_q[2] <= track_q[1];
+    if (track_q[1].complete) begin
+      track_q[2].stat.pli <= track_q[1].stat.pli + s1_q.pli_step;
+      track_q[2].stat.s4 <= {
+        (S4W - LowW)'(track_q[1].stat.s4[S4W-1:LowW] + (S4W - LowW)'(s1_q.power_sq_high)
+            + (S4W - LowW)'(s1_q.low[LowW])),
+        s1_q.low[LowW-1:0]
+      };
+    end
+    s2_q.side_hit <= s1_q.side_hit;
+    s2_q.side_enable <= s1_q.side_enable;
+    s2_q.window <= s1_q.window;
+    s2_q.lock_on <= s1_q.lock_on;
+    s2_q.lock_off <= s1_q.lock_off;
+    s2_q.m2 <= M2W'(track_q[1].stat.s2 >> s1_q.window);
+    window_end_q <= (track_q[1].stat.n >= (WinCountW'(1) << s1_q.window));
+  end
+
+  lfg_loop_delay #(
+      .WIDTH(1),
+      .DEPTH(Estimate - 3)
+  ) u_window_end_delay (
+      .clk(clk),
+      .d  (window_end_q),
+      .q  (window_end_late)
+  );
+
+  lfg_loop_delay #(
+      .WIDTH(M2W),
+      .DEPTH(11)
+  ) u_m2_delay (
+      .clk(clk),
+      .d  (s2_q.m2),
+      .q  (m2_late)
+  );
+
+  // Stage 3: lock flags, slips, side peak, second moment squared as three
+  // partial products, the square of the low half from two byte products
+  typedef struct packed {
+    logic [M4W-1:0]       m4;
+    logic [1:0][23:0]     low_part;
+    logic [M2W-1:0]       middle;
+    logic [2*M2HighW-1:0] high_sq;
+  } stage3_t;
+
+  stage3_t s3_q;
+
+  always_ff @(posedge clk) begin
+    logic                plock;
+    logic [SpCountW-1:0] sp_cnt;
+    logic                side;
+    logic [  SplitW-1:0] low;
+    logic [ M2HighW-1:0] high;
+
+    if (track_q[2].stat.plock) begin
+      plock = !(track_q[2].stat.pli > s2_q.lock_off);
+    end else begin
+      plock = (track_q[2].stat.pli <= s2_q.lock_on);
+    end
+    side = track_q[2].stat.side;
+    if (!s2_q.side_enable) begin
+      sp_cnt = '0;
+      side   = 1'b0;
+    end else begin
+      if (s2_q.side_hit) begin
+        sp_cnt = (track_q[2].stat.sp_cnt == SpFull) ? SpFull : track_q[2].stat.sp_cnt + 1'b1;
+      end else begin
+        sp_cnt = (track_q[2].stat.sp_cnt == '0) ? '0 : track_q[2].stat.sp_cnt - 1'b1;
+      end
+      if (sp_cnt == SpFull) begin
+        side = 1'b1;
+      end else if (sp_cnt == '0) begin
+        side = 1'b0;
+      end
+    end
+
+    track_q[3] <= track_q[2];
+    if (track_q[2].complete) begin
+      track_q[3].lost <= track_q[2].stat.plock && !plock;
+      track_q[3].stat.plock <= plock;
+      track_q[3].stat.slips <= track_q[2].stat.slips + SlipW'(track_q[2].stat.plock && !plock);
+      track_q[3].stat.sp_cnt <= sp_cnt;
+      track_q[3].stat.side <= side;
+    end
+
+    s3_q.m4 <= M4W'(track_q[2].stat.s4 >> s2_q.window);
+    low  = s2_q.m2[SplitW-1:0];
+    high = s2_q.m2[M2W-1:SplitW];
+    s3_q.low_part[0] <= 24'(low * low[7:0]);
+    s3_q.low_part[1] <= 24'(low * low[15:8]);
+    s3_q.middle <= high * low;
+    s3_q.high_sq <= high * high;
+  end
+
+  // Stage 4: twice the second moment squared, as two terms
+  typedef struct packed {
+    logic [M4W-1:0]     m4;
+    logic [MomentW-1:0] square_term;
+    logic [MomentW-1:0] middle_term;
+  } stage4_t;
+
+  stage4_t s4_q;
+
+  always_ff @(posedge clk) begin
+    logic [2*SplitW-1:0] low_sq;
+    track_q[4] <= track_q[3];
+    low_sq = 32'(s3_q.low_part[0]) + {s3_q.low_part[1], 8'd0};
+    s4_q.m4 <= s3_q.m4;
+    s4_q.square_term <= MomentW'({s3_q.high_sq, low_sq, 1'b0});
+    s4_q.middle_term <= MomentW'(s3_q.middle) << (SplitW + 2);
+  end
+
+  // Stage 5: signal moment, low word with its carry
+  typedef struct packed {
+    logic [M4W-1:0]       m4;
+    logic [HighWordW-1:0] square_high;
+    logic [HighWordW-1:0] middle_high;
+    logic [LowWordW:0]    pair_low;
+  } stage5_t;
+
+  stage5_t s5_q;
+
+  always_ff @(posedge clk) begin
+    track_q[5] <= track_q[4];
+    s5_q.m4 <= s4_q.m4;
+    s5_q.square_high <= s4_q.square_term[MomentW-1:LowWordW];
+    s5_q.middle_high <= s4_q.middle_term[MomentW-1:LowWordW];
+    s5_q.pair_low <= (LowWordW + 1)'(s4_q.square_term[LowWordW-1:0]) +
+        (LowWordW + 1)'(s4_q.middle_term[LowWordW-1:0]);
+  end
+
+  // Stage 6: fourth moment taken off the low word
+  typedef struct packed {
+    logic [M4W-1:LowWordW]      m4_high;
+    logic [HighWordW-1:0]       square_high;
+    logic [HighWordW-1:0]       middle_high;
+    logic signed [LowWordW+1:0] moment_low;
+  } stage6_t;
+
+  stage6_t s6_q;
+
+  always_ff @(posedge clk) begin
+    track_q[6] <= track_q[5];
+    s6_q.m4_high <= s5_q.m4[M4W-1:LowWordW];
+    s6_q.square_high <= s5_q.square_high;
+    s6_q.middle_high <= s5_q.middle_high;
+    s6_q.moment_low <= $signed({1'b0, s5_q.pair_low}) - $signed({2'b0, s5_q.m4[LowWordW-1:0]});
+  end
+
+  // Stage 7: high part of the signal moment
+  logic signed [MomentW-1:0] moment_q;
+
+  always_ff @(posedge clk) begin
+    logic [HighWordW-1:0] upper;
+    track_q[7] <= track_q[6];
+    upper = s6_q.square_high + s6_q.middle_high - HighWordW'(s6_q.m4_high) +
+        HighWordW'($signed(s6_q.moment_low[LowWordW+1:LowWordW]));
+    moment_q <= {upper, s6_q.moment_low[LowWordW-1:0]};
+  end
+
+  // Stage 8: square root normalization
+  logic       moment_pos_q;
+  sqrt_norm_t sqrt_norm_q;
+
+  always_ff @(posedge clk) begin
+    logic [ 6:0] length;
+    logic [ 6:0] even;
+    logic [15:0] mantissa;
+    track_q[8]   <= track_q[7];
+    moment_pos_q <= (moment_q > 0);
+    length = bit_length(64'(moment_q[MomentW-2:0]));
+    // Pairs of bits keep the square root exact in the exponent
+    if (length >= 7'd16) begin
+      even = (length - 7'd15) & 7'h7e;
+      mantissa = 16'(moment_q[MomentW-2:0] >> even);
+      sqrt_norm_q.shift_left  <= '0;
+      sqrt_norm_q.shift_right <= even;
+    end else begin
+      even = (7'd16 - length) & 7'h7e;
+      mantissa = 16'(moment_q[MomentW-2:0] << even);
+      sqrt_norm_q.shift_left  <= even;
+      sqrt_norm_q.shift_right <= '0;
+    end
+    sqrt_norm_q.index <= mantissa[15:10];
+    sqrt_norm_q.frac  <= mantissa[9:0];
+  end
+
+  lfg_loop_delay #(
+      .WIDTH(1),
+      .DEPTH(Estimate - 9)
+  ) u_moment_pos_delay (
+      .clk(clk),
+      .d  (moment_pos_q),
+      .q  (moment_pos_late)
+  );
+
+  // Stage 9: square root table
+  typedef struct packed {
+    logic [6:1]         shift_left;
+    logic [6:1]         shift_right;
+    logic [9:0]         frac;
+    logic [16:0]        base;
+    logic signed [17:0] step;
+  } stage9_t;
+
+  stage9_t s9_q;
+
+  always_ff @(posedge clk) begin
+    track_q[9] <= track_q[8];
+    s9_q.shift_left <= sqrt_norm_q.shift_left[6:1];
+    s9_q.shift_right <= sqrt_norm_q.shift_right[6:1];
+    s9_q.frac <= sqrt_norm_q.frac;
+    s9_q.base <= sqrt_point({1'b0, sqrt_norm_q.index});
+    s9_q.step <= $signed(
+        {1'b0, sqrt_point(7'(sqrt_norm_q.index) + 7'd1)}
+    ) - $signed(
+        {1'b0, sqrt_point({1'b0, sqrt_norm_q.index})}
+    );
+  end
+
+  // Stages 10 to 12: interpolation, partial products, their sum, the value
+  typedef struct packed {
+    logic [6:1]       shift_left;
+    logic [6:1]       shift_right;
+    logic [16:0]      base;
+    logic [1:0][23:0] part;
+  } stage10_t;
+
+  typedef struct packed {
+    logic [6:1]         shift_left;
+    logic [6:1]         shift_right;
+    logic [16:0]        base;
+    logic signed [31:0] interpolated;
+  } stage11_t;
+
+  typedef struct packed {
+    logic [6:1]  shift_left;
+    logic [6:1]  shift_right;
+    logic [17:0] value;
+  } stage12_t;
+
+  stage10_t s10_q;
+  stage11_t s11_q;
+  stage12_t s12_q;
+
+  always_ff @(posedge clk) begin
+    track_q[10] <= track_q[9];
+    s10_q.shift_left <= s9_q.shift_left;
+    s10_q.shift_right <= s9_q.shift_right;
+    s10_q.base <= s9_q.base;
+    s10_q.part[0] <= 24'(s9_q.step * $signed({1'b0, s9_q.frac[4:0]}));
+    s10_q.part[1] <= 24'(s9_q.step * $signed({1'b0, s9_q.frac[9:5]}));
+
+    track_q[11] <= track_q[10];
+    s11_q.shift_left <= s10_q.shift_left;
+    s11_q.shift_right <= s10_q.shift_right;
+    s11_q.base <= s10_q.base;
+    s11_q.interpolated <= 32'($signed(s10_q.part[0])) + (32'($signed(s10_q.part[1])) <<< 5);
+
+    track_q[12] <= track_q[11];
+    s12_q.shift_left <= s11_q.shift_left;
+    s12_q.shift_right <= s11_q.shift_right;
+    s12_q.value <= 18'(s11_q.base) + 18'(s11_q.interpolated >>> 10);
+  end
+
+  // Stage 13: scale to 16 sqrt(X)
+  logic [PowerW-1:0] signal_q;
+
+  always_ff @(posedge clk) begin
+    logic signed [7:0] exponent;
+    track_q[13] <= track_q[12];
+    exponent = $signed({1'b0, s12_q.shift_right}) - $signed({1'b0, s12_q.shift_left}) - 8'sd4;
+    if (exponent >= 0) begin
+      signal_q <= PowerW'(s12_q.value << exponent);
+    end else begin
+      signal_q <= PowerW'(s12_q.value >> (-exponent));
     end
   end
 
-  assign state_next = stage_q[Stages-1].complete ? stage_q[Stages-1].upd : stage_q[Stages-1].old;
-  assign lock_lost = stage_q[Stages-1].complete && stage_q[Stages-1].lost;
+  // Stage 14: noise moment
+  typedef struct packed {
+    logic [PowerW-1:0]      signal;
+    logic signed [PowerW:0] noise;
+  } stage14_t;
+
+  stage14_t s14_q;
+
+  always_ff @(posedge clk) begin
+    track_q[14]  <= track_q[13];
+    s14_q.signal <= signal_q;
+    s14_q.noise  <= $signed({1'b0, PowerW'({m2_late, 4'b0})}) - $signed({1'b0, signal_q});
+  end
+
+  // Stage 15: logarithm lengths
+  typedef struct packed {
+    logic [PowerW-1:0] signal;
+    logic [PowerW-1:0] noise;
+    logic [6:0]        signal_length;
+    logic [6:0]        noise_length;
+  } stage15_t;
+
+  stage15_t s15_q;
+  logic     noise_pos_q;
+
+  always_ff @(posedge clk) begin
+    track_q[15] <= track_q[14];
+    noise_pos_q <= (s14_q.noise > 0);
+    s15_q.signal <= s14_q.signal;
+    s15_q.noise <= s14_q.noise[PowerW-1:0];
+    s15_q.signal_length <= bit_length(64'(s14_q.signal));
+    s15_q.noise_length <= bit_length(64'(s14_q.noise[PowerW-1:0]));
+  end
+
+  lfg_loop_delay #(
+      .WIDTH(1),
+      .DEPTH(Estimate - 16)
+  ) u_noise_pos_delay (
+      .clk(clk),
+      .d  (noise_pos_q),
+      .q  (noise_pos_late)
+  );
+
+  // Stage 16: logarithm normalization
+  typedef struct packed {
+    log_norm_t signal;
+    log_norm_t noise;
+  } log_pair_t;
+
+  log_pair_t s16_q;
+
+  always_ff @(posedge clk) begin
+    track_q[16]  <= track_q[15];
+    s16_q.signal <= log_normalize(s15_q.signal, s15_q.signal_length);
+    s16_q.noise  <= log_normalize(s15_q.noise, s15_q.noise_length);
+  end
+
+  // Stages 17 to 20: logarithm tables, partial products, their sums, values
+  typedef struct packed {
+    logic [4:0]         octave;
+    logic [8:0]         frac;
+    logic [16:0]        base;
+    logic signed [17:0] step;
+  } log_table_t;
+
+  typedef struct packed {
+    logic [4:0]       octave;
+    logic [16:0]      base;
+    logic [1:0][22:0] part;
+  } log_part_t;
+
+  typedef struct packed {
+    logic [4:0]         octave;
+    logic [16:0]        base;
+    logic signed [31:0] interpolated;
+  } log_product_t;
+
+  function automatic log_table_t log_table(input log_norm_t value);
+    log_table_t result;
+    result.octave = value.octave;
+    result.frac = value.frac;
+    result.base = log_point({1'b0, value.index});
+    result.step = $signed({1'b0, log_point(7'(value.index) + 7'd1)}) -
+        $signed({1'b0, log_point({1'b0, value.index})});
+    return result;
+  endfunction
+
+  function automatic log_part_t log_parts(input log_table_t value);
+    log_part_t result;
+    result.octave = value.octave;
+    result.base = value.base;
+    result.part[0] = 23'(value.step * $signed({1'b0, value.frac[4:0]}));
+    result.part[1] = 23'(value.step * $signed({1'b0, value.frac[8:5]}));
+    return result;
+  endfunction
+
+  function automatic log_product_t log_product(input log_part_t value);
+    log_product_t result;
+    result.octave = value.octave;
+    result.base = value.base;
+    result.interpolated = 32'($signed(value.part[0])) + (32'($signed(value.part[1])) <<< 5);
+    return result;
+  endfunction
+
+  function automatic logic [LogW-1:0] log_value(input log_product_t value);
+    return {1'b0, value.octave, 16'd0} + LogW'(value.base) + LogW'(value.interpolated >>> 9);
+  endfunction
+
+  log_table_t   [1:0]           s17_q;
+  log_part_t    [1:0]           s18_q;
+  log_product_t [1:0]           s19_q;
+  logic         [1:0][LogW-1:0] s20_q;
+
+  always_ff @(posedge clk) begin
+    track_q[17] <= track_q[16];
+    s17_q[0] <= log_table(s16_q.signal);
+    s17_q[1] <= log_table(s16_q.noise);
+
+    track_q[18] <= track_q[17];
+    track_q[19] <= track_q[18];
+    track_q[20] <= track_q[19];
+    for (int k = 0; k < 2; k++) begin
+      s18_q[k] <= log_parts(s17_q[k]);
+      s19_q[k] <= log_product(s18_q[k]);
+      s20_q[k] <= log_value(s19_q[k]);
+    end
+  end
+
+  // Stages 21 and 22: difference in octaves, then in dB
+  logic signed [15:0] delta_q;
+  logic signed [31:0] db_product_q;
+
+  always_ff @(posedge clk) begin
+    track_q[21] <= track_q[20];
+    delta_q <= 16'(($signed({1'b0, s20_q[0]}) - $signed({1'b0, s20_q[1]})) >>> 8);
+
+    track_q[22] <= track_q[21];
+    db_product_q <= delta_q * DbPerOctave;
+  end
+
+  // Stage 23: estimate, signal-present flag, window restart
+  always_ff @(posedge clk) begin
+    logic signed [31:0] estimate;
+    logic [Cn0W-1:0]    cn0;
+    estimate = (db_product_q >>> 12) + 32'($signed(cn0_cfg_late.offset));
+    if (!moment_pos_late) begin
+      cn0 = '0;
+    end else if (!noise_pos_late) begin
+      cn0 = '1;
+    end else if (estimate < 0) begin
+      cn0 = '0;
+    end else if (estimate > 32'sd65535) begin
+      cn0 = '1;
+    end else begin
+      cn0 = estimate[Cn0W-1:0];
+    end
+
+    track_q[23] <= track_q[22];
+    if (track_q[22].complete && window_end_late) begin
+      track_q[23].stat.cn0 <= cn0;
+      if (track_q[22].stat.present) begin
+        track_q[23].stat.present <= !(cn0 < cn0_cfg_late.off);
+      end else begin
+        track_q[23].stat.present <= (cn0 >= cn0_cfg_late.on);
+      end
+      track_q[23].stat.s2 <= '0;
+      track_q[23].stat.s4 <= '0;
+      track_q[23].stat.n  <= '0;
+    end
+  end
+
+  // The code word conversion of the filters takes longer
+  always_ff @(posedge clk) begin
+    for (int s = Estimate + 1; s < Stages; s++) begin
+      track_q[s] <= track_q[s-1];
+    end
+  end
+
+  assign state_next = track_q[Stages-1].stat;
+  assign lock_lost = track_q[Stages-1].lost;
 
   // Phase lock for the guard watch, settled since the lock flags stage
-  assign guard_complete = stage_q[GuardStage].complete;
-  assign guard_locked = stage_q[GuardStage].upd.plock;
+  assign guard_complete = track_q[GuardStage].complete;
+  assign guard_locked = track_q[GuardStage].stat.plock;
 
 endmodule

@@ -21,7 +21,7 @@ module lfg_loop_front
     input  loop_image_t            load_image,
     // Front state after the event, three cycles later
     output state_a_t               state_next,
-    // Discriminator inputs, seven cycles later
+    // Discriminator inputs, eight cycles later
     output logic                   complete,
     output logic                   fll_ok,
     output logic                   four_quadrant,
@@ -99,12 +99,12 @@ module lfg_loop_front
     s1_d.bank_change = (bank != state.last_bank);
     s1_d.bank = bank;
     s1_d.partial = dump.partial;
-    s1_d.offset = dump.period - bit_start;
+    s1_d.offset = split_add(dump.period, ~bit_start, 1'b1);
     s1_d.int_code = int_code;
     s1_d.bit_pos = mod_len(dump.period, cfg.loop.bit_len);
     s1_d.sign = dump.sums[PromptIdx][AccW-1];
     for (int k = 0; k < NumSums; k++) begin
-      s1_d.acc[k] = state_raw.acc[k] + SumW'($signed(dump.sums[k]));
+      s1_d.acc[k] = split_add(state_raw.acc[k], SumW'($signed(dump.sums[k])), 1'b0);
       if (!state_valid) s1_d.acc[k] = SumW'($signed(dump.sums[k]));
       if (dump.partial) s1_d.acc[k] = '0;
     end
@@ -279,10 +279,61 @@ module lfg_loop_front
     state_next <= next_d;
   end
 
-  // Stage 4: byte products, each 16x16 product split at the second operand's
-  // low byte
+  // Stage 4: byte by byte products of every 16x16 product
   localparam int unsigned NumProducts = NumSums + 6;
 
+  typedef struct packed {
+    logic [15:0] low_low;
+    logic [16:0] high_low;
+    logic [16:0] low_high;
+    logic [15:0] high_high;
+  } byte_products_t;
+
+  typedef struct packed {
+    logic                             complete;
+    logic                             fll_ok;
+    logic                             four_quadrant;
+    byte_products_t [NumProducts-1:0] part;
+    logic [SumW-1:0]                  prompt_i;
+    logic [SumW-1:0]                  prompt_q;
+  } stage4b_t;
+
+  stage4b_t s4b_q;
+
+  always_ff @(posedge clk) begin
+    logic [NormW-1:0] left [NumProducts];
+    logic [NormW-1:0] right[NumProducts];
+    for (int k = 0; k < NumSums; k++) begin
+      left[k]  = s3_q.norm[k];
+      right[k] = s3_q.norm[k];
+    end
+    left[NumSums]    = s3_q.prev_i;
+    right[NumSums]   = s3_q.cur_q;
+    left[NumSums+1]  = s3_q.prev_q;
+    right[NumSums+1] = s3_q.cur_i;
+    left[NumSums+2]  = s3_q.prev_i;
+    right[NumSums+2] = s3_q.cur_i;
+    left[NumSums+3]  = s3_q.prev_q;
+    right[NumSums+3] = s3_q.cur_q;
+    left[NumSums+4]  = s3_q.cn0_i;
+    right[NumSums+4] = s3_q.cn0_i;
+    left[NumSums+5]  = s3_q.cn0_q;
+    right[NumSums+5] = s3_q.cn0_q;
+    // The high bytes are signed and the low bytes are not
+    for (int p = 0; p < NumProducts; p++) begin
+      s4b_q.part[p].low_low   <= left[p][7:0] * right[p][7:0];
+      s4b_q.part[p].high_low  <= 17'($signed(left[p][15:8]) * $signed({1'b0, right[p][7:0]}));
+      s4b_q.part[p].low_high  <= 17'($signed({1'b0, left[p][7:0]}) * $signed(right[p][15:8]));
+      s4b_q.part[p].high_high <= 16'($signed(left[p][15:8]) * $signed(right[p][15:8]));
+    end
+    s4b_q.complete <= s3_q.complete;
+    s4b_q.fll_ok <= s3_q.fll_ok;
+    s4b_q.four_quadrant <= s3_q.four_quadrant;
+    s4b_q.prompt_i <= s3_q.prompt_i;
+    s4b_q.prompt_q <= s3_q.prompt_q;
+  end
+
+  // Stage 5: the halves of each product, split at the second operand's low byte
   typedef struct packed {
     logic                         complete;
     logic                         fll_ok;
@@ -296,36 +347,22 @@ module lfg_loop_front
   stage4p_t s4p_q;
 
   always_ff @(posedge clk) begin
-    logic signed [NormW-1:0] left [NumProducts];
-    logic signed [NormW-1:0] right[NumProducts];
-    for (int k = 0; k < NumSums; k++) begin
-      left[k]  = $signed(s3_q.norm[k]);
-      right[k] = $signed(s3_q.norm[k]);
-    end
-    left[NumSums]    = $signed(s3_q.prev_i);
-    right[NumSums]   = $signed(s3_q.cur_q);
-    left[NumSums+1]  = $signed(s3_q.prev_q);
-    right[NumSums+1] = $signed(s3_q.cur_i);
-    left[NumSums+2]  = $signed(s3_q.prev_i);
-    right[NumSums+2] = $signed(s3_q.cur_i);
-    left[NumSums+3]  = $signed(s3_q.prev_q);
-    right[NumSums+3] = $signed(s3_q.cur_q);
-    left[NumSums+4]  = $signed(s3_q.cn0_i);
-    right[NumSums+4] = $signed(s3_q.cn0_i);
-    left[NumSums+5]  = $signed(s3_q.cn0_q);
-    right[NumSums+5] = $signed(s3_q.cn0_q);
     for (int p = 0; p < NumProducts; p++) begin
-      s4p_q.low[p]  <= 24'(left[p] * $signed({1'b0, right[p][7:0]}));
-      s4p_q.high[p] <= 24'(left[p] * $signed(right[p][NormW-1:8]));
+      s4p_q.low[p] <= 24'(s4b_q.part[p].low_low) + (24'($signed(s4b_q.part[p].high_low)) <<< 8);
+      s4p_q.high[p] <= 24'($signed(
+          s4b_q.part[p].low_high
+      )) + (24'($signed(
+          s4b_q.part[p].high_high
+      )) <<< 8);
     end
-    s4p_q.complete <= s3_q.complete;
-    s4p_q.fll_ok <= s3_q.fll_ok;
-    s4p_q.four_quadrant <= s3_q.four_quadrant;
-    s4p_q.prompt_i <= s3_q.prompt_i;
-    s4p_q.prompt_q <= s3_q.prompt_q;
+    s4p_q.complete <= s4b_q.complete;
+    s4p_q.fll_ok <= s4b_q.fll_ok;
+    s4p_q.four_quadrant <= s4b_q.four_quadrant;
+    s4p_q.prompt_i <= s4b_q.prompt_i;
+    s4p_q.prompt_q <= s4b_q.prompt_q;
   end
 
-  // Stage 5: products
+  // Stage 6: products
   typedef struct packed {
     logic                     complete;
     logic                     fll_ok;
@@ -364,7 +401,7 @@ module lfg_loop_front
     s4_q.prompt_q <= s4p_q.prompt_q;
   end
 
-  // Stage 6: powers, cross and dot products
+  // Stage 7: powers, cross and dot products
   typedef struct packed {
     logic                     complete;
     logic                     fll_ok;
@@ -393,7 +430,7 @@ module lfg_loop_front
     s5_q.prompt_q <= s4_q.prompt_q;
   end
 
-  // Stage 7: DLL operands, side peak, C/N0 power
+  // Stage 8: DLL operands, side peak, C/N0 power
   logic [31:0] cn0_scaled;
   assign cn0_scaled = s5_q.cn0_power >> 8;
 

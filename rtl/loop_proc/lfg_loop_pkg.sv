@@ -40,7 +40,7 @@ package lfg_loop_pkg;
   // Pipeline timing, in cycles after the issue cycle. The RAMs are read in
   // the cycle after issue and the front takes their data one cycle later.
   localparam int unsigned StageFront = 2;
-  localparam int unsigned StageFrontOut = StageFront + 7;
+  localparam int unsigned StageFrontOut = StageFront + 8;
   localparam int unsigned CordicLatency = 19;
   localparam int unsigned RecipLatency = 10;
   localparam int unsigned StageBack = StageFrontOut + CordicLatency;
@@ -378,6 +378,21 @@ package lfg_loop_pkg;
       3'd4: return {1'b0, mod5({1'b0, value[31:1]}), value[0]};
       default: return {mod5({2'b0, value[31:2]}), value[1:0]};
     endcase
+  endfunction
+
+  // A 32-bit sum as a low half and an upper half formed for both carries.
+  // Synthesis builds a plain 32-bit add as one ripple chain where it expects
+  // time to spare, and that missed the clock behind RAM outputs and wide
+  // fan-outs. Splitting into bytes instead came out slower.
+  function automatic logic [31:0] split_add(input logic [31:0] a, input logic [31:0] b,
+                                            input logic carry);
+    logic [16:0] low;
+    logic [15:0] high_plain;
+    logic [15:0] high_carry;
+    low = {1'b0, a[15:0]} + {1'b0, b[15:0]} + 17'(carry);
+    high_plain = a[31:16] + b[31:16];
+    high_carry = a[31:16] + b[31:16] + 1'b1;
+    return {low[16] ? high_carry : high_plain, low[15:0]};
   endfunction
 
   // Position of the top set bit plus one, 0 for 0

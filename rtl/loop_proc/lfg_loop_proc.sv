@@ -5,7 +5,7 @@
 // until its channel's previous event has retired. The front stages sum dumps
 // into integrations, two CORDICs and a reciprocal form the discriminators,
 // and the back stages run the filters, lock and C/N0 before the loop state is
-// written and the event retires 54 cycles after it issued. Loop inits and
+// written and the event retires 55 cycles after it issued. Loop inits and
 // image reads take the same path as events.
 module lfg_loop_proc
   import lfg_pkg::*;

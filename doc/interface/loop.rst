@@ -20,7 +20,7 @@ cycle at most, taken from the two FIFO heads in round-robin order. An event
 issues only when no earlier event of its channel is still in the pipeline, so
 the events of one channel are handled strictly in the order the engines
 emitted them, and a latch always sees the state written by the dump before
-it. Every event retires exactly 55 cycles after the cycle in which it
+it. Every event retires exactly 56 cycles after the cycle in which it
 issues. In its retire cycle a dump pulses ``retire_valid`` and, if it
 completed an integration or changed the chip rate, also ``upd_valid`` with
 the new words. A latch pulses ``retire_valid`` and the latch record on
@@ -31,7 +31,7 @@ The FIFOs cannot fill. An engine emits at most one dump and one latch per
 burst, a burst takes at least 64 cycles, and a channel's first event of a
 burst never waits for the scoreboard (the scheduler issues the burst only
 after the previous one retired). The second event of a burst waits at most
-55 cycles plus a few cycles of arbitration, so a FIFO holds at most four
+56 cycles plus a few cycles of arbitration, so a FIFO holds at most four
 events. A checker assertion holds this in simulation.
 
 A loop init (``lfg_loop_init_if``) and an image read

@@ -5,16 +5,22 @@
 // amount is found one stage ahead of the shift), and
 // rotated onto the x axis one iteration per stage. The magnitude is dropped,
 // so the CORDIC gain never needs correcting. Each stage registers the
-// direction of the next one beside its result.
+// direction of the next one beside its result. The angle also leaves in one
+// copy per filter term, zero where that term is not used, so no register
+// drives every multiplier.
 module lfg_loop_cordic
   import lfg_loop_pkg::*;
   import lfg_loop_tables_pkg::*;
-(
-    input  logic              clk,
-    input  logic [AngleW-1:0] x,
-    input  logic [AngleW-1:0] y,
-    input  logic              four_quadrant,
-    output logic [  ErrW-1:0] angle
+#(
+    parameter int unsigned Uses = 1
+) (
+    input  logic                        clk,
+    input  logic [AngleW-1:0]           x,
+    input  logic [AngleW-1:0]           y,
+    input  logic                        four_quadrant,
+    input  logic [  Uses-1:0]           keep,
+    output logic [  ErrW-1:0]           angle,
+    output logic [  Uses-1:0][ErrW-1:0] kept_angle
 );
 
   localparam int unsigned Iterations = 16;
@@ -89,8 +95,8 @@ module lfg_loop_cordic
   // more copies that differ from it only for a zero vector. The x halves take
   // two copies that are both set there and the y halves take one copy and
   // the sign, both clear there, so each word still turns one way and a zero
-  // vector stays zero. Synthesis keeps all four, each with a quarter of the
-  // load.
+  // vector stays zero. Synthesis keeps all four, each with about a quarter
+  // of the load.
   function automatic logic [2:0] directions(input logic negative, input logic zero);
     return {negative ^ zero, negative || zero, negative && !zero};
   endfunction
@@ -103,23 +109,16 @@ module lfg_loop_cordic
     {x_down_q[0], y_down_q[0]} <= directions(norm_y[AngleW-1], scale_q.zero);
   end
 
-  // One rotation of a coordinate, a plus or minus b, as two halves with the
-  // upper half added for both carries. Synthesis built the whole word as one
-  // ripple adder that missed the clock behind the direction's fan-out. The
-  // halves take their own copy of the direction (subtract[0] low, [1] high).
+  // One rotation of a coordinate, a plus or minus b, added in two halves.
+  // The halves of b are inverted by their own copy of the direction
+  // (subtract[0] low, [1] high).
   localparam int unsigned HalfW = AngleW / 2;
 
   function automatic logic [AngleW-1:0] rotate(
       input logic [AngleW-1:0] a, input logic [AngleW-1:0] b, input logic [1:0] subtract);
     logic [AngleW-1:0] operand;
-    logic [HalfW:0] low;
-    logic [HalfW-1:0] high_plain;
-    logic [HalfW-1:0] high_carry;
     operand = {b[AngleW-1:HalfW] ^ {HalfW{subtract[1]}}, b[HalfW-1:0] ^ {HalfW{subtract[0]}}};
-    low = {1'b0, a[HalfW-1:0]} + {1'b0, operand[HalfW-1:0]} + (HalfW + 1)'(subtract[0]);
-    high_plain = a[AngleW-1:HalfW] + operand[AngleW-1:HalfW];
-    high_carry = a[AngleW-1:HalfW] + operand[AngleW-1:HalfW] + 1'b1;
-    return {low[HalfW] ? high_carry : high_plain, low[HalfW-1:0]};
+    return split_add(a, operand, subtract[0]);
   endfunction
 
   // Iterations
@@ -138,13 +137,16 @@ module lfg_loop_cordic
 
     logic signed [AngleW-1:0] x_next;
     logic signed [AngleW-1:0] y_next;
+    logic        [AngleW-1:0] z_next;
+
+    assign z_next = step_in.z + turn;
 
     assign x_next = rotate(step_in.x, step_in.y >>> i, x_down_q[i]);
     assign y_next = rotate(step_in.y, step_in.x >>> i, ~{step_in.y[AngleW-1], y_down_q[i]});
 
     always_ff @(posedge clk) begin
       iter_q[i].zero <= step_in.zero;
-      iter_q[i].z <= step_in.z + turn;
+      iter_q[i].z <= z_next;
       iter_q[i].x <= x_next;
       iter_q[i].y <= y_next;
     end
@@ -156,7 +158,24 @@ module lfg_loop_cordic
     end
   end
 
-  // Angle in 2^-16 cycle
+  // Angle in 2^-16 cycle, and its copies
+  logic [Uses-1:0] keep_last;
+
+  lfg_loop_delay #(
+      .WIDTH(Uses),
+      .DEPTH(CordicLatency - 1)
+  ) u_keep_delay (
+      .clk(clk),
+      .d  (keep),
+      .q  (keep_last)
+  );
+
+  always_ff @(posedge clk) begin
+    for (int u = 0; u < Uses; u++) begin
+      kept_angle[u] <= keep_last[u] ? g_iter[Iterations-1].z_next[AngleW-1-:ErrW] : '0;
+    end
+  end
+
   assign angle = iter_q[Iterations-1].z[AngleW-1-:ErrW];
 
 endmodule

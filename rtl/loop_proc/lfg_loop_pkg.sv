@@ -44,7 +44,7 @@ package lfg_loop_pkg;
   localparam int unsigned CordicLatency = 19;
   localparam int unsigned RecipLatency = 10;
   localparam int unsigned StageBack = StageFrontOut + CordicLatency;
-  localparam int unsigned BackLatency = 26;
+  localparam int unsigned BackLatency = 27;
   localparam int unsigned GuardLead = 2;
   localparam int unsigned StageRetire = StageBack + BackLatency;
   localparam int unsigned StageStateAWrite = StageFront + 3;

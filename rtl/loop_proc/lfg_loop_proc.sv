@@ -5,7 +5,7 @@
 // until its channel's previous event has retired. The front stages sum dumps
 // into integrations, two CORDICs and a reciprocal form the discriminators,
 // and the back stages run the filters, lock and C/N0 before the loop state is
-// written and the event retires 55 cycles after it issued. Loop inits and
+// written and the event retires 56 cycles after it issued. Loop inits and
 // image reads take the same path as events.
 module lfg_loop_proc
   import lfg_pkg::*;
@@ -212,22 +212,22 @@ module lfg_loop_proc
   end
 
   // Bit sync per channel for the integration query, as the front state holds
-  // it. The query holds its channel until the ack and takes several cycles,
-  // so the channel is registered ahead of the lookup.
+  // it. The query comes at arming, when the channel has no event in flight,
+  // and holds its channel for several cycles until the ack, so the channel
+  // and the lookup are each registered.
   logic [NumChannels-1:0]      bs_found_q;
   logic [NumChannels-1:0][4:0] bs_phase_q;
   logic [      ChanW-1:0]      integ_chan_q;
-  logic [            4:0]      integ_bs_phase;
+  logic                        integ_bs_found_q;
+  logic [            4:0]      integ_bs_phase_q;
 
   always_ff @(posedge clk) begin
-    integ_chan_q <= integ.chan;
-  end
-
-  always_comb begin
     logic [2**ChanW-1:0][4:0] padded;
     padded = '0;
     padded[NumChannels-1:0] = bs_phase_q;
-    integ_bs_phase = padded[integ_chan_q];
+    integ_chan_q <= integ.chan;
+    integ_bs_found_q <= chan_flag(bs_found_q, integ_chan_q);
+    integ_bs_phase_q <= padded[integ_chan_q];
   end
 
   always_ff @(posedge clk) begin
@@ -260,8 +260,8 @@ module lfg_loop_proc
       .pipe_b_chan   (ChanIdxW'(ctl_q[StageBack-2].chan)),
       .cfg_b         (cfg_b_read),
       .integ         (integ),
-      .integ_bs_found(chan_flag(bs_found_q, integ_chan_q)),
-      .integ_bs_phase(integ_bs_phase)
+      .integ_bs_found(integ_bs_found_q),
+      .integ_bs_phase(integ_bs_phase_q)
   );
 
   // The bank RAM answers late in the cycle and the filters begin with a
@@ -344,27 +344,59 @@ module lfg_loop_proc
       .side_hit     (side_hit)
   );
 
-  // Discriminators
-  logic [ErrW-1:0] phase_angle;
-  logic [ErrW-1:0] freq_angle;
-  logic [ErrW-1:0] code_disc;
-  logic [ErrW-1:0] code_disc_back;
+  // Discriminators. The filter terms take their own copies of the angles,
+  // kept only where the loop order and a complete integration use them.
+  logic [     1:0]           front_order;
+  logic [     2:0]           keep_phase;
+  logic [     1:0]           keep_freq;
+  logic [ErrW-1:0]           phase_angle;
+  logic [     2:0][ErrW-1:0] phase_terms;
+  logic [ErrW-1:0]           freq_angle;
+  logic [     1:0][ErrW-1:0] freq_terms;
+  logic [ErrW-1:0]           code_disc;
+  logic [ErrW-1:0]           code_disc_back;
 
-  lfg_loop_cordic u_cordic_phase (
+  lfg_loop_delay #(
+      .WIDTH(2),
+      .DEPTH(StageFrontOut - StageFront)
+  ) u_order_delay (
+      .clk(clk),
+      .d  (cfg_a.loop.order),
+      .q  (front_order)
+  );
+
+  assign keep_phase = {
+    complete && (front_order == 2'd3), complete && (front_order >= 2'd2), complete
+  };
+  assign keep_freq = {complete && (front_order == 2'd3), complete};
+
+  lfg_loop_cordic #(
+      .Uses(3)
+  ) u_cordic_phase (
       .clk          (clk),
       .x            (prompt_i),
       .y            (prompt_q),
       .four_quadrant(four_quadrant),
-      .angle        (phase_angle)
+      .keep         (keep_phase),
+      .angle        (phase_angle),
+      .kept_angle   (phase_terms)
   );
 
-  lfg_loop_cordic u_cordic_freq (
+  lfg_loop_cordic #(
+      .Uses(2)
+  ) u_cordic_freq (
       .clk          (clk),
       .x            (dot_prod),
       .y            (cross_prod),
       .four_quadrant(four_quadrant),
-      .angle        (freq_angle)
+      .keep         (keep_freq),
+      .angle        (freq_angle),
+      .kept_angle   (freq_terms)
   );
+
+  // The frequency error reaches the filters only through its kept copies
+  logic unused_freq_angle;
+  assign unused_freq_angle = ^freq_angle;
 
   lfg_loop_recip u_recip (
       .clk (clk),
@@ -445,14 +477,10 @@ module lfg_loop_proc
   assign rate_back = rate_change_e'(rate_back_bits);
 
   // Loop state RAM
-  state_b_t            state_b_raw;
-  state_b_t            state_b;
-  logic     [ErrW-1:0] err_phase;
-  logic     [ErrW-1:0] err_freq;
+  state_b_t state_b_raw;
+  state_b_t state_b;
 
-  assign state_b   = chan_flag(chan_valid_q, ctl_q[StageBack].chan) ? state_b_raw : '0;
-  assign err_phase = phase_angle;
-  assign err_freq  = freq_angle;
+  assign state_b = chan_flag(chan_valid_q, ctl_q[StageBack].chan) ? state_b_raw : '0;
 
   lfg_ram_2p #(
       .DEPTH(NumChannels),
@@ -485,8 +513,8 @@ module lfg_loop_proc
       .clk        (clk),
       .complete   (back_flags.complete),
       .order      (back_cfg.order),
-      .err_phase  (err_phase),
-      .err_freq   (err_freq),
+      .err_phase  (phase_terms),
+      .err_freq   (freq_terms),
       .freq_ok    (back_flags.fll_ok),
       .err_code   (code_disc_back),
       .cfg        (cfg_b.gain),
@@ -509,7 +537,7 @@ module lfg_loop_proc
   lfg_loop_status u_status (
       .clk           (clk),
       .complete      (back_flags.complete),
-      .err_phase     (err_phase),
+      .err_phase     (phase_angle),
       .power         (back_flags.power),
       .side_hit      (back_flags.side_hit),
       .side_enable   (back_cfg.side_enable),

@@ -9,7 +9,7 @@ module lfg_tb_loop_replay;
   import lfg_pkg::*;
 
   localparam int unsigned AckLimit = 64;
-  localparam int unsigned RetireLatency = 55;
+  localparam int unsigned RetireLatency = 56;
   localparam int unsigned LatencyLimit = 200;
   localparam int unsigned FlipSettle = 64;
   localparam int unsigned StallLimit = 100000;

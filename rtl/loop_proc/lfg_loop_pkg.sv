@@ -37,15 +37,17 @@ package lfg_loop_pkg;
   localparam logic [PliW-1:0] PliInit = 16'd16384;
   localparam int unsigned PromptIdx = 2 * TAP_P;
 
-  // Pipeline timing, in cycles after the issue cycle
-  localparam int unsigned StageFrontOut = 8;
+  // Pipeline timing, in cycles after the issue cycle. The RAMs are read in
+  // the cycle after issue and the front takes their data one cycle later.
+  localparam int unsigned StageFront = 2;
+  localparam int unsigned StageFrontOut = StageFront + 8;
   localparam int unsigned CordicLatency = 19;
   localparam int unsigned RecipLatency = 10;
   localparam int unsigned StageBack = StageFrontOut + CordicLatency;
-  localparam int unsigned BackLatency = 26;
+  localparam int unsigned BackLatency = 27;
   localparam int unsigned GuardLead = 2;
   localparam int unsigned StageRetire = StageBack + BackLatency;
-  localparam int unsigned StageStateAWrite = 4;
+  localparam int unsigned StageStateAWrite = StageFront + 3;
 
   typedef struct packed {
     logic                sp_en;
@@ -135,6 +137,37 @@ package lfg_loop_pkg;
     logic [FreqW-1:0]     last_car;
     logic [FreqW-1:0]     last_code;
   } state_b_t;
+
+  // Loop state fields that the lock and C/N0 stages update
+  typedef struct packed {
+    logic [PliW-1:0]      pli;
+    logic                 plock;
+    logic                 present;
+    logic                 side;
+    logic [SpCountW-1:0]  sp_cnt;
+    logic [SlipW-1:0]     slips;
+    logic [S2W-1:0]       s2;
+    logic [S4W-1:0]       s4;
+    logic [WinCountW-1:0] n;
+    logic [Cn0W-1:0]      cn0;
+  } status_t;
+
+  function automatic status_t status_of(input state_b_t b);
+    return
+    '{
+        pli: b.pli,
+        plock: b.plock,
+        present: b.present,
+        side: b.side,
+        sp_cnt: b.sp_cnt,
+        slips: b.slips,
+        s2: b.s2,
+        s4: b.s4,
+        n: b.n,
+        cn0: b.cn0
+    }
+    ;
+  endfunction
 
   // Latch event parked while it passes the pipeline
   typedef struct packed {
@@ -345,6 +378,21 @@ package lfg_loop_pkg;
       3'd4: return {1'b0, mod5({1'b0, value[31:1]}), value[0]};
       default: return {mod5({2'b0, value[31:2]}), value[1:0]};
     endcase
+  endfunction
+
+  // A 32-bit sum as a low half and an upper half formed for both carries.
+  // Synthesis builds a plain 32-bit add as one ripple chain where it expects
+  // time to spare, and that missed the clock behind RAM outputs and wide
+  // fan-outs. Splitting into bytes instead came out slower.
+  function automatic logic [31:0] split_add(input logic [31:0] a, input logic [31:0] b,
+                                            input logic carry);
+    logic [16:0] low;
+    logic [15:0] high_plain;
+    logic [15:0] high_carry;
+    low = {1'b0, a[15:0]} + {1'b0, b[15:0]} + 17'(carry);
+    high_plain = a[31:16] + b[31:16];
+    high_carry = a[31:16] + b[31:16] + 1'b1;
+    return {low[16] ? high_carry : high_plain, low[15:0]};
   endfunction
 
   // Position of the top set bit plus one, 0 for 0

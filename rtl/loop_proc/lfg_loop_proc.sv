@@ -5,7 +5,7 @@
 // until its channel's previous event has retired. The front stages sum dumps
 // into integrations, two CORDICs and a reciprocal form the discriminators,
 // and the back stages run the filters, lock and C/N0 before the loop state is
-// written and the event retires 53 cycles after it issued. Loop inits and
+// written and the event retires 56 cycles after it issued. Loop inits and
 // image reads take the same path as events.
 module lfg_loop_proc
   import lfg_pkg::*;
@@ -97,7 +97,10 @@ module lfg_loop_proc
   logic                         image_busy_q;
   logic                         image_ok;
   logic                         rr_q;
-  logic                         a_port_busy;
+  logic                         init_req_q;
+  logic       [      ChanW-1:0] init_chan_q;
+  logic                         image_req_q;
+  logic       [      ChanW-1:0] image_chan_q;
   logic                         head_ok          [   NumEngines];
   logic                         init_ok;
   ctl_t                         issue;
@@ -120,31 +123,47 @@ module lfg_loop_proc
     return (32'(chan) < NumChannels) ? flags[ChanIdxW'(chan)] : 1'b0;
   endfunction
 
+  // Init and image requests are registered before the scoreboard lookup,
+  // because both hold until answered. The answer cycle clears the copy, so a
+  // request is not seen again after its ack.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      init_req_q  <= 1'b0;
+      image_req_q <= 1'b0;
+    end else begin
+      init_req_q  <= init.req && !init.ack;
+      image_req_q <= image.req && !image.valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    init_chan_q  <= init.chan;
+    image_chan_q <= image.chan;
+  end
+
   always_comb begin
     for (int e = 0; e < NumEngines; e++) begin
       head_ok[e] = head_valid[e] && !chan_flag(busy_q, head_chan[e]);
     end
-    init_ok = init.req && !init_busy_q && (32'(init.chan) < NumChannels) &&
-        !chan_flag(busy_q, init.chan) && !chan_flag(queued_any, init.chan);
-    image_ok = image.req && !image_busy_q && (32'(image.chan) < NumChannels) &&
-        !chan_flag(busy_q, image.chan) && !chan_flag(queued_any, image.chan);
+    init_ok = init_req_q && !init_busy_q && (32'(init_chan_q) < NumChannels) &&
+        !chan_flag(busy_q, init_chan_q) && !chan_flag(queued_any, init_chan_q);
+    image_ok = image_req_q && !image_busy_q && (32'(image_chan_q) < NumChannels) &&
+        !chan_flag(busy_q, image_chan_q) && !chan_flag(queued_any, image_chan_q);
 
     issue = '0;
     pop[0] = 1'b0;
     pop[1] = 1'b0;
-    if (!a_port_busy) begin
-      if (init_ok) begin
-        issue = '{valid: 1'b1, kind: LOOP_INIT, src: 1'b0, chan: init.chan, bank: 1'b0};
-      end else if (image_ok) begin
-        issue = '{valid: 1'b1, kind: LOOP_IMAGE, src: 1'b0, chan: image.chan, bank: 1'b0};
-      end else if (head_ok[rr_q] || head_ok[!rr_q]) begin
-        issue.valid = 1'b1;
-        issue.src = head_ok[rr_q] ? rr_q : !rr_q;
-        issue.kind = (head_kind[issue.src] == EVT_LATCH) ? LOOP_LATCH : LOOP_DUMP;
-        issue.chan = head_chan[issue.src];
-        issue.bank = head_bank[issue.src];
-        pop[issue.src] = 1'b1;
-      end
+    if (init_ok) begin
+      issue = '{valid: 1'b1, kind: LOOP_INIT, src: 1'b0, chan: init_chan_q, bank: 1'b0};
+    end else if (image_ok) begin
+      issue = '{valid: 1'b1, kind: LOOP_IMAGE, src: 1'b0, chan: image_chan_q, bank: 1'b0};
+    end else if (head_ok[rr_q] || head_ok[!rr_q]) begin
+      issue.valid = 1'b1;
+      issue.src = head_ok[rr_q] ? rr_q : !rr_q;
+      issue.kind = (head_kind[issue.src] == EVT_LATCH) ? LOOP_LATCH : LOOP_DUMP;
+      issue.chan = head_chan[issue.src];
+      issue.bank = head_bank[issue.src];
+      pop[issue.src] = 1'b1;
     end
   end
 
@@ -192,16 +211,23 @@ module lfg_loop_proc
     end
   end
 
-  // Bit sync per channel for the integration query, as the front state holds it
+  // Bit sync per channel for the integration query, as the front state holds
+  // it. The query comes at arming, when the channel has no event in flight,
+  // and holds its channel for several cycles until the ack, so the channel
+  // and the lookup are each registered.
   logic [NumChannels-1:0]      bs_found_q;
   logic [NumChannels-1:0][4:0] bs_phase_q;
-  logic [            4:0]      integ_bs_phase;
+  logic [      ChanW-1:0]      integ_chan_q;
+  logic                        integ_bs_found_q;
+  logic [            4:0]      integ_bs_phase_q;
 
-  always_comb begin
+  always_ff @(posedge clk) begin
     logic [2**ChanW-1:0][4:0] padded;
     padded = '0;
     padded[NumChannels-1:0] = bs_phase_q;
-    integ_bs_phase = padded[integ.chan];
+    integ_chan_q <= integ.chan;
+    integ_bs_found_q <= chan_flag(bs_found_q, integ_chan_q);
+    integ_bs_phase_q <= padded[integ_chan_q];
   end
 
   always_ff @(posedge clk) begin
@@ -225,18 +251,17 @@ module lfg_loop_proc
       .reg_bus       (reg_bus),
       .bank          (bank),
       .chan_active   (busy_q | queued_any),
-      .pipe_a_req    (issue.valid),
-      .pipe_a_bank   (issue.bank),
-      .pipe_a_chan   (ChanIdxW'(issue.chan)),
+      .pipe_a_req    (ctl_q[1].valid),
+      .pipe_a_bank   (ctl_q[1].bank),
+      .pipe_a_chan   (ChanIdxW'(ctl_q[1].chan)),
       .cfg_a         (cfg_a),
-      .a_port_busy   (a_port_busy),
       .pipe_b_req    (ctl_q[StageBack-2].valid),
       .pipe_b_bank   (ctl_q[StageBack-2].bank),
       .pipe_b_chan   (ChanIdxW'(ctl_q[StageBack-2].chan)),
       .cfg_b         (cfg_b_read),
       .integ         (integ),
-      .integ_bs_found(chan_flag(bs_found_q, integ.chan)),
-      .integ_bs_phase(integ_bs_phase)
+      .integ_bs_found(integ_bs_found_q),
+      .integ_bs_phase(integ_bs_phase_q)
   );
 
   // The bank RAM answers late in the cycle and the filters begin with a
@@ -248,12 +273,23 @@ module lfg_loop_proc
   // Front state RAM
   state_a_t     state_a_raw;
   logic         state_a_valid;
+  logic         front_plock;
   ctl_t         front_ctl;
   evt_payload_u front_payload;
 
-  assign front_ctl = ctl_q[1];
-  assign front_payload = front_ctl.src ? pop_payload[1] : pop_payload[0];
-  assign state_a_valid = chan_flag(chan_valid_q, front_ctl.chan);
+  assign front_ctl = ctl_q[StageFront];
+
+  // The payload is chosen by source a cycle ahead of the front
+  logic unused_front_src;
+  assign unused_front_src = front_ctl.src;
+
+  // The scoreboard keeps the channel's own init and dumps out of the
+  // pipeline, so its flags can be looked up a cycle before the front
+  always_ff @(posedge clk) begin
+    front_payload <= ctl_q[1].src ? pop_payload[1] : pop_payload[0];
+    state_a_valid <= chan_flag(chan_valid_q, ctl_q[1].chan);
+    front_plock   <= chan_flag(plock_q, ctl_q[1].chan);
+  end
   assign state_a_write_en = ctl_q[StageStateAWrite].valid &&
       (ctl_q[StageStateAWrite].kind inside {LOOP_DUMP, LOOP_INIT});
 
@@ -262,8 +298,8 @@ module lfg_loop_proc
       .WIDTH($bits(state_a_t))
   ) u_state_a (
       .clk    (clk),
-      .rd_en  (issue.valid),
-      .rd_addr(ChanIdxW'(issue.chan)),
+      .rd_en  (ctl_q[1].valid),
+      .rd_addr(ChanIdxW'(ctl_q[1].chan)),
       .rd_data(state_a_raw),
       .wr_en  (state_a_write_en),
       .wr_addr(ChanIdxW'(ctl_q[StageStateAWrite].chan)),
@@ -291,7 +327,7 @@ module lfg_loop_proc
       .state_raw    (state_a_raw),
       .state_valid  (state_a_valid),
       .cfg          (cfg_a),
-      .plock        (chan_flag(plock_q, front_ctl.chan)),
+      .plock        (front_plock),
       .load_full    (init.full),
       .load_image   (init.image),
       .state_next   (state_a_next),
@@ -308,27 +344,59 @@ module lfg_loop_proc
       .side_hit     (side_hit)
   );
 
-  // Discriminators
-  logic [ErrW-1:0] phase_angle;
-  logic [ErrW-1:0] freq_angle;
-  logic [ErrW-1:0] code_disc;
-  logic [ErrW-1:0] code_disc_back;
+  // Discriminators. The filter terms take their own copies of the angles,
+  // kept only where the loop order and a complete integration use them.
+  logic [     1:0]           front_order;
+  logic [     2:0]           keep_phase;
+  logic [     1:0]           keep_freq;
+  logic [ErrW-1:0]           phase_angle;
+  logic [     2:0][ErrW-1:0] phase_terms;
+  logic [ErrW-1:0]           freq_angle;
+  logic [     1:0][ErrW-1:0] freq_terms;
+  logic [ErrW-1:0]           code_disc;
+  logic [ErrW-1:0]           code_disc_back;
 
-  lfg_loop_cordic u_cordic_phase (
+  lfg_loop_delay #(
+      .WIDTH(2),
+      .DEPTH(StageFrontOut - StageFront)
+  ) u_order_delay (
+      .clk(clk),
+      .d  (cfg_a.loop.order),
+      .q  (front_order)
+  );
+
+  assign keep_phase = {
+    complete && (front_order == 2'd3), complete && (front_order >= 2'd2), complete
+  };
+  assign keep_freq = {complete && (front_order == 2'd3), complete};
+
+  lfg_loop_cordic #(
+      .Uses(3)
+  ) u_cordic_phase (
       .clk          (clk),
       .x            (prompt_i),
       .y            (prompt_q),
       .four_quadrant(four_quadrant),
-      .angle        (phase_angle)
+      .keep         (keep_phase),
+      .angle        (phase_angle),
+      .kept_angle   (phase_terms)
   );
 
-  lfg_loop_cordic u_cordic_freq (
+  lfg_loop_cordic #(
+      .Uses(2)
+  ) u_cordic_freq (
       .clk          (clk),
       .x            (dot_prod),
       .y            (cross_prod),
       .four_quadrant(four_quadrant),
-      .angle        (freq_angle)
+      .keep         (keep_freq),
+      .angle        (freq_angle),
+      .kept_angle   (freq_terms)
   );
+
+  // The frequency error reaches the filters only through its kept copies
+  logic unused_freq_angle;
+  assign unused_freq_angle = ^freq_angle;
 
   lfg_loop_recip u_recip (
       .clk (clk),
@@ -377,7 +445,7 @@ module lfg_loop_proc
 
   lfg_loop_delay #(
       .WIDTH($bits(back_cfg_t)),
-      .DEPTH(StageBack - 1)
+      .DEPTH(StageBack - StageFront)
   ) u_cfg_delay (
       .clk(clk),
       .d  (front_cfg),
@@ -399,7 +467,7 @@ module lfg_loop_proc
 
   lfg_loop_delay #(
       .WIDTH($bits(rate_change_e)),
-      .DEPTH(StageBack - 1)
+      .DEPTH(StageBack - StageFront)
   ) u_rate_delay (
       .clk(clk),
       .d  (rate_front),
@@ -409,14 +477,10 @@ module lfg_loop_proc
   assign rate_back = rate_change_e'(rate_back_bits);
 
   // Loop state RAM
-  state_b_t            state_b_raw;
-  state_b_t            state_b;
-  logic     [ErrW-1:0] err_phase;
-  logic     [ErrW-1:0] err_freq;
+  state_b_t state_b_raw;
+  state_b_t state_b;
 
-  assign state_b   = chan_flag(chan_valid_q, ctl_q[StageBack].chan) ? state_b_raw : '0;
-  assign err_phase = phase_angle;
-  assign err_freq  = freq_angle;
+  assign state_b = chan_flag(chan_valid_q, ctl_q[StageBack].chan) ? state_b_raw : '0;
 
   lfg_ram_2p #(
       .DEPTH(NumChannels),
@@ -432,24 +496,25 @@ module lfg_loop_proc
   );
 
   // Back
-  logic     [IntegW-1:0] freq_next;
-  logic     [IntegW-1:0] rate_next;
-  logic     [IntegW-1:0] code_next;
-  logic     [ FreqW-1:0] car_fw;
-  logic     [ FreqW-1:0] code_fw;
-  state_b_t              status_next;
-  logic                  status_lock_lost;
-  logic                  retire_complete;
-  logic                  retire_forced;
-  logic                  guard_complete;
-  logic                  guard_locked;
+  logic    [IntegW-1:0] freq_next;
+  logic    [IntegW-1:0] rate_next;
+  logic    [IntegW-1:0] code_next;
+  logic    [ FreqW-1:0] car_fw;
+  logic    [ FreqW-1:0] code_fw;
+  logic    [ FreqW-1:0] base_next;
+  status_t              status_next;
+  logic                 status_lock_lost;
+  logic                 retire_complete;
+  logic                 retire_forced;
+  logic                 guard_complete;
+  logic                 guard_locked;
 
   lfg_loop_filter u_filter (
       .clk        (clk),
       .complete   (back_flags.complete),
       .order      (back_cfg.order),
-      .err_phase  (err_phase),
-      .err_freq   (err_freq),
+      .err_phase  (phase_terms),
+      .err_freq   (freq_terms),
       .freq_ok    (back_flags.fll_ok),
       .err_code   (code_disc_back),
       .cfg        (cfg_b.gain),
@@ -465,19 +530,20 @@ module lfg_loop_proc
       .code_next  (code_next),
       .car_fw     (car_fw),
       .code_fw    (code_fw),
+      .base_next  (base_next),
       .forced     (retire_forced)
   );
 
   lfg_loop_status u_status (
       .clk           (clk),
       .complete      (back_flags.complete),
-      .err_phase     (err_phase),
+      .err_phase     (phase_angle),
       .power         (back_flags.power),
       .side_hit      (back_flags.side_hit),
       .side_enable   (back_cfg.side_enable),
       .window        (back_cfg.window),
       .cfg           (cfg_b.status),
-      .state         (state_b),
+      .state         (status_of(state_b)),
       .state_next    (status_next),
       .lock_lost     (status_lock_lost),
       .guard_complete(guard_complete),
@@ -493,15 +559,27 @@ module lfg_loop_proc
       .q  (retire_complete)
   );
 
+  // The words of a dump that completed nothing and changed no rate are the
+  // last words, so they are always the new last words
   always_comb begin
-    state_b_next = status_next;
-    state_b_next.freq = freq_next;
-    state_b_next.rate = rate_next;
-    state_b_next.code = code_next;
-    if (retire_complete || retire_forced) begin
-      state_b_next.last_car  = car_fw;
-      state_b_next.last_code = code_fw;
-    end
+    state_b_next = '{
+        freq: freq_next,
+        rate: rate_next,
+        code: code_next,
+        base: base_next,
+        pli: status_next.pli,
+        plock: status_next.plock,
+        present: status_next.present,
+        side: status_next.side,
+        sp_cnt: status_next.sp_cnt,
+        slips: status_next.slips,
+        s2: status_next.s2,
+        s4: status_next.s4,
+        n: status_next.n,
+        cn0: status_next.cn0,
+        last_car: car_fw,
+        last_code: code_fw
+    };
     state_b_write = state_b_next;
     if (retire_kind == LOOP_INIT) begin
       if (init.full) begin

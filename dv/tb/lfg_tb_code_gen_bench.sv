@@ -20,6 +20,8 @@ module lfg_tb_code_gen_bench
   localparam int unsigned ChanStride = 'h100;
   localparam bit [ApbAddrW-1:0] ChanBase = 20'h10000;
   localparam int unsigned CodeOffset = 'h40;
+  localparam bit [ApbAddrW-1:0] CodeBase = 20'h20000;
+  localparam int unsigned WordLanes = 8;
 
   int unsigned errors = 0;
 
@@ -94,6 +96,21 @@ module lfg_tb_code_gen_bench
     end
   endtask
 
+  // Code RAM words through the register window, mirrored in the reference
+  task automatic load_code_word(input int unsigned word, input bit [255:0] bits);
+    for (int lane = 0; lane < WordLanes; lane++) begin
+      reg_write(CodeBase + ApbAddrW'((word * WordLanes + lane) * 4), bits[lane*32+:32], 1'b0);
+    end
+    ref_ram[word] = bits;
+  endtask
+
+  task automatic load_random_words(input int unsigned first, input int unsigned count);
+    for (int unsigned word = first; word < first + count; word++) begin
+      load_code_word(
+          word, {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom});
+    end
+  endtask
+
   task automatic program_cfg(input int unsigned chan, input ref_cfg_t cfg);
     bit [31:0] words[CfgRegs];
     ref_cfg_words(cfg, words);
@@ -105,6 +122,30 @@ module lfg_tb_code_gen_bench
       end
     end
   endtask
+
+  // Random LFSR code. A nonzero sec_len fixes the secondary length, and with
+  // often_1023 half of the codes are 1,023 chips long.
+  function automatic ref_cfg_t random_lfsr(input bit often_1023 = 1'b0,
+                                           input int unsigned sec_len = 0);
+    ref_cfg_t cfg;
+    cfg = ref_default_cfg();
+    cfg.combine = $urandom_range(1);
+    cfg.galois_a = $urandom_range(1);
+    cfg.galois_b = $urandom_range(1);
+    if (often_1023 && $urandom_range(1)) cfg.code_len = 1023;
+    else cfg.code_len = $urandom_range(10230, 1023);
+    cfg.fb_a = $urandom_range('h3fff) | 'h2000;
+    cfg.fb_b = $urandom_range('h3fff);
+    cfg.out_a = $urandom_range('h3fff);
+    cfg.out_b = $urandom_range('h3fff);
+    cfg.seed_a = $urandom_range('h3fff);
+    cfg.seed_b = $urandom_range('h3fff);
+    cfg.reset_a = $urandom_range(1) ? $urandom_range(40, 8) : $urandom_range('h3fff, 8);
+    cfg.reset_b = $urandom_range('h3fff, 8);
+    cfg.sec_len = (sec_len != 0) ? sec_len : $urandom_range(100, 1);
+    cfg.sec_code = {$urandom, $urandom, $urandom, $urandom} & ((128'd1 << cfg.sec_len) - 1);
+    return cfg;
+  endfunction
 
   // Five fixed codes (C/A, L5-like Fibonacci and Galois, short Galois, memory) and three random ones
   function automatic void code_set(output ref_cfg_t cfgs[CodeSet]);

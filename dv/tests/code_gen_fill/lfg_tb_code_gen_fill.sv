@@ -5,9 +5,7 @@ module lfg_tb_code_gen_fill;
 
   localparam int unsigned Watchdog = 4_000_000;
   localparam int unsigned FillLimit = 4000;
-  localparam int unsigned RamLanes = 8;
   localparam int unsigned TestChannels = 8;
-  localparam bit [ApbAddrW-1:0] CodeBase = 20'h20000;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -43,18 +41,6 @@ module lfg_tb_code_gen_fill;
   always @(posedge clk) bench.watchdog(cycle);
 
   ref_cfg_t cfgs[TestChannels];
-
-  // Memory code contents, through the register window
-  task automatic load_ram(input int unsigned first, input int unsigned words);
-    for (int word = first; word < first + words; word++) begin
-      for (int lane = 0; lane < RamLanes; lane++) begin
-        bit [31:0] value;
-        value = $urandom;
-        bench.reg_write(CodeBase + ApbAddrW'(word * 32 + lane * 4), value);
-        ref_ram[word][lane*32+:32] = value;
-      end
-    end
-  endtask
 
   // One fill, checked beat by beat against the reference primary code
   task automatic fill_check(input int unsigned chan, input bit active, input ref_cfg_t cfg,
@@ -124,7 +110,7 @@ module lfg_tb_code_gen_fill;
     for (int chan = 0; chan < TestChannels; chan++) begin
       bench.program_cfg(chan, cfgs[chan]);
     end
-    load_ram(16, 16);
+    bench.load_random_words(16, 16);
 
     // Every channel from its shadow bank, the active bank and a refused channel
     for (int chan = 0; chan < TestChannels; chan++) begin

@@ -12,7 +12,6 @@ module lfg_tb_code_gen_switch;
   localparam logic [FreqW-1:0] SlowWord = 32'h0666_6666;
   localparam logic [FreqW-1:0] FastWord = 32'h3fff_fffc;
   localparam logic [FreqW-1:0] DownFactor = 32'h1999_999a;
-  localparam bit [ApbAddrW-1:0] CodeBase = 20'h20000;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -51,30 +50,10 @@ module lfg_tb_code_gen_switch;
   ref_cfg_t new_cfgs[Pairs];
 
   // Codes: equal and different secondary lengths, LFSR and memory on either side
-  function automatic ref_cfg_t random_lfsr(input int unsigned sec_len);
-    ref_cfg_t cfg;
-    cfg = ref_default_cfg();
-    cfg.combine = $urandom_range(1);
-    cfg.galois_a = $urandom_range(1);
-    cfg.galois_b = $urandom_range(1);
-    cfg.code_len = $urandom_range(1) ? 1023 : $urandom_range(10230, 1023);
-    cfg.fb_a = $urandom_range('h3fff) | 'h2000;
-    cfg.fb_b = $urandom_range('h3fff);
-    cfg.out_a = $urandom_range('h3fff);
-    cfg.out_b = $urandom_range('h3fff);
-    cfg.seed_a = $urandom_range('h3fff);
-    cfg.seed_b = $urandom_range('h3fff);
-    cfg.reset_a = $urandom_range(1) ? $urandom_range(40, 8) : $urandom_range('h3fff, 8);
-    cfg.reset_b = $urandom_range('h3fff, 8);
-    cfg.sec_len = sec_len;
-    cfg.sec_code = {$urandom, $urandom, $urandom, $urandom} & ((128'd1 << cfg.sec_len) - 1);
-    return cfg;
-  endfunction
-
   function automatic ref_cfg_t memory_cfg(input int unsigned base, input int unsigned length,
                                           input int unsigned sec_len);
     ref_cfg_t cfg;
-    cfg = random_lfsr(sec_len);
+    cfg = bench.random_lfsr(1'b1, sec_len);
     cfg.memory = 1;
     cfg.mem_base = base;
     cfg.code_len = length;
@@ -82,51 +61,32 @@ module lfg_tb_code_gen_switch;
   endfunction
 
   function automatic void set_codes();
-    old_cfgs[0] = random_lfsr(20);
-    new_cfgs[0] = random_lfsr(20);
-    old_cfgs[1] = random_lfsr(20);
-    new_cfgs[1] = random_lfsr(100);
-    old_cfgs[2] = random_lfsr(1);
+    old_cfgs[0] = bench.random_lfsr(1'b1, 20);
+    new_cfgs[0] = bench.random_lfsr(1'b1, 20);
+    old_cfgs[1] = bench.random_lfsr(1'b1, 20);
+    new_cfgs[1] = bench.random_lfsr(1'b1, 100);
+    old_cfgs[2] = bench.random_lfsr(1'b1, 1);
     new_cfgs[2] = memory_cfg(100, 4092, 25);
     old_cfgs[3] = memory_cfg(200, 10230, 4);
-    new_cfgs[3] = random_lfsr(10);
+    new_cfgs[3] = bench.random_lfsr(1'b1, 10);
     old_cfgs[4] = memory_cfg(300, 1023, 5);
     new_cfgs[4] = memory_cfg(400, 2046, 5);
-    old_cfgs[5] = random_lfsr($urandom_range(100, 1));
-    new_cfgs[5] = random_lfsr($urandom_range(100, 1));
-    old_cfgs[6] = random_lfsr(1);
-    new_cfgs[6] = random_lfsr(1);
+    old_cfgs[5] = bench.random_lfsr(1'b1, $urandom_range(100, 1));
+    new_cfgs[5] = bench.random_lfsr(1'b1, $urandom_range(100, 1));
+    old_cfgs[6] = bench.random_lfsr(1'b1, 1);
+    new_cfgs[6] = bench.random_lfsr(1'b1, 1);
     // The old and new code are the same, as for a change of loop settings only
-    old_cfgs[7] = random_lfsr(50);
+    old_cfgs[7] = bench.random_lfsr(1'b1, 50);
     new_cfgs[7] = old_cfgs[7];
   endfunction
-
-  task automatic load_code_word(input int unsigned word, input bit [255:0] bits);
-    for (int lane = 0; lane < 8; lane++) begin
-      bench.reg_write(CodeBase + ApbAddrW'((word * 8 + lane) * 4), bits[lane*32+:32], 1'b0);
-    end
-    ref_ram[word] = bits;
-  endtask
 
   // Bank 1 gets the old code and becomes active, bank 0 the new one. No copy
   // request goes with the flip, so the shadow keeps what is written next.
   task automatic setup_channels();
-    for (int word = 100; word < 116; word++) begin
-      load_code_word(
-          word, {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom});
-    end
-    for (int word = 200; word < 240; word++) begin
-      load_code_word(
-          word, {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom});
-    end
-    for (int word = 300; word < 304; word++) begin
-      load_code_word(
-          word, {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom});
-    end
-    for (int word = 400; word < 408; word++) begin
-      load_code_word(
-          word, {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom});
-    end
+    bench.load_random_words(100, 16);
+    bench.load_random_words(200, 40);
+    bench.load_random_words(300, 4);
+    bench.load_random_words(400, 8);
     for (int chan = 0; chan < Pairs; chan++) begin
       bench.program_cfg(chan, old_cfgs[chan]);
       @(posedge clk);

@@ -11,7 +11,6 @@ module lfg_tb_code_gen_window;
   localparam int unsigned AdvanceMax = 136;
   localparam int unsigned ScratchFirst = 900;
   localparam int unsigned ScratchWords = 80;
-  localparam bit [ApbAddrW-1:0] CodeBase = 20'h20000;
 
   typedef struct {
     ref_state_t           base;
@@ -82,13 +81,6 @@ module lfg_tb_code_gen_window;
     end
   endtask
 
-  task automatic load_code_word(input int unsigned word, input bit [255:0] bits);
-    for (int lane = 0; lane < 8; lane++) begin
-      bench.reg_write(CodeBase + ApbAddrW'((word * 8 + lane) * 4), bits[lane*32+:32], 1'b0);
-    end
-    ref_ram[word] = bits;
-  endtask
-
   task automatic flip(input int unsigned chan);
     @(posedge clk);
     bank.active[chan] <= ~bank.active[chan];
@@ -102,26 +94,6 @@ module lfg_tb_code_gen_window;
   endtask
 
   // Codes under test
-  function automatic ref_cfg_t random_lfsr_cfg();
-    ref_cfg_t cfg;
-    cfg = ref_default_cfg();
-    cfg.combine = $urandom_range(1);
-    cfg.galois_a = $urandom_range(1);
-    cfg.galois_b = $urandom_range(1);
-    cfg.code_len = $urandom_range(10230, 1023);
-    cfg.fb_a = $urandom_range('h3fff) | 'h2000;
-    cfg.fb_b = $urandom_range('h3fff);
-    cfg.out_a = $urandom_range('h3fff);
-    cfg.out_b = $urandom_range('h3fff);
-    cfg.seed_a = $urandom_range('h3fff);
-    cfg.seed_b = $urandom_range('h3fff);
-    cfg.reset_a = $urandom_range(1) ? $urandom_range(40, 8) : $urandom_range('h3fff, 8);
-    cfg.reset_b = $urandom_range('h3fff, 8);
-    cfg.sec_len = $urandom_range(100, 1);
-    cfg.sec_code = {$urandom, $urandom, $urandom, $urandom} & ((128'd1 << cfg.sec_len) - 1);
-    return cfg;
-  endfunction
-
   function automatic void set_codes();
     ref_cfg_t cfg;
     // GPS-like C/A, PRN 1
@@ -212,24 +184,15 @@ module lfg_tb_code_gen_window;
     cfg.sec_code = 0;
     active_cfg[8] = cfg;
     for (int chan = 9; chan < TestChannels; chan++) begin
-      active_cfg[chan] = random_lfsr_cfg();
+      active_cfg[chan] = bench.random_lfsr();
     end
   endfunction
 
   // Setup through the register window: shadow writes, then a flip copies forward
   task automatic setup_channels();
-    for (int word = 0; word < 4; word++) begin
-      load_code_word(
-          word, {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom});
-    end
-    for (int word = 100; word < 116; word++) begin
-      load_code_word(
-          word, {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom});
-    end
-    for (int word = 984; word < 1024; word++) begin
-      load_code_word(
-          word, {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom});
-    end
+    bench.load_random_words(0, 4);
+    bench.load_random_words(100, 16);
+    bench.load_random_words(984, 40);
     for (int chan = 0; chan < TestChannels; chan++) begin
       bench.program_cfg(chan, active_cfg[chan]);
       flip(chan);
@@ -395,11 +358,12 @@ module lfg_tb_code_gen_window;
       ))
         0: begin
           bits = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
-          load_code_word(word, bits);
+          bench.load_code_word(word, bits);
         end
         1: begin
           for (int lane = 0; lane < 8; lane++) begin
-            reg_check(CodeBase + ApbAddrW'((word * 8 + lane) * 4), ref_ram[word][lane*32+:32]);
+            reg_check(bench.CodeBase + ApbAddrW'((word * 8 + lane) * 4),
+                      ref_ram[word][lane*32+:32]);
           end
         end
         2: begin

@@ -65,11 +65,21 @@ isolation:
 	python3 dv/run.py --long top_iso_full
 	@grep -h "isolation:" $(BUILD)/tests/top_iso_full/s*/run.log
 
-# Carrier-phase accuracy of the loop processor, also part of the test target
+# Carrier-phase accuracy of the loop processor, also part of the test target, then
+# through the engine arithmetic on three seeds, each against the 1.3 limit
+ACCURACY_SEEDS := 1 2 3
+
 accuracy:
 	python3 dv/run.py loop_accuracy
 	@grep -h "loop accuracy:" $(BUILD)/tests/loop_accuracy/s*/sim.log
-	python3 dv/tests/loop_accuracy/engine_loop.py
+	@mkdir -p $(BUILD)/accuracy
+	@status=0; \
+	for seed in $(ACCURACY_SEEDS); do \
+	  python3 dv/tests/loop_accuracy/engine_loop.py --seed $$seed > $(BUILD)/accuracy/seed$$seed.log 2>&1 || status=1; \
+	  cat $(BUILD)/accuracy/seed$$seed.log; \
+	done; \
+	grep -h "worst" $(BUILD)/accuracy/seed*.log; \
+	exit $$status
 
 .PHONY: throughput-fast ordering-full synth-unit
 

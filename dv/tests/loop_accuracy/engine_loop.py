@@ -282,14 +282,18 @@ def main():
           f"({len(ours)} dumps against {len(model_dumps)})")
     limit = RATIO * thermal_jitter(BANDWIDTH, INTEGRATION, CN0)
     failed = not agree
+    worst = 0.0
     for doppler in args.doppler:
         rms, slips, mean, cn0, limits = run_case(doppler, args.seed, args.pull_in, args.epochs)
         ok = rms <= limit and slips == 0
         failed |= not ok
+        worst = max(worst, rms / limit * RATIO)
         print(f"engine accuracy: Doppler {doppler:6.1f} Hz, rms {rms:.5f} cycles, mean {mean:+.5f} cycles, "
               f"limit {limit:.5f} cycles ({rms / limit * RATIO:.2f} times the jitter), {slips} slips, "
               f"C/N0 {cn0:.1f} dB-Hz, limits hit: {', '.join(limits) or 'none'}, {args.epochs} epochs after "
               f"{args.pull_in}: {'PASS' if ok else 'FAIL'}")
+    print(f"engine accuracy: seed {args.seed}, worst {worst:.2f} times the jitter against {RATIO:.2f}: "
+          f"{'FAIL' if failed else 'PASS'}")
     return 1 if failed else 0
 
 

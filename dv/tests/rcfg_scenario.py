@@ -104,6 +104,7 @@ def run_model(words, truth, scenario, with_commits):
         checked = [plan for plan in plans if plan.commits or plan.chan in scenario.commits]
         chain = Chain(words, truth_ram(truth), scenario.grid, checked)
     chain.run(last_block)
+    chain.check_dump_count()
     return chain, plans, last_index, last_tick
 
 

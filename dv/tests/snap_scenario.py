@@ -72,7 +72,8 @@ def save_expected(out, chain, units, requests):
     requests.save(out / "snap_expect.txt", chain)
     (out / "model_trace.txt").write_text("\n".join(chain.trace) + "\n")
     checked = chain.check_invariant()
-    print(f"accumulator invariant holds at {checked} latches")
+    print(f"accumulator invariant holds at {checked} latches, dumps equal the periods elapsed at "
+          f"{chain.check_dump_count()}")
     return checked
 
 

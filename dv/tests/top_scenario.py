@@ -64,6 +64,7 @@ def build(out, words, truth, grid, plans, epochs, ring_size=OBS_RING_SIZE, extra
     last_block = first_block + min(len(words[0]) // 8 - 1, (span >> 9) + 1)
     chain = Chain(words, ram, grid, plans, first_block)
     chain.run(last_block)
+    print(f"dumps equal the periods elapsed at {chain.check_dump_count()} latches")
     units = chain.epoch_units(last_index)
     save_units(out / "expect.txt", units)
     (out / "model_trace.txt").write_text("\n".join(chain.trace) + "\n")

@@ -33,6 +33,9 @@ OUTCOME_PASSED = 2
 OUTCOME_ROLLED_BACK = 3
 OUTCOME_ABORTED = 4
 CAUSE_STOP = 1
+CAUSE_OVERRUN = 2
+CAUSE_TIME_LOST = 3
+CAUSE_BAND_LOST = 4
 
 STATUS_TRACKING = 2
 STATUS_HALTED = 3
@@ -40,12 +43,18 @@ STATUS_BANK = 1 << 3
 STATUS_ENGINE = 1 << 4
 STATUS_PENDING = 1 << 5
 STATUS_GUARD = 1 << 6
+STATUS_OVERRUN = 1 << 8
+STATUS_TIME_LOST = 1 << 9
+STATUS_BAND_LOST = 1 << 10
 STATUS_DONE = 1 << 11
 STATUS_ABORTED = 1 << 12
 STATUS_ROLLBACK = 1 << 13
 STATUS_PASSED = 1 << 14
 # Loss of lock (bit 15) is left out of the checked mask: it follows the loop, not the commit.
 STATUS_CHECKED = 0x7F7F
+# Sticky STATUS cause of each halt cause; a stop sets none
+HALT_STATUS = {CAUSE_STOP: 0, CAUSE_OVERRUN: STATUS_OVERRUN, CAUSE_TIME_LOST: STATUS_TIME_LOST,
+               CAUSE_BAND_LOST: STATUS_BAND_LOST}
 
 
 @dataclass
@@ -131,7 +140,7 @@ class CommitRun:
         self.result = result
         self.loop = chain.loop
         self.chan = plan.chan
-        self.bank = 1
+        self.bank = plan.bank
         self.config = ChannelConfig(plan.engine, plan.mode, plan.spacing, plan.code, plan.loop)
         self.generator = CodeGenerator(plan.code, chain.ram)
         self.reports = []
@@ -246,6 +255,7 @@ class CommitRun:
         self.loop.banks[self.chan][1 - self.bank] = replace(self.loop.banks[self.chan][self.bank])
         moved = propagate(image, block)
         base = self.generator.seek(image.chip, image.sec, image.period, moved.advance)
+        self.result.starts.append((block, self.generator.advance(base.period, base.chip, base.sec, WINDOW_LEAD)[0]))
         self.loop.states[self.chan] = full_init(report.loop_image, image.car_fw, image.code_fw)
         report.outcome = OUTCOME_ROLLED_BACK
         self.sticky |= STATUS_ROLLBACK
@@ -254,11 +264,14 @@ class CommitRun:
         return (EngineState(moved.car_cycles, moved.car_phase, moved.code_frac, base, (0,) * NUM_SUMS,
                             state.next_epoch, True), image.car_fw, image.code_fw)
 
-    def halt(self):
+    def halt(self, cause, unarmed=()):
+        """A halt ends the pending commit, armed or not, and the open guard window."""
+        self.sticky |= HALT_STATUS[cause]
+        self.reports += unarmed
         for report in self.reports:
-            if report is self.pending_report() or (self.guard and report is self.guard[1]):
+            if report is self.pending_report() or (self.guard and report is self.guard[1]) or report in unarmed:
                 report.outcome = OUTCOME_ABORTED
-                report.cause = CAUSE_STOP
+                report.cause = cause
                 self.sticky |= STATUS_ABORTED
         if self.guard:
             self.loop.banks[self.chan][1 - self.bank] = replace(self.loop.banks[self.chan][self.bank])
@@ -302,6 +315,7 @@ class CommitRun:
                         self.watch(block, event, answer)
                 else:
                     result.observables[event.epoch] = observable(answer)
+                    result.latches.append((block, tick & 511, event.code_period))
                     chain.trace.append(f"L {event.chan} {event.epoch} {event.car_cycles:x} {event.car_phase:x} "
                                        f"{event.code_period} {event.chip} {event.code_frac:x}")
             if self.pending and not period_before(state.code.period, self.pending[3].period):
@@ -309,7 +323,10 @@ class CommitRun:
             self.engines.append(self.config.engine)
             result.last_block = block
         if plan.stop_block is not None and final == plan.stop_block - 1:
-            self.halt()
+            # A commit stamped for the halt's block was accepted before the halt, in the block before it
+            unarmed = [CommitReport(stamp=commit.block & BLOCK_MASK) for commit in commits
+                       if commit.block <= plan.stop_block]
+            self.halt(plan.stop_cause, unarmed)
         result.commits = self.reports
         result.status = self.status(plan.stop_block is not None and final == plan.stop_block - 1)
         return result

@@ -247,6 +247,12 @@ class SnapshotChain(Chain):
         self.segments.setdefault(plan.chan, []).append(
             Segment(plan.chan, block, state.carrier, prompt, state.code_frac))
 
+    def segment_starts(self, chan):
+        """Restores open segments of their own, beside the start and any rollback."""
+        starts = dict(self.runs[chan].starts)
+        starts.update((segment.block, segment.prompt[0]) for segment in self.segments.get(chan, []))
+        return sorted(starts.items())
+
     def snapshot_records(self):
         return [taken.record() for taken in self.taken]
 

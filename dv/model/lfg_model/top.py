@@ -6,11 +6,11 @@ from dataclasses import dataclass, field
 from pathlib import Path
 
 from . import codes, regs
-from .code import CodeConfig, CodeGenerator, CodeRam, SOURCE_MEMORY
+from .code import CodeConfig, CodeGenerator, CodeRam, SOURCE_MEMORY, WINDOW_LEAD
 from .engine import Burst, EngineState, NUM_SUMS, DUMP, run_burst, chips_advanced
 from .loop import LoopConfig, LoopProcessor, gain_register
 from .meas import EpochGrid, StateImage, propagate, observable, epoch_unit
-from .rcfg import CommitRun
+from .rcfg import CAUSE_STOP, CommitRun
 from .ring import BLOCK_MASK, TICK_MASK, block_before, block_words, tick_before
 
 SAMPLE_RATE = 40.92e6
@@ -34,6 +34,9 @@ class ChannelPlan:
     block: int
     stop_block: int = None
     commits: list = field(default_factory=list)
+    # A start makes the shadow bank active, which is bank 1 after a reset and the other bank after a halt
+    bank: int = ACTIVE_AFTER_START
+    stop_cause: int = CAUSE_STOP
 
     @property
     def boc(self):
@@ -46,6 +49,8 @@ class ChannelRun:
     next_epoch: int = 0
     observables: dict = field(default_factory=dict)
     dumps: list = field(default_factory=list)
+    latches: list = field(default_factory=list)
+    starts: list = field(default_factory=list)
     last_block: int = -1
     commits: list = field(default_factory=list)
     status: int = None
@@ -81,11 +86,12 @@ class Chain:
         next_epoch = self.grid.first_at_or_after((512 * plan.block) & TICK_MASK)
         state = EngineState(moved.car_cycles, moved.car_phase, moved.code_frac, base, (0,) * NUM_SUMS, next_epoch,
                             True)
-        self.loop.banks[plan.chan][ACTIVE_AFTER_START] = plan.loop
-        self.loop.active[plan.chan] = ACTIVE_AFTER_START
+        self.loop.banks[plan.chan][plan.bank] = plan.loop
+        self.loop.active[plan.chan] = plan.bank
         self.loop.init(plan.chan, image.car_fw, image.code_fw)
         car_fw, code_fw = image.car_fw, image.code_fw
         result = ChannelRun(plan, next_epoch)
+        result.starts.append((plan.block, prompt_period(generator, base)))
         final = last_block if plan.stop_block is None else min(last_block, plan.stop_block - 1)
         if plan.commits:
             return CommitRun(self, plan, result).run(state, car_fw, code_fw, final)
@@ -98,7 +104,7 @@ class Chain:
             advance = chips_advanced(state.code_frac, code_fw) & WINDOW_ADVANCE_MASK
             window = generator.window(state.code, advance)
             samples = block_words(self.band_words[plan.band], block - self.first_block)
-            burst = Burst(plan.chan, ACTIVE_AFTER_START, block & BLOCK_MASK, state, car_fw, code_fw, plan.spacing,
+            burst = Burst(plan.chan, plan.bank, block & BLOCK_MASK, state, car_fw, code_fw, plan.spacing,
                           plan.boc, latch, tick & 511 if latch else 0, window, samples)
             outcome = run_burst(burst)
             state = outcome.writeback.state
@@ -113,6 +119,7 @@ class Chain:
                         self.trace.append(f"U {event.chan} {car_fw:x} {code_fw:x}")
                 else:
                     result.observables[event.epoch] = observable(answer)
+                    result.latches.append((block, tick & 511, event.code_period))
                     self.trace.append(f"L {event.chan} {event.epoch} {event.car_cycles:x} {event.car_phase:x} "
                                       f"{event.code_period} {event.chip} {event.code_frac:x}")
             result.last_block = block
@@ -121,6 +128,33 @@ class Chain:
     def at_block(self, plan, block, state, car_fw, code_fw):
         """Context and loop words at the start of a block, where a subclass places its requests."""
         return state, car_fw, code_fw
+
+    def segment_starts(self, chan):
+        """Blocks at which the channel's code position was set without dumps, with the prompt period there."""
+        return sorted(self.runs[chan].starts)
+
+    def check_dump_count(self):
+        """Dumps per channel against the code periods elapsed, at every latch of every channel.
+
+        From the first sample of a start, restore or rollback block up to a latch, the channel must have dumped
+        once for every period start the prompt passed. A dump on the start block's sample 0 marks the period
+        the prompt is already in, and a dump on the latch sample comes before the latch. Returns the number of
+        latches checked."""
+        checked = 0
+        for chan, run in self.runs.items():
+            starts = self.segment_starts(chan)
+            for block, offset, period in run.latches:
+                begin, first_period = max((start for start in starts if start[0] <= block), default=(None, None))
+                if begin is None:
+                    raise AssertionError(f"channel {chan}: latch in block {block} before any start")
+                dumps = sum(1 for dump_block, sample, _ in run.dumps
+                            if (begin, 0) < (dump_block, sample) <= (block, offset))
+                elapsed = (period - first_period) & 0xFFFFFFFF
+                if dumps != elapsed:
+                    raise AssertionError(f"channel {chan}: {dumps} dumps from block {begin} to the latch at block "
+                                         f"{block} sample {offset}, {elapsed} periods elapsed")
+                checked += 1
+        return checked
 
     def epoch_units(self, last_index, drops=0, first_index=None):
         """Expected epoch units up to last_index, in order; stops at the first one that is not complete."""
@@ -138,6 +172,11 @@ class Chain:
             units.append((index, tick, epoch_unit(index, tick, drops, [run.observables[index] for run in members])))
             index += 1
         return units
+
+
+def prompt_period(generator, base):
+    """Period of the prompt at sample 0 of a block, two chips ahead of the window base."""
+    return generator.advance(base.period, base.chip, base.sec, WINDOW_LEAD)[0]
 
 
 # Scenario helpers for the top-level tests

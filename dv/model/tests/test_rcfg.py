@@ -176,6 +176,30 @@ def test_halt_in_the_guard_window_aborts(signal):
     assert committed.status & STATUS_BANK == 0
 
 
+def test_dumps_equal_periods_across_commits_and_a_rollback(signal):
+    words, ram, truth = signal
+    grid = EpochGrid(first=45000, period=40920)
+    fast = codes.config_from_dict(next(entry for entry in truth if entry["name"] == "L5-0")["components"][0]["code"])
+    rate = ChannelConfig(1, regs.SIG_BPSK10, 16384, fast, loop_config("bpsk10", 0, 1.0, 10))
+    channel = locked(plan(signal))
+    wrong = replace(same_bank(channel), code=codes.gold_config(np.random.default_rng(99)))
+    plans = [replace(plan(signal, chan=3), commits=[CommitPlan(200, rate)]),
+             replace(channel, commits=[CommitPlan(1800, wrong, guarded=True, guard_len=20)])]
+    chain = Chain(words, ram, grid, plans)
+    runs = chain.run(2400)
+    assert runs[3].commits[0].outcome == OUTCOME_COMMITTED
+    assert runs[5].commits[0].outcome == OUTCOME_ROLLED_BACK and len(runs[5].starts) == 2
+    assert chain.check_dump_count() >= 50
+    # One dump lost after the rollback must show at the next latch
+    rollback = runs[5].commits[0].rollback_block
+    lost = next(index for index, dump in enumerate(runs[5].dumps) if dump[0] > rollback + 40)
+    saved = runs[5].dumps.pop(lost)
+    try:
+        with pytest.raises(AssertionError):
+            chain.check_dump_count()
+    finally:
+        runs[5].dumps.insert(lost, saved)
+
 
 def test_rollback_restores_the_loop_state_of_the_guard_image(signal):
     channel = locked(plan(signal))

@@ -229,6 +229,20 @@ def test_accumulator_invariant(tracked):
         run.observables[epoch] = saved
 
 
+def test_dumps_equal_periods_across_restores(tracked):
+    chain, _ = tracked
+    assert chain.check_dump_count() >= 60
+    # A dump made twice must show at the next latch
+    run = chain.runs[6]
+    middle = len(run.dumps) // 2
+    run.dumps.insert(middle, run.dumps[middle])
+    try:
+        with pytest.raises(AssertionError):
+            chain.check_dump_count()
+    finally:
+        del run.dumps[middle]
+
+
 def test_restore_after_an_engine_change(tracked):
     from lfg_model.rcfg import ChannelConfig, CommitPlan
     chain, grid = tracked
@@ -242,6 +256,7 @@ def test_restore_after_an_engine_change(tracked):
     report = moved.runs[20].commits[0]
     assert report.complete_block is not None and report.complete_block < 900
     assert "R 20 900" in moved.trace and moved.check_invariant() >= 10
+    assert moved.check_dump_count() >= 10
     after = moved.images[(20, 901)]
     assert after.state.next_epoch == grid.first_at_or_after(512 * 901)
 

@@ -88,7 +88,17 @@ module lfg_tb_top;
     forever #(SmpHalf) smp_clk = ~smp_clk;
   end
 
-  initial forever #(ClkHalf) clk = ~clk;
+  // The core clock can be slowed or held low from a script, so that a channel
+  // overruns or the sample FIFOs overflow
+  realtime clk_half = ClkHalf;
+  bit clk_held = 1'b0;
+
+  initial begin
+    forever begin
+      #(clk_half);
+      if (!clk_held || clk) clk = ~clk;
+    end
+  end
 
   lfg_top #(
       .TickStart(TickStart)
@@ -205,6 +215,8 @@ module lfg_tb_top;
   lfg_tb_scoreboard board (.clk(clk));
 
   lfg_tb_trace trace (.clk(clk));
+
+  lfg_tb_dump_count dump_count (.clk(clk));
 
   // Outputs held at their reset values while the core is in reset. Reset is
   // synchronous, so the check starts on the second cycle of reset.
@@ -830,6 +842,24 @@ module lfg_tb_top;
     end
   endtask
 
+  // Interrupt outputs under a mask, in the order of the ports
+  task automatic check_irq(input bit [5:0] expected, input bit [5:0] mask);
+    bit [5:0] seen;
+    seen = {irq_error, irq_time, irq_channel, irq_acq, irq_snapshot, irq_epoch};
+    if ((seen & mask) !== (expected & mask)) begin
+      board.fail($sformatf(
+                 "interrupt outputs 0x%02h, expected 0x%02h under 0x%02h", seen, expected, mask));
+    end
+  endtask
+
+  // Core clock held low for a number of sample clock cycles
+  task automatic hold_clock(input longint unsigned smp_cycles);
+    clk_held = 1'b1;
+    repeat (smp_cycles) @(posedge smp_clk);
+    clk_held = 1'b0;
+    board.note($sformatf("core clock held for %0d sample clock cycles", smp_cycles));
+  endtask
+
   task automatic record_output(input string path);
     obs_check.record_file = $fopen(path, "w");
     if (obs_check.record_file == 0) board.fail($sformatf("cannot write records to %s", path));
@@ -931,6 +961,14 @@ module lfg_tb_top;
           string name;
           void'($sscanf(line, "%s %s", command, name));
           record_output({dir, "/", name});
+        end
+
+        // Interrupt outputs and the core clock, for halts by overrun and by lost words
+        "IQ": check_irq(6'(a), 6'(b));
+        "CH": hold_clock(a);
+        "CK": begin
+          clk_half = (a == 0) ? ClkHalf : ClkHalf * real'(a);
+          board.note($sformatf("core clock period %0t", 2 * clk_half));
         end
         default: board.fail($sformatf("script line %0d not understood: %s", line_number, line));
       endcase

@@ -35,4 +35,5 @@ dv/tb/lfg_tb_rec_check.sv
 dv/tb/lfg_tb_snap_check.sv
 dv/tb/lfg_tb_scoreboard.sv
 dv/tb/lfg_tb_trace.sv
+dv/tb/lfg_tb_dump_count.sv
 dv/tb/lfg_tb_top.sv

@@ -7,6 +7,7 @@ from pathlib import Path
 from top_scenario import (CYCLES_PER_TICK, OBS_RING_BASE, OBS_RING_SIZE, Chain, EpochGrid, Script, codes,  # noqa
                           header_units, load_samples, loop_config, make_samples, milliseconds_for, plan_channel,
                           regs, satellite, save_headers, save_units, truth_ram)
+from lfg_model.code import RATE_SAME
 from lfg_model.loop import gain_register
 from lfg_model.rcfg import (CMD_COMMIT, CMD_GUARDED, CMD_STOP, DECIDE_PERIOD, GUARD_CFG, OUTCOME_PASSED,
                             OUTCOME_ROLLED_BACK, RCFG_STATE, RESULT, ROLLBACK_HI, ROLLBACK_LO, STATUS_CHECKED,
@@ -89,6 +90,18 @@ def component_bank(truth, plan, name, component, **changes):
     loop = loop_config(item["mode"], 0 if part["periods_per_bit"] else 1, 1.0, part["periods_per_bit"])
     return replace(ChannelConfig(plan.engine, mode, plan.spacing, codes.config_from_dict(part["code"]), loop),
                    **changes)
+
+
+def late_stamp(dumps, earliest, last_samples, avoid=()):
+    """A stamp at or after earliest that makes the first dump after it, one in the last samples of its block and
+    not on a sample in avoid, the switch dump."""
+    previous = None
+    for block, sample, _ in dumps:
+        stamp = max(earliest, (previous or 0) + 2)
+        if sample >= 512 - last_samples and sample not in avoid and previous is not None and stamp < block:
+            return stamp
+        previous = block
+    raise ValueError("no late dump found")
 
 
 def run_model(words, truth, scenario, with_commits):
@@ -222,6 +235,21 @@ def build(out, seed, scenario, runs=("with", "without")):
                       f"complete {report.complete_block} outcome {report.outcome} counted {report.counted} "
                       f"rollback {report.rollback_block}")
     return words, truth
+
+
+def build_late(out, seed, scenario_of, late, rate_change=False):
+    """A test whose commits must each switch in the last samples of a block, and change the chip rate if asked."""
+    words, truth = make_samples(Path(out) / "with", seed, 34.0)
+    current = scenario_of(words, truth)
+    chain, _, _, _ = run_model(words, truth, current, True)
+    for chan, run in chain.runs.items():
+        for report in run.commits:
+            if report.switch_sample is None or report.switch_sample < 512 - late:
+                raise SystemExit(f"channel {chan}: switch dump at sample {report.switch_sample}, not in the last "
+                                 f"{late}")
+            if rate_change and report.rate == RATE_SAME:
+                raise SystemExit(f"channel {chan}: the commit at block {report.stamp} keeps the chip rate")
+    build(out, seed, current, runs=("with",))
 
 
 def ready_blocks(chain, scenario):

@@ -279,6 +279,14 @@ class Script:
         self.add("B", (plan.block - 1) & BLOCK_MASK, 1, 5)
         self.add("S", plan.chan, 0, plan.block & BLOCK_MASK, next_epoch)
 
+    def start_channels(self, plans, grid):
+        """Every channel programmed, then each started on its block, in block order."""
+        for plan in plans:
+            self.program_channel(plan)
+        for plan in sorted(plans, key=lambda item: item.block):
+            self.restore_slot(plan.image)
+            self.start(plan, grid.first_at_or_after((512 * plan.block) & TICK_MASK))
+
     def grid(self, grid, enable=True):
         self.write(0x404, grid.period)
         self.write(0x408, grid.frac)

@@ -91,11 +91,7 @@ def main():
     script.add("I")
     script.add("O", OBS_RING_BASE, OBS_RING_SIZE)
     script.grid(grid)
-    for plan in plans:
-        script.program_channel(plan)
-    for plan in plans:
-        script.restore_slot(plan.image)
-        script.start(plan, grid.first_at_or_after(512 * plan.block))
+    script.start_channels(plans, grid)
 
     # Stall from shortly before an epoch tick, so five epochs are reached in the stall and hold their slots
     # at its end

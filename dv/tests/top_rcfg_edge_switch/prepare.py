@@ -9,23 +9,12 @@ from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parent.parent))
 
-from top_scenario import EpochGrid, arguments, make_samples, plan_channel  # noqa: E402
-from rcfg_scenario import (Chain, CommitPlan, Scenario, build, component_bank, replace,  # noqa: E402
+from top_scenario import EpochGrid, arguments, plan_channel  # noqa: E402
+from rcfg_scenario import (Chain, CommitPlan, Scenario, build_late, component_bank, late_stamp, replace,  # noqa: E402
                            run_model, truth_ram)
 
 EPOCHS = 30
-LAST_SAMPLES = 512 - 80
-
-
-def late_stamp(dumps, earliest):
-    """A stamp at or after earliest that makes the first dump after it, one late in its block, the switch dump."""
-    previous = None
-    for block, sample, _ in dumps:
-        stamp = max(earliest, (previous or 0) + 2)
-        if sample >= LAST_SAMPLES and previous is not None and stamp < block:
-            return stamp
-        previous = block
-    raise ValueError("no late dump found")
+LATE = 80
 
 
 def scenario(words, truth):
@@ -37,28 +26,21 @@ def scenario(words, truth):
     reference = Chain(words, truth_ram(truth), grid, plans[:2]).run(last_block)
     other_code = component_bank(truth, plans[0], "L1CA-B", 0, spacing=12000)
     pilot_code = component_bank(truth, plans[1], "L5-1", 1)
-    commits = {5: [CommitPlan(late_stamp(reference[5].dumps, 300), other_code)],
-               62: [CommitPlan(late_stamp(reference[62].dumps, 300), pilot_code)]}
+    commits = {5: [CommitPlan(late_stamp(reference[5].dumps, 300, LATE), other_code)],
+               62: [CommitPlan(late_stamp(reference[62].dumps, 300, LATE), pilot_code)]}
     first = Scenario(grid, plans, EPOCHS, commits)
 
     # The second commit of channel 5 changes back to its own code, placed on the model's dumps after the first
     chain, _, _, _ = run_model(words, truth, first, True)
     done = chain.runs[5].commits[0].complete_block
     own_code = component_bank(truth, plans[0], "L1CA-A", 0)
-    commits[5].append(CommitPlan(late_stamp(chain.runs[5].dumps, done + 4), own_code))
+    commits[5].append(CommitPlan(late_stamp(chain.runs[5].dumps, done + 4, LATE), own_code))
     return replace(first, commits=commits)
 
 
 def main():
     args = arguments()
-    words, truth = make_samples(args.out / "with", args.seed, 34.0)
-    current = scenario(words, truth)
-    chain, _, _, _ = run_model(words, truth, current, True)
-    for chan, run in chain.runs.items():
-        for report in run.commits:
-            if report.switch_sample is None or report.switch_sample < LAST_SAMPLES:
-                raise SystemExit(f"channel {chan}: switch dump at sample {report.switch_sample}, not in the last 80")
-    build(args.out, args.seed, current, runs=("with",))
+    build_late(args.out, args.seed, scenario, LATE)
 
 
 if __name__ == "__main__":

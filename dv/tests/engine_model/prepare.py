@@ -1,7 +1,9 @@
 #!/usr/bin/env python3
 """Writes the engine test's setup, burst inputs and expected events and write-backs from the model.
 
-With --switch the channels commit a new code bank, spacing, BOC flag or chip rate in mid-run."""
+With --switch the channels commit a new code bank, spacing, BOC flag or chip rate in mid-run, and with --sweep
+one channel a sample commits a code change whose target period starts on each of the last 80 samples of a
+block."""
 
 import argparse
 import os
@@ -27,6 +29,8 @@ BANK = 1
 NEW_BANK = 0
 STREAM_BLOCKS = 100
 NO_SAMPLE = 512
+LATE_SAMPLES = 80
+SWEEP_BURSTS = 5
 
 
 class PendingSwitch:
@@ -379,10 +383,46 @@ def switch_channels(rng, ram):
     return channels
 
 
+def sweep_channels(rng, ram):
+    """A code change for each target period start in the last 80 samples of a block. Every fourth commit also
+    raises the chip rate and every fourth lowers it, and spacing, BOC flag and the latch on or after the switch
+    dump vary with the sample."""
+    gold = codes.gold_config
+    memory_code = codes.memory_config(1023, 900, 5, codes.random_secondary(rng, 5))
+    ram.load_code(900, codes.random_chips(rng, 1023))
+    channels = []
+    for chan, sample in enumerate(range(512 - LATE_SAMPLES, 512)):
+        fast = codes.truncated_config(rng, 14, 10230, 10230, 9000, galois=True, sec_len=10,
+                                      sec_code=codes.random_secondary(rng, 10))
+        slow = memory_code if chan % 5 == 0 else gold(rng, sec_len=4, sec_code=int(rng.integers(0, 16)))
+        other = gold(rng, sec_len=(4, 20)[chan % 2], sec_code=int(rng.integers(0, 16)))
+        kind = chan % 4
+        if kind == 1:
+            old, new, rate, code_fw = slow, fast, RATE_UP, 0x0666_6666 + int(rng.integers(-2000, 2000))
+        elif kind == 3:
+            old, new, rate, code_fw = fast, other, RATE_DOWN, 0x3fff_0000 + int(rng.integers(-20000, 20000))
+        else:
+            old, new, rate, code_fw = slow, other, RATE_SAME, 0x0666_6666 + int(rng.integers(-2000, 2000))
+        target = 4000 + chan
+        generator = CodeGenerator(old, ram)
+        base, code_frac = place_crossing(generator, target, 2, sample, code_fw, int(rng.integers(0, code_fw)))
+        state = start_state(base, code_frac, int.from_bytes(rng.bytes(8), "little"), next_epoch=chan)
+        channel = Channel(chan, old, ram, chan % 2, (16384, 3277, 32768)[chan % 3], chan % 7 == 0, state,
+                          int(rng.integers(-3000000, 3000000)) & MASK32, code_fw, chan % (STREAM_BLOCKS - 8))
+        sec = target_sec(old.sec_len, new.sec_len, (target - 1) % old.sec_len, target)
+        channel.switch = PendingSwitch(new, ram, (3277, 16384, 24576)[chan % 3], chan % 3 == 0, rate,
+                                       BankSwitch(target, sec))
+        channel.plan = {2: ("dump", "after", min(511, sample + 8))[chan % 3]}
+        channels.append(channel)
+    return channels
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--edge", action="store_true", help="period starts at window offsets 1 and 2")
     parser.add_argument("--switch", action="store_true", help="commits that switch bank in mid-run")
+    parser.add_argument("--sweep", action="store_true",
+                        help="commits whose target period starts on each of the last 80 samples of a block")
     parser.add_argument("--bursts", type=int, default=16)
     args = parser.parse_args()
 
@@ -395,7 +435,10 @@ def main():
     streams = [pack_words(*band) for band in lfg_samples.generate(satellites, ram, 512 * STREAM_BLOCKS, seed)]
     truth = lfg_samples.truth(satellites, ram)
     ram = CodeRam() if args.edge else ram
-    if args.switch:
+    if args.sweep:
+        channels = sweep_channels(rng, ram)
+        args.bursts = SWEEP_BURSTS
+    elif args.switch:
         channels = switch_channels(rng, ram)
     elif args.edge:
         channels = edge_channels(rng, ram)
@@ -411,11 +454,16 @@ def main():
     corners = [burst for c in channels for burst, _ in c.runs if burst.latch]
     print(f"{len(channels)} channels, {sum(len(c.runs) for c in channels)} bursts, dumps at {dumps}, "
           f"{len(corners)} latches")
-    if args.switch:
+    if args.switch or args.sweep:
         switches = [(c.chan, r.dump_sample) for c in channels for _, r in c.runs if r.writeback.sw_dump]
         print(f"switch dumps at {switches}")
         if len(switches) != len(channels):
             raise SystemExit("a channel made no switch dump")
+        unfinished = [c.chan for c in channels if c.switch is not None]
+        if unfinished:
+            raise SystemExit(f"commits of channels {unfinished} did not complete")
+        if args.sweep and sorted(sample for _, sample in switches) != list(range(512 - LATE_SAMPLES, 512)):
+            raise SystemExit("the switch dumps do not cover each of the last 80 samples once")
     elif not args.edge:
         missing = [name for name, hit in corner_coverage(channels).items() if not hit]
         if missing:

@@ -195,7 +195,9 @@ def status_reads(script, run, plan, with_commits):
     script.read(regs.channel(chan, regs.STAMP_LO), last.stamp & 0xFFFFFFFF)
     script.read(regs.channel(chan, regs.STAMP_HI), last.stamp >> 32)
     script.read(regs.channel(chan, TARGET), last.target)
-    script.read(regs.channel(chan, RESULT), last.result_word())
+    # RESULT changes only when a commit completes or ends, so a commit still pending leaves the last one's
+    finished = [report for report in run.commits if report.finished()]
+    script.read(regs.channel(chan, RESULT), finished[-1].result_word() if finished else 0)
     if last.outcome in (OUTCOME_PASSED, OUTCOME_ROLLED_BACK):
         script.read(regs.channel(chan, DECIDE_PERIOD), last.decide_period)
     if last.outcome == OUTCOME_ROLLED_BACK:

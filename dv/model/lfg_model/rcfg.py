@@ -116,6 +116,9 @@ class CommitReport:
             return self.decide_block
         return self.complete_block
 
+    def finished(self):
+        return self.outcome != OUTCOME_NONE
+
     def result_word(self):
         return (self.outcome | (self.cause << 4) | (int(self.guarded) << 8)
                 | ((self.counted & 0xFF) << 16 if self.guarded and self.outcome != OUTCOME_COMMITTED else 0))
@@ -334,5 +337,7 @@ class CommitRun:
     def status(self, halted):
         state = STATUS_HALTED if halted else STATUS_TRACKING
         value = state | (STATUS_BANK if self.bank else 0) | (STATUS_ENGINE if self.config.engine else 0)
-        value |= (STATUS_PENDING if self.pending else 0) | (STATUS_GUARD if self.guard else 0)
+        # The guard bit is set from the acceptance of a guarded commit, before its window opens
+        guard_open = self.guard or (self.pending and self.pending[0].guarded)
+        value |= (STATUS_PENDING if self.pending else 0) | (STATUS_GUARD if guard_open else 0)
         return value | self.sticky

@@ -44,12 +44,27 @@ def guard_bank(plan):
     return bank_of(plan, loop=loop_gains(plan.loop, "bpsk1", 20.0))
 
 
-def phase_one_plans(truth, bit_start, halt_block, cause):
+def plain_bank(plan, far_target):
+    """With far_target the commit also goes to 20 ms integration, so that a bit start can put p_t 19 periods
+    after p0 and a channel that runs on slowly still has the commit pending when it overruns."""
+    if far_target:
+        return bank_of(plan, spacing=PLAIN_SPACING, loop=guard_bank(plan).loop)
+    return bank_of(plan, spacing=PLAIN_SPACING)
+
+
+def shadow_of(plan, config):
+    return replace(plan, engine=config.engine, mode=config.mode, spacing=config.spacing, code=config.code,
+                   loop=config.loop)
+
+
+def phase_one_plans(truth, bit_start, halt_block, cause, plain_start=None):
     plain = plan_channel(truth, "L1CA-A", chan=PLAIN, engine=0, block=8)
     guarded = plan_channel(truth, "L1CA-B", chan=GUARDED, engine=1, block=9)
     guarded = replace(guarded, loop=replace(guarded.loop, bit_start=bit_start))
+    if plain_start is not None:
+        plain = replace(plain, loop=replace(plain.loop, bit_start=plain_start))
     plain = replace(plain, stop_block=halt_block, stop_cause=cause,
-                    commits=[CommitPlan(halt_block, bank_of(plain, spacing=PLAIN_SPACING))])
+                    commits=[CommitPlan(halt_block, plain_bank(plain, plain_start is not None))])
     guarded = replace(guarded, stop_block=halt_block, stop_cause=cause,
                       commits=[CommitPlan(GUARD_STAMP, guard_bank(guarded), guarded=True, guard_len=GUARD_LEN)])
     return [plain, guarded]
@@ -75,6 +90,19 @@ def place_phase_one(words, truth, grid):
     last_epoch = grid.tick(grid.first_index + FIRST_EPOCHS - 1) >> 9
     halt = max(report.complete_block + HALT_AFTER_WINDOW, last_epoch + GRID_MARGIN + 1)
     return bit_start, halt
+
+
+def place_far_target(words, truth, grid, bit_start, halt):
+    """A bit start for the plain channel that puts its target period 19 periods after p0."""
+    plans = phase_one_plans(truth, bit_start, halt, 1, 0)
+    free = replace(plans[0], stop_block=None)
+    report = run_chain(words, truth, grid, [free], halt + 2).runs[PLAIN].commits[0]
+    plain_start = (report.p0 + 19) % 20
+    free = replace(phase_one_plans(truth, bit_start, halt, 1, plain_start)[0], stop_block=None)
+    report = run_chain(words, truth, grid, [free], halt + 2).runs[PLAIN].commits[0]
+    if report.target != report.p0 + 19:
+        raise SystemExit(f"plain commit target not 19 periods after p0 ({report})")
+    return plain_start
 
 
 def halt_reads(script, plans, chain, cause, time_lost):
@@ -110,9 +138,10 @@ def halt_reads(script, plans, chain, cause, time_lost):
     script.add("IQ", 0, IRQ_CHECKED)
 
 
-def build(kind, halt_commands, restart_after, sample_reset=False):
+def build(kind, halt_commands, restart_after, sample_reset=False, far_target=False):
     """kind names the halt for the log. halt_commands(script, halt_block) writes the halt itself, restart_after
-    is the number of blocks from the halt to the second start (from the reset for a sample reset)."""
+    is the number of blocks from the halt to the second start (from the reset for a sample reset), and
+    far_target keeps the plain commit pending while its channel runs on before the halt."""
     args = arguments()
     cause = {"reset": 3, "lost words": 3, "overrun": 2}[kind]
     out = Path(args.out)
@@ -120,7 +149,8 @@ def build(kind, halt_commands, restart_after, sample_reset=False):
     milliseconds = 40.0
     words, truth = make_samples(out, args.seed, milliseconds)
     bit_start, halt = place_phase_one(words, truth, grid)
-    plans = phase_one_plans(truth, bit_start, halt, cause)
+    plain_start = place_far_target(words, truth, grid, bit_start, halt) if far_target else None
+    plans = phase_one_plans(truth, bit_start, halt, cause, plain_start)
     last_one = max(index for index in range(grid.first_index, grid.first_index + 64)
                    if grid.tick(index) < 512 * (halt - GRID_MARGIN))
     if last_one < grid.first_index + FIRST_EPOCHS - 1:
@@ -162,7 +192,7 @@ def build(kind, halt_commands, restart_after, sample_reset=False):
 
     # Plain commit and the halt right after its acceptance
     plain = plans[0]
-    script.program_channel(replace(plain, spacing=PLAIN_SPACING))
+    script.program_channel(shadow_of(plain, plain.commits[0].config))
     script.add("CB", PLAIN, CMD_COMMIT, halt, 0)
     halt_commands(script, halt)
     script.add("K", 20_000)

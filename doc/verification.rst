@@ -40,13 +40,18 @@ Simulation tests
        word of the channel windows above the last built channel
    * - Reconfiguration
      - ``top_iso_small``, ``top_iso_modes``, ``top_rcfg_dump_cycle``,
-       ``top_rcfg_edge_switch``, ``top_rcfg_guard_pass``,
-       ``top_rcfg_guard_rollback``, ``top_rcfg_guard_slots``
+       ``top_rcfg_edge_switch``, ``top_rcfg_edge_rate``,
+       ``top_rcfg_guard_pass``, ``top_rcfg_guard_rollback``,
+       ``top_rcfg_guard_slots``, ``top_rcfg_halt_reset``,
+       ``top_rcfg_halt_lost_words``, ``top_rcfg_halt_overrun``
      - Commits of every change kind against the model with the change at
        the predicted dump, and the other channels bit-identical to a run
        without the commits; commits around the dump cycle; target periods
-       in the last 80 samples of a block; guarded commits that pass, roll
-       back, are aborted by halts or are refused for want of a slot
+       in the last 80 samples of a block, with and without a chip-rate
+       change; guarded commits that pass, roll back, are aborted by halts
+       or are refused for want of a slot; pending commits and open guard
+       windows ended by a sample reset, by lost sample words and by an
+       overrun, and commits taken after the channels are started again
    * - Long runs
      - ``top_throughput`` (``make throughput``), ``top_throughput_fast``
        (``make throughput-fast``), ``top_ordering_full`` (``make
@@ -70,13 +75,14 @@ Simulation tests
      - ``engine_model``, ``engine_period_edge``, ``engine_reset``,
        ``code_gen_model``, ``corr_engine_smoke``, ``code_gen_window``,
        ``code_gen_seek``, ``code_gen_regs``, ``code_gen_reduced``,
-       ``engine_model_switch``, ``engine_switch``, ``code_gen_switch``
+       ``engine_model_switch``, ``engine_switch_sweep``, ``engine_switch``,
+       ``code_gen_switch``
      - Every event and write-back against the model for every signal mode,
        spacing limit, both Doppler signs, period ends and secondary flips
        inside a group of eight; windows, seeks and registers; bank switches
        with a change of code, spacing, BOC flag and chip rate, with the
-       switch dump at sample 0, mid-block, in the last 80 samples and on the
-       last sample, latches on and after it, boundary chips, LFSR and memory
+       switch dump at sample 0, mid-block and on each of the last 80
+       samples, latches on and after it, boundary chips, LFSR and memory
        codes on either side and secondary codes of equal and different
        lengths; bank locks, copy requests and the code length query
    * - Loop processor
@@ -140,6 +146,30 @@ Simulation tests
      - Each unit on its own with behavioural neighbours, including errors,
        backpressure, resets in mid-traffic and the reduced build
 
+Every top-level run also checks the invariant that a channel's dumps
+equal the code periods it has passed. The model checks it at each latch of
+its own run, counting the dumps from the first sample of the last start,
+restore or rollback. A dump on that first sample marks the period the prompt
+is already in and is not counted, and a dump on the latch sample is. On the
+RTL side the testbench follows the event streams of both engines and the
+context writes of the sequencer. Between two latches of a channel the
+latched prompt period must move on by exactly the number of dumps seen, and
+each dump must end the period after the one the previous dump ended. A
+context write starts the count again, because a start, restore or rollback
+moves the code position without dumps. Commits and migrations need no such
+step, since the periods run on across them and the checker reads both
+engines. The RTL check does not need the model, so it also holds in tests
+that compare only headers.
+
+We tried the check on two faulty copies of the design in ``top_one_channel``.
+When the tenth dump of engine 0 named the period after the one it ended, the
+check failed at that dump, at the next latch and at the dump after it. When
+that dump never reached the loop processor, no record of the channel came
+after it, most likely because its event count never returned to zero. The
+record comparison failed on every later epoch, and the dump check stayed
+silent because it saw no later latch, so a lost dump shows as a missing
+record rather than as a wrong count.
+
 The accuracy figure comes from a closed loop run in Python around the
 bit-exact model, with correlator sums made by the float model from the
 model's own NCO words. The testbench replays the same event stream into the
@@ -157,7 +187,9 @@ every epoch tick it takes the carrier value a latch would carry and compares
 it with the generator's true phase over 2,000 epochs after 1,000 of pull-in.
 The arithmetic is vectorised over the samples between two loop updates, and
 before the closed loops the script checks it dump by dump against the engine
-model's bursts. The run takes about three minutes.
+model's bursts. The run takes about three minutes. ``make accuracy`` runs
+it on seeds 1, 2 and 3 and fails when any Doppler of any seed goes above 1.3
+times the jitter or slips.
 
 Reconfiguration
 ---------------
@@ -184,7 +216,10 @@ before the planned B_eff (script command ``CB``), so the script knows the
 stamp, and it checks STAMP_LO and STAMP_HI after the write. At the end of a
 run the script reads STATUS (bits 0 to 14), STAMP, TARGET, RESULT,
 DECIDE_PERIOD, ROLLBACK_LO, ROLLBACK_HI and RCFG_STATE of every changed
-channel and compares them with the model.
+channel and compares them with the model. RESULT changes only when a commit
+completes or ends, so a commit still pending at the end leaves the word of
+the commit before it, and STATUS bit 6 is set from the acceptance of a
+guarded commit, before its window opens.
 
 An isolation pair is one test with two runs, ``with`` and ``without``, from
 the same samples and script. Both runs write the same shadow banks, and only
@@ -227,6 +262,12 @@ comparison with no records fails it.
      - Code changes whose target period starts at samples 502, 462 and 511
        of a block, on 1.023 and 10.23 Mchip/s, each completing one burst
        after the switch dump
+   * - ``top_rcfg_edge_rate``
+     - 3, 2 changed
+     - Chip-rate changes up and back down on one channel and down on
+       another, with target periods starting at samples 497, 458 and 472
+       of a block. Going up, the commit completes at the write-back of the
+       switch burst, and going down one burst later
    * - ``top_rcfg_guard_pass``
      - 2, 1 changed
      - Two guarded commits after phase lock, each passing after four
@@ -241,6 +282,42 @@ comparison with no records fails it.
      - Eight guard windows open at once, a ninth guarded commit refused, a
        stop of each of the eight inside its window, and a guarded commit
        accepted afterwards
+   * - ``top_rcfg_halt_reset``, ``top_rcfg_halt_lost_words``,
+       ``top_rcfg_halt_overrun``
+     - 2, 2 changed
+     - A plain commit accepted just before the halt and a guarded commit
+       whose window is open at it, ended by a sample reset, by sample words
+       lost while the core clock is held, or by an overrun while the core
+       clock runs a hundred times slower. Both channels are then started
+       again, each takes a plain commit that lands as the model predicts,
+       and one then takes a guarded commit
+
+The halt tests stop the epoch grid before the halt, so that no epoch is
+open when it comes and the records do not depend on how far each channel got.
+The guarded commit integrates over 20 ms and takes a bit start on its p0, so
+its window opens one period after the stamp and no integration of the new
+bank completes before the halt. After the halt the script reads STATUS,
+RESULT and RCFG_STATE of both channels against the model, the channel
+pending bits, CHAN_STATUS, ERROR_STATUS and the channel and error interrupt
+outputs, and writes a banked register of each channel, which must be taken.
+The commit-done cause of the guarded channel is cleared before the halt, so
+the interrupt comes from the halt alone. Each channel is then started into
+its other bank, because the halt leaves the old bank active after a pending
+commit and the new bank after an open window. A sample reset restarts
+receiver time and the sample file from zero, while held words and an overrun
+leave receiver time running.
+
+The halt by lost words holds the core clock low for 2,000 sample clock
+cycles, so both sample FIFOs fill and drop words. Both bands lose the same
+words, so this halt is time lost, and band lost (abort cause 4) cannot be
+made at the ports. The overrun test keeps the core clock slow for 500
+blocks, so each channel falls behind by more than the 158 blocks of the
+overrun limit while the ring writer keeps up. A slow channel still moves on
+through its blocks, only more slowly than the writer, so a plain
+commit with p_t one period ahead is armed and completes before the overrun.
+The plain commit of this test therefore also goes to 20 ms integration,
+with a bit start that puts p_t 19 periods after p0, and it is armed and
+still pending when the channel overruns.
 
 The guarded tests use a lock indicator smoothed over four integrations
 (LOCK_CFG = 2), so phase lock is set about 17 ms after the start and the
@@ -393,14 +470,15 @@ only part of one.
 
    * - Case
      - Planned test
-   * - A code change whose target period starts in the last 80 samples of a
-       block, so the next window base lies in the old period (R2-2)
-     - ``top_rcfg_edge_switch`` covers three offsets. Still planned: every
-       target offset in the last 80 samples
-   * - A halt with a commit pending or a guard window open (R2-4)
-     - ``top_rcfg_guard_slots`` covers stops inside open guard windows.
-       Still planned: sample-domain reset and overrun as the halt, and halts
-       with a commit pending before its target period
+   * - A halt while a rollback is with the sequencer, and a halt while a
+       guard snapshot waits there (R2-4)
+     - A top-level test. The script cannot yet place a halt inside the
+       few hundred cycles that a rollback or a guard snapshot spends at
+       the sequencer
+   * - Band lost as the halt, abort cause 4
+     - No test can make it at the ports, because a held core clock drops
+       the same words on both bands. Still planned as a unit test of the
+       scheduler and reconfiguration unit with band lost alone
    * - Isolation under change with 1 and with 48 other channels on the
        engine
      - The same commit at both loads, the changed channel's records

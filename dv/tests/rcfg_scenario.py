@@ -7,6 +7,7 @@ from pathlib import Path
 from top_scenario import (CYCLES_PER_TICK, OBS_RING_BASE, OBS_RING_SIZE, Chain, EpochGrid, Script, codes,  # noqa
                           header_units, load_samples, loop_config, make_samples, milliseconds_for, plan_channel,
                           regs, satellite, save_headers, save_units, truth_ram)
+from lfg_model.code import RATE_SAME
 from lfg_model.loop import gain_register
 from lfg_model.rcfg import (CMD_COMMIT, CMD_GUARDED, CMD_STOP, DECIDE_PERIOD, GUARD_CFG, OUTCOME_PASSED,
                             OUTCOME_ROLLED_BACK, RCFG_STATE, RESULT, ROLLBACK_HI, ROLLBACK_LO, STATUS_CHECKED,
@@ -91,6 +92,18 @@ def component_bank(truth, plan, name, component, **changes):
                    **changes)
 
 
+def late_stamp(dumps, earliest, last_samples, avoid=()):
+    """A stamp at or after earliest that makes the first dump after it, one in the last samples of its block and
+    not on a sample in avoid, the switch dump."""
+    previous = None
+    for block, sample, _ in dumps:
+        stamp = max(earliest, (previous or 0) + 2)
+        if sample >= 512 - last_samples and sample not in avoid and previous is not None and stamp < block:
+            return stamp
+        previous = block
+    raise ValueError("no late dump found")
+
+
 def run_model(words, truth, scenario, with_commits):
     plans = [replace(plan, commits=scenario.commits.get(plan.chan, []) if with_commits else [])
              for plan in scenario.plans]
@@ -104,6 +117,7 @@ def run_model(words, truth, scenario, with_commits):
         checked = [plan for plan in plans if plan.commits or plan.chan in scenario.commits]
         chain = Chain(words, truth_ram(truth), scenario.grid, checked)
     chain.run(last_block)
+    chain.check_dump_count()
     return chain, plans, last_index, last_tick
 
 
@@ -181,7 +195,9 @@ def status_reads(script, run, plan, with_commits):
     script.read(regs.channel(chan, regs.STAMP_LO), last.stamp & 0xFFFFFFFF)
     script.read(regs.channel(chan, regs.STAMP_HI), last.stamp >> 32)
     script.read(regs.channel(chan, TARGET), last.target)
-    script.read(regs.channel(chan, RESULT), last.result_word())
+    # RESULT changes only when a commit completes or ends, so a commit still pending leaves the last one's
+    finished = [report for report in run.commits if report.finished()]
+    script.read(regs.channel(chan, RESULT), finished[-1].result_word() if finished else 0)
     if last.outcome in (OUTCOME_PASSED, OUTCOME_ROLLED_BACK):
         script.read(regs.channel(chan, DECIDE_PERIOD), last.decide_period)
     if last.outcome == OUTCOME_ROLLED_BACK:
@@ -221,6 +237,21 @@ def build(out, seed, scenario, runs=("with", "without")):
                       f"complete {report.complete_block} outcome {report.outcome} counted {report.counted} "
                       f"rollback {report.rollback_block}")
     return words, truth
+
+
+def build_late(out, seed, scenario_of, late, rate_change=False):
+    """A test whose commits must each switch in the last samples of a block, and change the chip rate if asked."""
+    words, truth = make_samples(Path(out) / "with", seed, 34.0)
+    current = scenario_of(words, truth)
+    chain, _, _, _ = run_model(words, truth, current, True)
+    for chan, run in chain.runs.items():
+        for report in run.commits:
+            if report.switch_sample is None or report.switch_sample < 512 - late:
+                raise SystemExit(f"channel {chan}: switch dump at sample {report.switch_sample}, not in the last "
+                                 f"{late}")
+            if rate_change and report.rate == RATE_SAME:
+                raise SystemExit(f"channel {chan}: the commit at block {report.stamp} keeps the chip rate")
+    build(out, seed, current, runs=("with",))
 
 
 def ready_blocks(chain, scenario):

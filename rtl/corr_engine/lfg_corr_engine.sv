@@ -49,6 +49,16 @@ module lfg_corr_engine
   logic           [   PhaseW-1:0] setup_car_phase_q;
   logic           [CodeFracW-1:0] setup_code_frac_q;
   logic           [   CycleW-1:0] setup_car_cycles_q;
+  logic           [ SpacingW-1:0] setup_spacing_q;
+  logic           [  PeriodW-1:0] setup_period_q;
+  logic           [   EpochW-1:0] setup_epoch_q;
+  logic                           setup_latch_q;
+  logic           [    LaneW-1:0] setup_latch_lane_q;
+  logic                           setup_wrap_q;
+  logic           [  WinOffW-1:0] setup_wrap_off_q;
+  logic           [    FreqW-1:0] setup_sw_code_fw_q;
+  logic           [ SpacingW-1:0] setup_sw_spacing_q;
+  mix_sel_t                       setup_mix_sel_q;
   logic                           setup_valid;
   logic                           setup_tag;
   burst_const_t                   setup_const;
@@ -103,15 +113,26 @@ module lfg_corr_engine
     end
   end
 
-  // The setup adders take their words from a copy made at accept, which keeps
-  // the slot select and its fan-out ahead of the 32-bit carries.
+  // The setup stages take their inputs from a copy made at accept, which
+  // keeps the slot select and its fan-out ahead of the 32-bit carries. The
+  // switch lane picks the operands of the chip-rate change products here too.
   always_ff @(posedge clk) begin
     if (accept) begin
-      setup_car_fw_q    <= incoming.words.car_fw;
-      setup_code_fw_q   <= incoming.words.code_fw;
-      setup_car_phase_q <= incoming.car_phase;
-      setup_code_frac_q <= incoming.code_frac;
+      setup_car_fw_q     <= incoming.words.car_fw;
+      setup_code_fw_q    <= incoming.words.code_fw;
+      setup_car_phase_q  <= incoming.car_phase;
+      setup_code_frac_q  <= incoming.code_frac;
       setup_car_cycles_q <= incoming.car_cycles;
+      setup_spacing_q    <= incoming.spacing;
+      setup_period_q     <= incoming.period;
+      setup_epoch_q      <= incoming.next_epoch;
+      setup_latch_q      <= incoming.latch;
+      setup_latch_lane_q <= incoming.latch_off[LaneW-1:0];
+      setup_wrap_q       <= incoming.wrap;
+      setup_wrap_off_q   <= incoming.wrap_off;
+      setup_sw_code_fw_q <= incoming.sw_code_fw;
+      setup_sw_spacing_q <= incoming.sw_spacing;
+      setup_mix_sel_q    <= mix_select(incoming.sw_sample[LaneW-1:0]);
     end
   end
 
@@ -165,19 +186,19 @@ module lfg_corr_engine
       .in_tag    (setup_tag_q),
       .car_fw    (setup_car_fw_q),
       .code_fw   (setup_code_fw_q),
-      .spacing   (slot_q[setup_tag_q].spacing),
+      .spacing   (setup_spacing_q),
       .car_cycles(setup_car_cycles_q),
       .car_phase (setup_car_phase_q),
       .code_frac (setup_code_frac_q),
-      .period    (slot_q[setup_tag_q].period),
-      .next_epoch(slot_q[setup_tag_q].next_epoch),
-      .latch     (slot_q[setup_tag_q].latch),
-      .latch_lane(slot_q[setup_tag_q].latch_off[LaneW-1:0]),
-      .wrap      (slot_q[setup_tag_q].wrap),
-      .wrap_off  (slot_q[setup_tag_q].wrap_off),
-      .sw_code_fw(slot_q[setup_tag_q].sw_code_fw),
-      .sw_spacing(slot_q[setup_tag_q].sw_spacing),
-      .sw_lane   (slot_q[setup_tag_q].sw_sample[LaneW-1:0]),
+      .period    (setup_period_q),
+      .next_epoch(setup_epoch_q),
+      .latch     (setup_latch_q),
+      .latch_lane(setup_latch_lane_q),
+      .wrap      (setup_wrap_q),
+      .wrap_off  (setup_wrap_off_q),
+      .sw_code_fw(setup_sw_code_fw_q),
+      .sw_spacing(setup_sw_spacing_q),
+      .mix_sel   (setup_mix_sel_q),
       .out_valid (setup_valid),
       .out_tag   (setup_tag),
       .out_const (setup_const)

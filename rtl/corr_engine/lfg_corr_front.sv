@@ -62,57 +62,119 @@ module lfg_corr_front
   localparam int unsigned WipeTopW = WipeIdxW + DitherW + 1;
 
   // Stage 1: group bases
-  logic      [       NcoW-1:0] car_phase_q;
-  logic                        car_carry_q;
-  logic      [CycleDeltaW-1:0] cycle_delta_q;
-  logic      [       NcoW-1:0] code_frac_q;
-  logic                        code_carry_q;
-  logic      [    PosIntW-1:0] code_int_q;
-  logic      [       NcoW-1:0] car_fw1;
-  logic      [       MulHiW:0] car_step_hi;
-  logic      [       NcoW-1:0] code_fw1;
-  logic      [SampleBitsW-1:0] samples1;
+  logic      [           NcoW-1:0]           car_phase_q;
+  logic                                      car_carry_q;
+  logic      [    CycleDeltaW-1:0]           cycle_delta_q;
+  logic      [           NcoW-1:0]           code_frac_q;
+  logic                                      code_carry_q;
+  logic      [        PosIntW-1:0]           code_int_q;
+  logic      [           NcoW-1:0]           car_fw1;
+  logic      [           MulHiW:0]           car_step_hi;
+  logic      [           NcoW-1:0]           code_fw1;
+  logic      [    SampleBitsW-1:0]           samples1;
 
   // Chip-rate change
-  logic                        rate1;
-  logic      [     GroupW-1:0] switch_group1;
-  logic      [       NcoW-1:0] rate_fw1;
-  logic      [       NcoW-1:0] join_lo1;
-  logic      [     MulHiW-1:0] join_hi1;
-  logic                        join_carry1;
-  logic      [       NcoW-1:0] code_step;
-  logic      [     MulHiW-1:0] code_step_hi;
-  logic      [     MulHiW-1:0] code_step_hi_q;
-  lane_set_e                   lane_set1;
+  logic                                      rate1;
+  logic      [         GroupW-1:0]           switch_group1;
+  logic      [           NcoW-1:0]           rate_fw1;
+  logic      [           NcoW-1:0]           join_lo1;
+  logic      [         MulHiW-1:0]           join_hi1;
+  logic      [           NcoW-1:0]           latch_car_lo1;
+  logic                                      rate_start;
+  logic      [         GroupW-1:0]           switch_group_start;
+  logic      [           NcoW-1:0]           code_fw_start;
+  lane_set_e                                 lane_set_start;
+  lane_set_e                                 lane_set_next;
+  logic      [           GroupW:0]           group_next;
+
+  // Step out of the group in stage 1, picked a cycle ahead
+  lane_set_e                                 lane_set_q;
+  logic      [           NcoW-1:0]           code_step_q;
+  logic      [         MulHiW-1:0]           step_hi_q;
+  logic      [         MulHiW-1:0]           code_step_hi_q;
+  logic      [SamplesPerCycle-1:0][NcoW-1:0] lane_lo1;
+  logic      [SamplesPerCycle-1:0][MulHiW:0] lane_hi1;
 
   // The burst's words are copied at its start, so the slot select and its
   // fan-out stay ahead of the 32-bit group adds
+  always_comb begin
+    rate_start = slots[start_tag].rate_sw && consts[start_tag].dump_armed;
+    switch_group_start = GroupW'(slots[start_tag].sw_sample >> LaneW);
+    code_fw_start = slots[start_tag].words.code_fw;
+    lane_set_start = (rate_start && (switch_group_start == '0)) ? LANES_MIX : LANES_OLD;
+  end
+
   always_ff @(posedge clk) begin
     if (start) begin
       car_fw1       <= slots[start_tag].words.car_fw;
-      code_fw1      <= slots[start_tag].words.code_fw;
-      rate1         <= slots[start_tag].rate_sw && consts[start_tag].dump_armed;
-      switch_group1 <= GroupW'(slots[start_tag].sw_sample >> LaneW);
+      code_fw1      <= code_fw_start;
+      rate1         <= rate_start;
+      switch_group1 <= switch_group_start;
       rate_fw1      <= slots[start_tag].sw_code_fw;
       join_lo1      <= consts[start_tag].join_lo;
-      join_hi1      <= consts[start_tag].join_hi;
-      join_carry1   <= consts[start_tag].join_carry;
+      join_hi1      <= consts[start_tag].join_hi + MulHiW'(consts[start_tag].join_carry);
+      latch_car_lo1 <= consts[start_tag].latch_car_lo;
     end
   end
 
-  // Step out of the group in stage 1, and the lane offsets it uses
+  // Lane set of the group after the one in stage 1
   always_comb begin
-    code_step    = code_fw1 << 3;
-    code_step_hi = code_fw1[NcoW-1-:MulHiW];
-    lane_set1    = LANES_OLD;
-    if (rate1 && (s1_group == switch_group1)) begin
-      code_step    = join_lo1;
-      code_step_hi = join_hi1 + MulHiW'(join_carry1);
-      lane_set1    = LANES_MIX;
-    end else if (rate1 && (s1_group > switch_group1)) begin
-      code_step    = rate_fw1 << 3;
-      code_step_hi = rate_fw1[NcoW-1-:MulHiW];
-      lane_set1    = LANES_NEW;
+    group_next    = {1'b0, s1_group} + (GroupW + 1)'(1);
+    lane_set_next = LANES_OLD;
+    if (rate1 && (group_next == {1'b0, switch_group1})) begin
+      lane_set_next = LANES_MIX;
+    end else if (rate1 && (group_next > {1'b0, switch_group1})) begin
+      lane_set_next = LANES_NEW;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (start) begin
+      lane_set_q <= lane_set_start;
+      if (lane_set_start == LANES_MIX) begin
+        code_step_q <= consts[start_tag].join_lo;
+        step_hi_q   <= consts[start_tag].join_hi + MulHiW'(consts[start_tag].join_carry);
+      end else begin
+        code_step_q <= code_fw_start << 3;
+        step_hi_q   <= code_fw_start[NcoW-1-:MulHiW];
+      end
+    end else if (s1_valid) begin
+      lane_set_q <= lane_set_next;
+      case (lane_set_next)
+        LANES_MIX: begin
+          code_step_q <= join_lo1;
+          step_hi_q   <= join_hi1;
+        end
+        LANES_NEW: begin
+          code_step_q <= rate_fw1 << 3;
+          step_hi_q   <= rate_fw1[NcoW-1-:MulHiW];
+        end
+        default: begin
+          code_step_q <= code_fw1 << 3;
+          step_hi_q   <= code_fw1[NcoW-1-:MulHiW];
+        end
+      endcase
+    end
+  end
+
+  // Lane offsets of the group, for the adds of stage 2
+  always_comb begin
+    for (int lane = 0; lane < SamplesPerCycle; lane++) begin
+      case (lane_set_q)
+        LANES_MIX: begin
+          lane_lo1[lane] = consts[s1_tag].mix_lo[lane];
+          lane_hi1[lane] = {1'b0, consts[s1_tag].mix_hi[lane]}
+              + (MulHiW + 1)'(consts[s1_tag].mix_carry[lane]);
+        end
+        LANES_NEW: begin
+          lane_lo1[lane] = consts[s1_tag].rate_lo[lane];
+          lane_hi1[lane] = (MulHiW + 1)'(consts[s1_tag].rate_hi[lane]);
+        end
+        default: begin
+          lane_lo1[lane] = consts[s1_tag].code_lo[lane];
+          lane_hi1[lane] = (MulHiW + 1)'(consts[s1_tag].code_hi[lane]);
+        end
+      endcase
     end
   end
 
@@ -127,8 +189,8 @@ module lfg_corr_front
       code_carry_q <= 1'b0;
     end else if (s1_valid) begin
       {car_carry_q, car_phase_q} <= {1'b0, car_phase_q} + {1'b0, car_fw1 << 3};
-      {code_carry_q, code_frac_q} <= {1'b0, code_frac_q} + {1'b0, code_step};
-      code_step_hi_q <= code_step_hi;
+      {code_carry_q, code_frac_q} <= {1'b0, code_frac_q} + {1'b0, code_step_q};
+      code_step_hi_q <= step_hi_q;
     end
   end
 
@@ -168,15 +230,16 @@ module lfg_corr_front
     end
   end
 
-  logic                       s2_valid_q;
-  logic                       s2_first_q;
-  logic                       s2_last_q;
-  logic                       s2_tag_q;
-  logic      [    GroupW-1:0] s2_group_q;
-  logic      [      NcoW-1:0] s2_phase_q;
-  logic      [      NcoW-1:0] s2_frac_q;
-  logic      [GroupBitsW-1:0] s2_samples_q;
-  lane_set_e                  s2_lane_set_q;
+  logic                                 s2_valid_q;
+  logic                                 s2_first_q;
+  logic                                 s2_last_q;
+  logic                                 s2_tag_q;
+  logic [         GroupW-1:0]           s2_group_q;
+  logic [           NcoW-1:0]           s2_phase_q;
+  logic [           NcoW-1:0]           s2_frac_q;
+  logic [     GroupBitsW-1:0]           s2_samples_q;
+  logic [SamplesPerCycle-1:0][NcoW-1:0] s2_lane_lo_q;
+  logic [SamplesPerCycle-1:0][MulHiW:0] s2_lane_hi_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -195,7 +258,8 @@ module lfg_corr_front
       s2_phase_q <= car_phase_q;
       s2_frac_q <= code_frac_q;
       s2_samples_q <= samples1[GroupBitsW*s1_group+:GroupBitsW];
-      s2_lane_set_q <= lane_set1;
+      s2_lane_lo_q <= lane_lo1;
+      s2_lane_hi_q <= lane_hi1;
     end
   end
 
@@ -219,21 +283,8 @@ module lfg_corr_front
 
   always_comb begin
     for (int lane = 0; lane < SamplesPerCycle; lane++) begin
-      case (s2_lane_set_q)
-        LANES_MIX: begin
-          lane_lo2[lane] = consts[s2_tag_q].mix_lo[lane];
-          lane_hi2[lane] = {1'b0, consts[s2_tag_q].mix_hi[lane]}
-              + (MulHiW + 1)'(consts[s2_tag_q].mix_carry[lane]);
-        end
-        LANES_NEW: begin
-          lane_lo2[lane] = consts[s2_tag_q].rate_lo[lane];
-          lane_hi2[lane] = (MulHiW + 1)'(consts[s2_tag_q].rate_hi[lane]);
-        end
-        default: begin
-          lane_lo2[lane] = consts[s2_tag_q].code_lo[lane];
-          lane_hi2[lane] = (MulHiW + 1)'(consts[s2_tag_q].code_hi[lane]);
-        end
-      endcase
+      lane_lo2[lane] = s2_lane_lo_q[lane];
+      lane_hi2[lane] = s2_lane_hi_q[lane];
       wipe2[lane] = wipe_index(s2_phase_q, consts[s2_tag_q].car_lo[lane]);
       {code_sample_carry[lane], code_sample[lane]} = {1'b0, s2_frac_q} + {1'b0, lane_lo2[lane]};
       new2[lane] = slots[s2_tag_q].switched &&
@@ -242,7 +293,7 @@ module lfg_corr_front
     latch2 = slots[s2_tag_q].latch
         && (s2_group_q == slots[s2_tag_q].latch_off[SampleInBlockW-1:LaneW]);
     lane2 = slots[s2_tag_q].latch_off[LaneW-1:0];
-    {latch_carry2, latch_phase2} = {1'b0, s2_phase_q} + {1'b0, consts[s2_tag_q].latch_car_lo};
+    {latch_carry2, latch_phase2} = {1'b0, s2_phase_q} + {1'b0, latch_car_lo1};
   end
 
   logic                                     s3_valid_q;
@@ -319,14 +370,15 @@ module lfg_corr_front
     end
   end
 
-  logic [SamplesPerCycle-1:0][   PosIntW-1:0] prompt3;
-  logic [SamplesPerCycle-1:0][NumOffsets-1:0] tap_carry3;
-  logic [SamplesPerCycle-1:0][   NumTaps-1:0] half3;
-  logic [           NcoW-1:0]                 tap_frac;
-  logic [           NcoW-1:0]                 tap_lo3;
-  logic [    CycleDeltaW-1:0]                 latch_delta3;
-  logic [         MulHiW-1:0]                 latch_hi3;
-  logic [           MulHiW:0]                 latch_step3;
+  logic [SamplesPerCycle-1:0][   PosIntW-1:0]              prompt3;
+  logic [SamplesPerCycle-1:0][NumOffsets-1:0]              tap_carry3;
+  logic [SamplesPerCycle-1:0][NumOffsets-1:0][PosIntW-1:0] tap_hi3;
+  logic [SamplesPerCycle-1:0][   NumTaps-1:0]              half3;
+  logic [           NcoW-1:0]                              tap_frac;
+  logic [           NcoW-1:0]                              tap_lo3;
+  logic [    CycleDeltaW-1:0]                              latch_delta3;
+  logic [         MulHiW-1:0]                              latch_hi3;
+  logic [           MulHiW:0]                              latch_step3;
 
   always_comb begin
     for (int lane = 0; lane < SamplesPerCycle; lane++) begin
@@ -334,6 +386,8 @@ module lfg_corr_front
       for (int off = 0; off < NumOffsets; off++) begin
         tap_lo3 = s3_new_q[lane] ? consts[s3_tag_q].sw_tap_lo[off] : consts[s3_tag_q].tap_lo[off];
         {tap_carry3[lane][off], tap_frac} = {1'b0, s3_code_q[lane]} + {1'b0, tap_lo3};
+        tap_hi3[lane][off] = s3_new_q[lane] ? consts[s3_tag_q].sw_tap_hi[off] :
+            consts[s3_tag_q].tap_hi[off];
         half3[lane][(off<int'(TAP_P))?off : off+1] = tap_frac[NcoW-1];
       end
       half3[lane][TAP_P] = s3_code_q[lane][NcoW-1];
@@ -344,19 +398,20 @@ module lfg_corr_front
         + {{(CycleDeltaW - MulHiW - 1) {latch_step3[MulHiW]}}, latch_step3};
   end
 
-  logic                                       s4_valid_q;
-  logic                                       s4_first_q;
-  logic                                       s4_last_q;
-  logic                                       s4_tag_q;
-  logic [     GroupBitsW-1:0]                 s4_samples_q;
-  logic [SamplesPerCycle-1:0][  WipeIdxW-1:0] s4_wipe_q;
-  logic [SamplesPerCycle-1:0][   PosIntW-1:0] s4_prompt_q;
-  logic [SamplesPerCycle-1:0][NumOffsets-1:0] s4_tap_carry_q;
-  logic [SamplesPerCycle-1:0][   NumTaps-1:0] s4_half_q;
-  logic                                       s4_latch_q;
-  logic [          LaneW-1:0]                 s4_lane_q;
-  logic [    CycleDeltaW-1:0]                 s4_latch_delta_q;
-  logic [SamplesPerCycle-1:0]                 s4_new_q;
+  logic                                                    s4_valid_q;
+  logic                                                    s4_first_q;
+  logic                                                    s4_last_q;
+  logic                                                    s4_tag_q;
+  logic [     GroupBitsW-1:0]                              s4_samples_q;
+  logic [SamplesPerCycle-1:0][  WipeIdxW-1:0]              s4_wipe_q;
+  logic [SamplesPerCycle-1:0][   PosIntW-1:0]              s4_prompt_q;
+  logic [SamplesPerCycle-1:0][NumOffsets-1:0]              s4_tap_carry_q;
+  logic [SamplesPerCycle-1:0][NumOffsets-1:0][PosIntW-1:0] s4_tap_hi_q;
+  logic [SamplesPerCycle-1:0][   NumTaps-1:0]              s4_half_q;
+  logic                                                    s4_latch_q;
+  logic [          LaneW-1:0]                              s4_lane_q;
+  logic [    CycleDeltaW-1:0]                              s4_latch_delta_q;
+  logic [SamplesPerCycle-1:0]                              s4_new_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -375,6 +430,7 @@ module lfg_corr_front
       s4_wipe_q <= wipe3;
       s4_prompt_q <= prompt3;
       s4_tap_carry_q <= tap_carry3;
+      s4_tap_hi_q <= tap_hi3;
       s4_half_q <= half3;
       s4_latch_q <= s3_latch_q;
       s4_lane_q <= s3_lane_q;
@@ -414,8 +470,7 @@ module lfg_corr_front
         if (tap == int'(TAP_P)) begin
           tap_index = s4_prompt_q[lane];
         end else begin
-          tap_hi4 = s4_new_q[lane] ? consts[s4_tag_q].sw_tap_hi[(tap < int'(TAP_P)) ? tap : tap-1] :
-              consts[s4_tag_q].tap_hi[(tap < int'(TAP_P)) ? tap : tap-1];
+          tap_hi4 = s4_tap_hi_q[lane][(tap<int'(TAP_P))?tap : tap-1];
           tap_index = s4_prompt_q[lane] + tap_hi4
               + PosIntW'(s4_tap_carry_q[lane][(tap < int'(TAP_P)) ? tap : tap-1]);
         end

@@ -113,6 +113,128 @@ package lfg_corr_pkg;
     LANES_NEW = 2'd2
   } lane_set_e;
 
+  // Sum of two 32-bit words and a carry in, with its carry out. Synthesis
+  // builds ripple-carry adders, and a 32-bit ripple behind a select misses
+  // the clock, so the per-burst sums use two halves with the high half formed
+  // for both carries.
+  localparam int unsigned AddW = 32;
+  localparam int unsigned HalfW = AddW / 2;
+
+  function automatic logic [AddW:0] split_add(input logic [AddW-1:0] first,
+                                              input logic [AddW-1:0] second, input logic carry_in);
+    logic [HalfW:0] low;
+    logic [HalfW:0] high_plain;
+    logic [HalfW:0] high_carried;
+    low = {1'b0, first[HalfW-1:0]} + {1'b0, second[HalfW-1:0]} + (HalfW + 1)'(carry_in);
+    high_plain = {1'b0, first[AddW-1:HalfW]} + {1'b0, second[AddW-1:HalfW]};
+    high_carried = {1'b0, first[AddW-1:HalfW]} + {1'b0, second[AddW-1:HalfW]} + (HalfW + 1)'(1);
+    return {low[HalfW] ? high_carried : high_plain, low[HalfW-1:0]};
+  endfunction
+
+  // Operands of k * word for k = 0 to 8, as one sum of a shifted word and a
+  // second term of word, 2 * word or -word
+  localparam int unsigned FactorW = 4;
+  localparam int unsigned NumMixProducts = SamplesPerCycle - 1;
+
+  typedef struct packed {
+    logic [3:0] shifted;
+    logic [1:0] plus;
+    logic       minus;
+  } multiple_sel_t;
+
+  // Multiple of a word as a 32-bit low word with its carry and the sum of
+  // the two operands' high parts, which still takes the carry (hi_part +
+  // carry is the high part of the multiple)
+  typedef struct packed {
+    logic [MulHiW-1:0]    hi_part;
+    logic                 carry;
+    logic [CodeFracW-1:0] lo;
+  } multiple_t;
+
+  function automatic multiple_sel_t multiple_select(input logic [FactorW-1:0] factor);
+    multiple_sel_t sel;
+    sel = '0;
+    case (factor)
+      4'd1: sel.shifted = 4'b0001;
+      4'd2: sel.shifted = 4'b0010;
+      4'd3: begin
+        sel.shifted = 4'b0010;
+        sel.plus    = 2'b01;
+      end
+      4'd4: sel.shifted = 4'b0100;
+      4'd5: begin
+        sel.shifted = 4'b0100;
+        sel.plus    = 2'b01;
+      end
+      4'd6: begin
+        sel.shifted = 4'b0100;
+        sel.plus    = 2'b10;
+      end
+      4'd7: begin
+        sel.shifted = 4'b1000;
+        sel.minus   = 1'b1;
+      end
+      4'd8: sel.shifted = 4'b1000;
+      default: sel = '0;
+    endcase
+    return sel;
+  endfunction
+
+  // Factors of the chip-rate change products. Lane j of the switch group
+  // sits at min(j, l) * V + max(j - l, 0) * V2 from the group base, and the
+  // next group base at l * V + (8 - l) * V2. Lane 0 is always zero.
+  typedef struct packed {
+    multiple_sel_t [NumMixProducts-1:0] mix_old;
+    multiple_sel_t [NumMixProducts-1:0] mix_new;
+    multiple_sel_t                      join_old;
+    multiple_sel_t                      join_new;
+  } mix_sel_t;
+
+  function automatic mix_sel_t mix_select(input logic [LaneW-1:0] switch_lane);
+    mix_sel_t sel;
+    for (int lane = 1; lane < SamplesPerCycle; lane++) begin
+      if (LaneW'(lane) <= switch_lane) begin
+        sel.mix_old[lane-1] = multiple_select(FactorW'(lane));
+        sel.mix_new[lane-1] = '0;
+      end else begin
+        sel.mix_old[lane-1] = multiple_select(FactorW'(switch_lane));
+        sel.mix_new[lane-1] = multiple_select(FactorW'(lane) - FactorW'(switch_lane));
+      end
+    end
+    sel.join_old = multiple_select(FactorW'(switch_lane));
+    sel.join_new = multiple_select(FactorW'(SamplesPerCycle) - FactorW'(switch_lane));
+    return sel;
+  endfunction
+
+  // The one add of a multiple, after a select of its operands
+  function automatic multiple_t multiple_add(input logic [FreqW-1:0] word,
+                                             input multiple_sel_t sel);
+    logic      [MulHiW+CodeFracW-1:0] wide;
+    logic      [MulHiW+CodeFracW-1:0] first;
+    logic      [MulHiW+CodeFracW-1:0] second;
+    multiple_t                        result;
+    wide   = (MulHiW + CodeFracW)'(word);
+    first  = '0;
+    second = '0;
+    for (int shift = 0; shift < 4; shift++) begin
+      if (sel.shifted[shift]) begin
+        first = first | (wide << shift);
+      end
+    end
+    for (int shift = 0; shift < 2; shift++) begin
+      if (sel.plus[shift]) begin
+        second = second | (wide << shift);
+      end
+    end
+    if (sel.minus) begin
+      second = ~wide;
+    end
+    {result.carry, result.lo} = split_add(first[CodeFracW-1:0], second[CodeFracW-1:0], sel.minus);
+    result.hi_part = first[CodeFracW+:MulHiW] + second[CodeFracW+:MulHiW];
+    return result;
+  endfunction
+
+
   // Multiples j * word for j = 0 to 7 from the word, 3 * word, 5 * word and
   // 7 * word with their carries, as 32-bit low words and short high parts
   function automatic void word_multiples(input logic [FreqW-1:0] word, input logic [FreqW-1:0] x3,

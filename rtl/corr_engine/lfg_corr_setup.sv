@@ -9,7 +9,9 @@
 // the burst dump it. A burst that switches bank gets the taps of the new
 // spacing, and at a chip-rate change the multiples of the second code word,
 // the lane offsets of the group that holds the switch sample and the step
-// out of that group.
+// out of that group. Each of those offsets is the sum of a multiple of each
+// word, formed in the first stage from operands that the switch lane picked
+// at accept, and added in the second.
 module lfg_corr_setup
   import lfg_pkg::*;
   import lfg_corr_pkg::*;
@@ -18,23 +20,23 @@ module lfg_corr_setup
     input logic rst_n,
 
     // Slot that was just filled
-    input logic                 in_valid,
-    input logic                 in_tag,
-    input logic [    FreqW-1:0] car_fw,
-    input logic [    FreqW-1:0] code_fw,
-    input logic [ SpacingW-1:0] spacing,
-    input logic [   CycleW-1:0] car_cycles,
-    input logic [   PhaseW-1:0] car_phase,
-    input logic [CodeFracW-1:0] code_frac,
-    input logic [  PeriodW-1:0] period,
-    input logic [   EpochW-1:0] next_epoch,
-    input logic                 latch,
-    input logic [    LaneW-1:0] latch_lane,
-    input logic                 wrap,
-    input logic [  WinOffW-1:0] wrap_off,
-    input logic [    FreqW-1:0] sw_code_fw,
-    input logic [ SpacingW-1:0] sw_spacing,
-    input logic [    LaneW-1:0] sw_lane,
+    input logic                     in_valid,
+    input logic                     in_tag,
+    input logic     [    FreqW-1:0] car_fw,
+    input logic     [    FreqW-1:0] code_fw,
+    input logic     [ SpacingW-1:0] spacing,
+    input logic     [   CycleW-1:0] car_cycles,
+    input logic     [   PhaseW-1:0] car_phase,
+    input logic     [CodeFracW-1:0] code_frac,
+    input logic     [  PeriodW-1:0] period,
+    input logic     [   EpochW-1:0] next_epoch,
+    input logic                     latch,
+    input logic     [    LaneW-1:0] latch_lane,
+    input logic                     wrap,
+    input logic     [  WinOffW-1:0] wrap_off,
+    input logic     [    FreqW-1:0] sw_code_fw,
+    input logic     [ SpacingW-1:0] sw_spacing,
+    input mix_sel_t                 mix_sel,
 
     // Constants for that slot, one cycle after the first stage
     output logic         out_valid,
@@ -47,98 +49,113 @@ module lfg_corr_setup
   localparam int unsigned EndHighW = BurstShift;
 
   // First stage
-  logic [  NcoW-1:0] rate_x3;
-  logic [  NcoW-1:0] rate_x5;
-  logic [  NcoW-1:0] rate_x7;
-  logic              rate_c3;
-  logic              rate_c5;
-  logic              rate_b7;
-  logic [  NcoW-1:0] sw_neg_one;
-  logic [  NcoW-1:0] sw_neg_two;
-  logic [  NcoW-1:0] car_x3;
-  logic [  NcoW-1:0] car_x5;
-  logic [  NcoW-1:0] car_x7;
-  logic              car_c3;
-  logic              car_c5;
-  logic              car_b7;
-  logic [  NcoW-1:0] code_x3;
-  logic [  NcoW-1:0] code_x5;
-  logic [  NcoW-1:0] code_x7;
-  logic              code_c3;
-  logic              code_c5;
-  logic              code_b7;
-  logic [  NcoW-1:0] delay_one;
-  logic [  NcoW-1:0] delay_two;
-  logic [  NcoW-1:0] neg_one;
-  logic [  NcoW-1:0] neg_two;
-  logic [  NcoW-1:0] end_phase;
-  logic              end_carry;
-  logic [CycleW-1:0] end_high;
-  logic [  NcoW-1:0] end_frac;
-  logic              frac_below_word;
+  logic      [          NcoW-1:0] rate_x3;
+  logic      [          NcoW-1:0] rate_x5;
+  logic      [          NcoW-1:0] rate_x7;
+  logic                           rate_c3;
+  logic                           rate_c5;
+  logic                           rate_c7;
+  logic      [          NcoW-1:0] sw_neg_one;
+  logic      [          NcoW-1:0] sw_neg_two;
+  logic      [          NcoW-1:0] car_x3;
+  logic      [          NcoW-1:0] car_x5;
+  logic      [          NcoW-1:0] car_x7;
+  logic                           car_c3;
+  logic                           car_c5;
+  logic                           car_c7;
+  logic      [          NcoW-1:0] code_x3;
+  logic      [          NcoW-1:0] code_x5;
+  logic      [          NcoW-1:0] code_x7;
+  logic                           code_c3;
+  logic                           code_c5;
+  logic                           code_c7;
+  logic      [          NcoW-1:0] delay_one;
+  logic      [          NcoW-1:0] delay_two;
+  logic      [          NcoW-1:0] neg_one;
+  logic      [          NcoW-1:0] neg_two;
+  logic      [          NcoW-1:0] end_phase;
+  logic                           end_carry;
+  logic      [        CycleW-1:0] end_high;
+  logic      [          NcoW-1:0] end_frac;
+  logic                           frac_below_word;
+  multiple_t [NumMixProducts-1:0] mix_old;
+  multiple_t [NumMixProducts-1:0] mix_new;
+  multiple_t                      join_old;
+  multiple_t                      join_new;
 
   always_comb begin
-    {car_c3, car_x3} = {1'b0, car_fw << 1} + {1'b0, car_fw};
-    {car_c5, car_x5} = {1'b0, car_fw << 2} + {1'b0, car_fw};
-    {car_b7, car_x7} = {1'b0, car_fw << 3} - {1'b0, car_fw};
+    {car_c3, car_x3} = split_add(car_fw << 1, car_fw, 1'b0);
+    {car_c5, car_x5} = split_add(car_fw << 2, car_fw, 1'b0);
+    {car_c7, car_x7} = split_add(car_fw << 3, ~car_fw, 1'b1);
 
-    {code_c3, code_x3} = {1'b0, code_fw << 1} + {1'b0, code_fw};
-    {code_c5, code_x5} = {1'b0, code_fw << 2} + {1'b0, code_fw};
-    {code_b7, code_x7} = {1'b0, code_fw << 3} - {1'b0, code_fw};
+    {code_c3, code_x3} = split_add(code_fw << 1, code_fw, 1'b0);
+    {code_c5, code_x5} = split_add(code_fw << 2, code_fw, 1'b0);
+    {code_c7, code_x7} = split_add(code_fw << 3, ~code_fw, 1'b1);
 
     delay_one = {spacing, 16'b0};
     delay_two = {spacing[SpacingW-2:0], 17'b0};
     neg_one = NcoW'(0) - delay_one;
     neg_two = NcoW'(0) - delay_two;
 
-    {end_carry, end_phase} = {1'b0, car_phase} + {1'b0, car_fw << BurstShift};
+    {end_carry, end_phase} = split_add(car_phase, car_fw << BurstShift, 1'b0);
     end_high = {{(CycleW - EndHighW) {car_fw[NcoW-1]}}, car_fw[NcoW-1-:EndHighW]};
-    end_frac = code_frac + (code_fw << BurstShift);
+    end_frac = AddW'(split_add(code_frac, code_fw << BurstShift, 1'b0));
 
     // P(-1) lies in window chip 1 instead of 2 when the fraction is below the code word
     frac_below_word = (code_frac < code_fw);
 
-    {rate_c3, rate_x3} = {1'b0, sw_code_fw << 1} + {1'b0, sw_code_fw};
-    {rate_c5, rate_x5} = {1'b0, sw_code_fw << 2} + {1'b0, sw_code_fw};
-    {rate_b7, rate_x7} = {1'b0, sw_code_fw << 3} - {1'b0, sw_code_fw};
+    {rate_c3, rate_x3} = split_add(sw_code_fw << 1, sw_code_fw, 1'b0);
+    {rate_c5, rate_x5} = split_add(sw_code_fw << 2, sw_code_fw, 1'b0);
+    {rate_c7, rate_x7} = split_add(sw_code_fw << 3, ~sw_code_fw, 1'b1);
     sw_neg_one = NcoW'(0) - {sw_spacing, 16'b0};
     sw_neg_two = NcoW'(0) - {sw_spacing[SpacingW-2:0], 17'b0};
+
+    // Chip-rate change products
+    for (int lane = 0; lane < NumMixProducts; lane++) begin
+      mix_old[lane] = multiple_add(code_fw, mix_sel.mix_old[lane]);
+      mix_new[lane] = multiple_add(sw_code_fw, mix_sel.mix_new[lane]);
+    end
+    join_old = multiple_add(code_fw, mix_sel.join_old);
+    join_new = multiple_add(sw_code_fw, mix_sel.join_new);
   end
 
-  logic                 s1_valid_q;
-  logic                 s1_tag_q;
-  logic [     NcoW-1:0] s1_car_fw_q;
-  logic [     NcoW-1:0] s1_code_fw_q;
-  logic [     NcoW-1:0] s1_car_x3_q;
-  logic [     NcoW-1:0] s1_car_x5_q;
-  logic [     NcoW-1:0] s1_car_x7_q;
-  logic [          2:0] s1_car_carry_q;
-  logic [     NcoW-1:0] s1_code_x3_q;
-  logic [     NcoW-1:0] s1_code_x5_q;
-  logic [     NcoW-1:0] s1_code_x7_q;
-  logic [          2:0] s1_code_carry_q;
-  logic [ SpacingW-1:0] s1_spacing_q;
-  logic [     NcoW-1:0] s1_neg_one_q;
-  logic [     NcoW-1:0] s1_neg_two_q;
-  logic [   CycleW-1:0] s1_cycles_step_q;
-  logic [   PhaseW-1:0] s1_end_phase_q;
-  logic                 s1_end_carry_q;
-  logic [CodeFracW-1:0] s1_end_frac_q;
-  logic [  PeriodW-1:0] s1_period_next_q;
-  logic [   EpochW-1:0] s1_epoch_next_q;
-  logic [    LaneW-1:0] s1_lane_q;
-  logic                 s1_wrap_q;
-  logic [  WinOffW-1:0] s1_wrap_off_q;
-  logic                 s1_frac_below_q;
-  logic [     NcoW-1:0] s1_rate_fw_q;
-  logic [     NcoW-1:0] s1_rate_x3_q;
-  logic [     NcoW-1:0] s1_rate_x5_q;
-  logic [     NcoW-1:0] s1_rate_x7_q;
-  logic [          2:0] s1_rate_carry_q;
-  logic [ SpacingW-1:0] s1_sw_spacing_q;
-  logic [     NcoW-1:0] s1_sw_neg_one_q;
-  logic [     NcoW-1:0] s1_sw_neg_two_q;
-  logic [    LaneW-1:0] s1_sw_lane_q;
+  logic                           s1_valid_q;
+  logic                           s1_tag_q;
+  logic      [          NcoW-1:0] s1_car_fw_q;
+  logic      [          NcoW-1:0] s1_code_fw_q;
+  logic      [          NcoW-1:0] s1_car_x3_q;
+  logic      [          NcoW-1:0] s1_car_x5_q;
+  logic      [          NcoW-1:0] s1_car_x7_q;
+  logic      [               2:0] s1_car_carry_q;
+  logic      [          NcoW-1:0] s1_code_x3_q;
+  logic      [          NcoW-1:0] s1_code_x5_q;
+  logic      [          NcoW-1:0] s1_code_x7_q;
+  logic      [               2:0] s1_code_carry_q;
+  logic      [      SpacingW-1:0] s1_spacing_q;
+  logic      [          NcoW-1:0] s1_neg_one_q;
+  logic      [          NcoW-1:0] s1_neg_two_q;
+  logic      [        CycleW-1:0] s1_cycles_step_q;
+  logic      [        PhaseW-1:0] s1_end_phase_q;
+  logic                           s1_end_carry_q;
+  logic      [     CodeFracW-1:0] s1_end_frac_q;
+  logic      [       PeriodW-1:0] s1_period_next_q;
+  logic      [        EpochW-1:0] s1_epoch_next_q;
+  logic      [         LaneW-1:0] s1_lane_q;
+  logic                           s1_wrap_q;
+  logic      [       WinOffW-1:0] s1_wrap_off_q;
+  logic                           s1_frac_below_q;
+  logic      [          NcoW-1:0] s1_rate_fw_q;
+  logic      [          NcoW-1:0] s1_rate_x3_q;
+  logic      [          NcoW-1:0] s1_rate_x5_q;
+  logic      [          NcoW-1:0] s1_rate_x7_q;
+  logic      [               2:0] s1_rate_carry_q;
+  logic      [      SpacingW-1:0] s1_sw_spacing_q;
+  logic      [          NcoW-1:0] s1_sw_neg_one_q;
+  logic      [          NcoW-1:0] s1_sw_neg_two_q;
+  multiple_t [NumMixProducts-1:0] s1_mix_old_q;
+  multiple_t [NumMixProducts-1:0] s1_mix_new_q;
+  multiple_t                      s1_join_old_q;
+  multiple_t                      s1_join_new_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -156,15 +173,15 @@ module lfg_corr_setup
       s1_car_x3_q <= car_x3;
       s1_car_x5_q <= car_x5;
       s1_car_x7_q <= car_x7;
-      s1_car_carry_q <= {!car_b7, car_c5, car_c3};
+      s1_car_carry_q <= {car_c7, car_c5, car_c3};
       s1_code_x3_q <= code_x3;
       s1_code_x5_q <= code_x5;
       s1_code_x7_q <= code_x7;
-      s1_code_carry_q <= {!code_b7, code_c5, code_c3};
+      s1_code_carry_q <= {code_c7, code_c5, code_c3};
       s1_spacing_q <= spacing;
       s1_neg_one_q <= neg_one;
       s1_neg_two_q <= neg_two;
-      s1_cycles_step_q <= car_cycles + end_high;
+      s1_cycles_step_q <= AddW'(split_add(car_cycles, end_high, 1'b0));
       s1_end_phase_q <= end_phase;
       s1_end_carry_q <= end_carry;
       s1_end_frac_q <= end_frac;
@@ -178,11 +195,14 @@ module lfg_corr_setup
       s1_rate_x3_q <= rate_x3;
       s1_rate_x5_q <= rate_x5;
       s1_rate_x7_q <= rate_x7;
-      s1_rate_carry_q <= {!rate_b7, rate_c5, rate_c3};
+      s1_rate_carry_q <= {rate_c7, rate_c5, rate_c3};
       s1_sw_spacing_q <= sw_spacing;
       s1_sw_neg_one_q <= sw_neg_one;
       s1_sw_neg_two_q <= sw_neg_two;
-      s1_sw_lane_q <= sw_lane;
+      s1_mix_old_q <= mix_old;
+      s1_mix_new_q <= mix_new;
+      s1_join_old_q <= join_old;
+      s1_join_new_q <= join_new;
     end
   end
 
@@ -198,12 +218,8 @@ module lfg_corr_setup
   logic [SamplesPerCycle-1:0][MulHiW-1:0] car_hi;
   logic                                   spacing_top;
   logic                                   sw_spacing_top;
-  logic [SamplesPerCycle-1:0][  NcoW-1:0] code_lo_tab;
-  logic [SamplesPerCycle-1:0][MulHiW-1:0] code_hi_tab;
   logic [SamplesPerCycle-1:0][  NcoW-1:0] rate_lo_tab;
   logic [SamplesPerCycle-1:0][MulHiW-1:0] rate_hi_tab;
-  logic [           NcoW-1:0]             join_rate_lo;
-  logic [         MulHiW-1:0]             join_rate_hi;
   logic [        PosIntW-1:0]             prior_int;
 
   always_comb begin
@@ -284,37 +300,23 @@ module lfg_corr_setup
     out_const.sw_tap_hi[OffVeryLate] = ~PosIntW'(sw_spacing_top)
         + PosIntW'(s1_sw_spacing_q[SpacingW-2:0] == '0);
 
-    // Chip-rate change. Lanes after the switch lane l of its group sit at
-    // l * V + (lane - l) * V2 from the group base, and the next group base
-    // is l * V + (8 - l) * V2 further on.
-    word_multiples(s1_code_fw_q, s1_code_x3_q, s1_code_x5_q, s1_code_x7_q, s1_code_carry_q,
-                   code_lo_tab, code_hi_tab);
+    // Chip-rate change
     word_multiples(s1_rate_fw_q, s1_rate_x3_q, s1_rate_x5_q, s1_rate_x7_q, s1_rate_carry_q,
                    rate_lo_tab, rate_hi_tab);
     out_const.rate_lo = rate_lo_tab;
     out_const.rate_hi = rate_hi_tab;
-    for (int lane = 0; lane < SamplesPerCycle; lane++) begin
-      if (LaneW'(lane) <= s1_sw_lane_q) begin
-        out_const.mix_lo[lane] = code_lo_tab[lane];
-        out_const.mix_hi[lane] = code_hi_tab[lane];
-        out_const.mix_carry[lane] = 1'b0;
-      end else begin
-        {out_const.mix_carry[lane], out_const.mix_lo[lane]} =
-            {1'b0, code_lo_tab[s1_sw_lane_q]}
-            + {1'b0, rate_lo_tab[LaneW'(lane) - s1_sw_lane_q]};
-        out_const.mix_hi[lane] = code_hi_tab[s1_sw_lane_q] + rate_hi_tab[LaneW'(lane)-s1_sw_lane_q];
-      end
+    out_const.mix_lo[0] = '0;
+    out_const.mix_hi[0] = '0;
+    out_const.mix_carry[0] = 1'b0;
+    for (int lane = 1; lane < SamplesPerCycle; lane++) begin
+      {out_const.mix_carry[lane], out_const.mix_lo[lane]} =
+          split_add(s1_mix_old_q[lane-1].lo, s1_mix_new_q[lane-1].lo, 1'b0);
+      out_const.mix_hi[lane] = s1_mix_old_q[lane-1].hi_part + s1_mix_new_q[lane-1].hi_part
+          + MulHiW'(s1_mix_old_q[lane-1].carry) + MulHiW'(s1_mix_new_q[lane-1].carry);
     end
-    if (s1_sw_lane_q == '0) begin
-      join_rate_lo = s1_rate_fw_q << LaneW;
-      join_rate_hi = s1_rate_fw_q[NcoW-1-:MulHiW];
-    end else begin
-      join_rate_lo = rate_lo_tab[LaneW'(0)-s1_sw_lane_q];
-      join_rate_hi = rate_hi_tab[LaneW'(0)-s1_sw_lane_q];
-    end
-    {out_const.join_carry, out_const.join_lo} = {1'b0, code_lo_tab[s1_sw_lane_q]}
-        + {1'b0, join_rate_lo};
-    out_const.join_hi = code_hi_tab[s1_sw_lane_q] + join_rate_hi;
+    {out_const.join_carry, out_const.join_lo} = split_add(s1_join_old_q.lo, s1_join_new_q.lo, 1'b0);
+    out_const.join_hi = s1_join_old_q.hi_part + s1_join_new_q.hi_part
+        + MulHiW'(s1_join_old_q.carry) + MulHiW'(s1_join_new_q.carry);
 
     // Chip index of P(-1), and a start at or behind it was dumped by the previous burst
     prior_int = PromptStart - PosIntW'(s1_frac_below_q);

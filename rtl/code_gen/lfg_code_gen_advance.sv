@@ -5,7 +5,8 @@
 // E = code_frac + n_d * V + (512 - n_d) * V2. We find n_d by a binary search
 // over the sample index, two cycles a bit because the prompt is 42 bits wide,
 // and form E by shift and add, keeping the carry of the low word for the next
-// cycle's high add. A request takes 32 cycles. A start that the prompt of the
+// cycle's high add. The shifted words move one place a cycle in registers, so
+// each add takes its operands straight from flops. A request takes 32 cycles. A start that the prompt of the
 // block's previous sample had already reached was dumped by the burst before,
 // and then the rate stays.
 module lfg_code_gen_advance
@@ -57,34 +58,20 @@ module lfg_code_gen_advance
   logic       [         HighW-1:0] try_high;
   logic       [SampleInBlockW-1:0] below_last;
 
-  // Multiplier of V2, the samples from the switch sample to the block end
-  logic       [        CountW-1:0] count_q;
+  // Shifted words. The try word is V << bit_q. In the sum step the operand of
+  // the current bit is ready, and the next bit's V2 multiple and count bits
+  // wait beside it.
+  logic       [    HighW+NcoW-1:0] try_word_q;
+  logic       [    HighW+NcoW-1:0] add_word_q;
+  logic       [    HighW+NcoW-1:0] next_word_q;
+  logic       [        CountW-1:0] next_count_q;
   logic                            carry_q;
-  logic       [          NcoW-1:0] add_low;
-  logic       [         HighW-1:0] add_high;
-  logic       [    HighW+NcoW-1:0] sw_shifted;
-  logic       [    HighW+NcoW-1:0] word_shifted;
   logic                            sum_carry;
   logic       [          NcoW-1:0] sum_low;
 
-  assign word_shifted = (HighW + NcoW)'(word_q) << bit_q;
-  assign sw_shifted   = (HighW + NcoW)'(sw_word_q) << bit_q;
-  assign try_high     = sum_high_q + try_add_high_q + HighW'(try_carry_q);
-  assign below_last   = below_q | SampleInBlockW'(try_high < HighW'(target_q));
-
-  // The sum step adds V once, in the cycle with bit_q at its top value,
-  // and then V2 << k for each set bit k of the count
-  always_comb begin
-    add_low  = '0;
-    add_high = '0;
-    if (bit_q == BitW'(CountW)) begin
-      add_low = near_q ? '0 : word_q;
-    end else if (1'(count_q >> bit_q)) begin
-      add_low  = sw_shifted[NcoW-1:0];
-      add_high = sw_shifted[NcoW+:HighW];
-    end
-    {sum_carry, sum_low} = {1'b0, sum_low_q} + {1'b0, add_low};
-  end
+  assign try_high = sum_high_q + try_add_high_q + HighW'(try_carry_q);
+  assign below_last = below_q | SampleInBlockW'(try_high < HighW'(target_q));
+  assign {sum_carry, sum_low} = {1'b0, sum_low_q} + {1'b0, add_word_q[NcoW-1:0]};
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -134,12 +121,15 @@ module lfg_code_gen_advance
           sum_low_q <= code_frac;
           carry_q <= 1'b0;
           bit_q <= (wrap_off <= PromptLead) ? BitW'(CountW) : BitW'(SampleInBlockW - 1);
-          count_q <= CountW'(SamplesPerBlock);
+          try_word_q <= (HighW + NcoW)'(code_fw) << (SampleInBlockW - 1);
+          add_word_q <= '0;
+          next_word_q <= (HighW + NcoW)'(sw_code_fw);
+          next_count_q <= CountW'(SamplesPerBlock);
         end
       end
       ADV_TRY_LOW: begin
-        {try_carry_q, try_low_q} <= {1'b0, sum_low_q} + {1'b0, word_shifted[NcoW-1:0]};
-        try_add_high_q <= word_shifted[NcoW+:HighW];
+        {try_carry_q, try_low_q} <= {1'b0, sum_low_q} + {1'b0, try_word_q[NcoW-1:0]};
+        try_add_high_q <= try_word_q[NcoW+:HighW];
       end
       ADV_TRY_HIGH: begin
         if (try_high < HighW'(target_q)) begin
@@ -147,18 +137,24 @@ module lfg_code_gen_advance
           sum_low_q <= try_low_q;
           below_q[bit_q] <= 1'b1;
         end
+        try_word_q <= try_word_q >> 1;
         if (bit_q == '0) begin
-          bit_q   <= BitW'(CountW);
-          count_q <= {1'b0, ~below_last};
+          bit_q <= BitW'(CountW);
+          add_word_q <= (HighW + NcoW)'(word_q);
+          next_word_q <= (HighW + NcoW)'(sw_word_q);
+          next_count_q <= {1'b0, ~below_last};
         end else begin
           bit_q <= bit_q - 1'b1;
         end
       end
       ADV_SUM: begin
         sum_low_q <= sum_low;
-        sum_high_q <= sum_high_q + add_high + HighW'(carry_q);
+        sum_high_q <= sum_high_q + add_word_q[NcoW+:HighW] + HighW'(carry_q);
         carry_q <= sum_carry;
         bit_q <= (bit_q == BitW'(CountW)) ? '0 : bit_q + 1'b1;
+        add_word_q <= next_count_q[0] ? next_word_q : '0;
+        next_word_q <= next_word_q << 1;
+        next_count_q <= next_count_q >> 1;
       end
       ADV_FOLD: begin
         sum_high_q <= sum_high_q + HighW'(carry_q);

@@ -58,10 +58,9 @@ module lfg_code_gen_advance
   logic       [         HighW-1:0] try_high;
   logic       [SampleInBlockW-1:0] below_last;
 
-  // Shifted words. The try word is V << bit_q. In the sum step the operand of
-  // the current bit is ready, and the next bit's V2 multiple and count bits
-  // wait beside it.
-  logic       [    HighW+NcoW-1:0] try_word_q;
+  // Shifted words. The search and the sum step share one add, whose operand
+  // is V << bit_q in the search and the current bit's multiple in the sum
+  // step, while the next bit's V2 multiple and count bits wait beside it.
   logic       [    HighW+NcoW-1:0] add_word_q;
   logic       [    HighW+NcoW-1:0] next_word_q;
   logic       [        CountW-1:0] next_count_q;
@@ -121,15 +120,15 @@ module lfg_code_gen_advance
           sum_low_q <= code_frac;
           carry_q <= 1'b0;
           bit_q <= (wrap_off <= PromptLead) ? BitW'(CountW) : BitW'(SampleInBlockW - 1);
-          try_word_q <= (HighW + NcoW)'(code_fw) << (SampleInBlockW - 1);
-          add_word_q <= '0;
+          add_word_q <= (wrap_off <= PromptLead) ? '0 :
+              (HighW + NcoW)'(code_fw) << (SampleInBlockW - 1);
           next_word_q <= (HighW + NcoW)'(sw_code_fw);
           next_count_q <= CountW'(SamplesPerBlock);
         end
       end
       ADV_TRY_LOW: begin
-        {try_carry_q, try_low_q} <= {1'b0, sum_low_q} + {1'b0, try_word_q[NcoW-1:0]};
-        try_add_high_q <= try_word_q[NcoW+:HighW];
+        {try_carry_q, try_low_q} <= {sum_carry, sum_low};
+        try_add_high_q <= add_word_q[NcoW+:HighW];
       end
       ADV_TRY_HIGH: begin
         if (try_high < HighW'(target_q)) begin
@@ -137,7 +136,7 @@ module lfg_code_gen_advance
           sum_low_q <= try_low_q;
           below_q[bit_q] <= 1'b1;
         end
-        try_word_q <= try_word_q >> 1;
+        add_word_q <= add_word_q >> 1;
         if (bit_q == '0) begin
           bit_q <= BitW'(CountW);
           add_word_q <= (HighW + NcoW)'(word_q);

@@ -523,8 +523,15 @@ module lfg_code_gen_window
     to_wrap    = CodeSpanW'(cfg_q.code_len) - CodeSpanW'(req_q.base.chip);
     wrap_clamp = (to_wrap < CodeSpanW'(WinOffMax)) ? WinOffW'(to_wrap) : WinOffW'(WinOffMax);
     next_sum   = CodeSpanW'(req_q.base.chip) + CodeSpanW'(adv_q);
+  end
+
+  // The wrap mask comes from the clamp registered a cycle before, which keeps
+  // the 132 compares off the subtract. It is right by the end of the state
+  // because both states last at least two cycles on the same request and
+  // configuration, and it is read only after them.
+  always_comb begin
     for (int offset = 0; offset < WindowChips; offset++) begin
-      before_wrap[offset] = (WinOffW'(offset) < wrap_clamp);
+      before_wrap[offset] = (WinOffW'(offset) < wrap_off_q);
     end
   end
 

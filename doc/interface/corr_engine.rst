@@ -172,12 +172,16 @@ index alone. The switch changes no timing of the table above.
 When the burst makes the switch dump of a chip-rate change, the lanes after the
 switch sample, and the groups after its group, step at V2. A burst whose
 switch start was dumped by the burst before keeps its own code word, because
-the loop update of the switch dump has already given it V2. The setup stages form j x V2, the lane offsets of the
-switch group (``l * code_fw + (j - l) * V2`` for lanes j after the switch lane
-l) and the step out of that group (``l * code_fw + (8 - l) * V2``), each one
-32-bit add. The first stage then steps the group base by 8 x ``code_fw``, by
-that step or by 8 x V2, and the code fraction after the last group is the
-low word of E, which the write-back takes. We check in simulation that the
+the loop update of the switch dump has already given it V2. The setup stages
+form j x V2, the lane offsets of the switch group and the step out of that
+group. Lane j of the switch group, with the switch lane l, sits at
+``min(j, l) * code_fw + max(j - l, 0) * V2`` from the group base, and the
+step is ``l * code_fw + (8 - l) * V2``. The first setup stage forms each of
+the small multiples with one add, from operands that the switch lane picked
+when the descriptor was taken, and the second stage adds each pair. The
+first stage then steps the group base by 8 x ``code_fw``, by that step or by
+8 x V2, and the code fraction after the last group is the low word of E,
+which the write-back takes. We check in simulation that the
 window's ``advance`` is the number of chips the burst moves.
 
 Pipeline
@@ -205,14 +209,15 @@ is added one stage after its low word, from the registered carry. The full
    * - 1
      - Group issue, carrier phase and code fraction step by 8 x word (or the
        switch step or 8 x V2), cycle offset and chip index follow from the
-       carry
+       carry. The step and the lane offsets of the next group are picked
+       here (at the burst start for group 0), so each add reads registers
    * - 2
      - Eight sample carrier phases (their top ten bits kept, to which the
        next stage adds the dither for the wipe index) and code fractions,
        latch carrier phase
    * - 3
      - Sample chip indices, 32 tap fractions with each sample's bank's
-       offsets, latch cycle offset
+       offsets, the high parts of those offsets, latch cycle offset
    * - 4
      - Tap chip indices, window chip select with the boundary chips, BOC
        half-chip of each sample's bank, period-start compare (for the dump

@@ -5,6 +5,7 @@
 rtl/sample_in/lfg_sample_in_checker.sv
 rtl/sample_in/lfg_sample_in_bind.sv
 rtl/code_gen/lfg_code_gen_checker.sv
+rtl/code_gen/lfg_code_gen_window_checker.sv
 rtl/code_gen/lfg_code_gen_bind.sv
 rtl/corr_engine/lfg_corr_engine_checker.sv
 rtl/corr_engine/lfg_corr_engine_bind.sv

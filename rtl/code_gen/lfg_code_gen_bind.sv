@@ -27,3 +27,9 @@ bind lfg_code_gen lfg_code_gen_checker u_checker (
     .code_gnt       (code_gnt),
     .code_ram_ready (code_ram_ready)
 );
+
+bind lfg_code_gen_window lfg_code_gen_window_checker u_window_checker (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .mask_update(mask_update)
+);

@@ -110,6 +110,7 @@ module lfg_code_gen_window
   logic        [     WinOffW-1:0] wrap_clamp;
   logic        [ WindowChips-1:0] before_wrap;
   logic        [ WindowChips-1:0] before_wrap_q;
+  logic                           mask_update;
   logic                           sec_bit0_q;
   logic                           sec_bit1_q;
   logic                           wrap_q;
@@ -535,8 +536,10 @@ module lfg_code_gen_window
     end
   end
 
+  assign mask_update = ((state_q == GEN_POWERS) || (state_q == GEN_MEM_READ)) && !pass_b_q;
+
   always_ff @(posedge clk) begin
-    if (((state_q == GEN_POWERS) || (state_q == GEN_MEM_READ)) && !pass_b_q) begin
+    if (mask_update) begin
       before_wrap_q <= before_wrap;
       sec_bit0_q    <= Secondary && sec_ext[req_q.base.sec];
       sec_bit1_q    <= Secondary && sec_ext[sec_after];

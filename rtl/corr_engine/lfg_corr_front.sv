@@ -95,8 +95,7 @@ module lfg_corr_front
   logic      [SamplesPerCycle-1:0][NcoW-1:0] lane_lo1;
   logic      [SamplesPerCycle-1:0][MulHiW:0] lane_hi1;
 
-  // The burst's words are copied at its start, so the slot select and its
-  // fan-out stay ahead of the 32-bit group adds
+  // Burst start
   always_comb begin
     rate_start = slots[start_tag].rate_sw && consts[start_tag].dump_armed;
     switch_group_start = GroupW'(slots[start_tag].sw_sample >> LaneW);
@@ -104,6 +103,8 @@ module lfg_corr_front
     lane_set_start = (rate_start && (switch_group_start == '0)) ? LANES_MIX : LANES_OLD;
   end
 
+  // The burst's words are copied at its start, so the slot select and its
+  // fan-out stay ahead of the 32-bit group adds
   always_ff @(posedge clk) begin
     if (start) begin
       car_fw1       <= slots[start_tag].words.car_fw;

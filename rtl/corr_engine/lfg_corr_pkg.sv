@@ -134,12 +134,14 @@ package lfg_corr_pkg;
   // Operands of k * word for k = 0 to 8, as one sum of a shifted word and a
   // second term of word, 2 * word or -word
   localparam int unsigned FactorW = 4;
+  localparam int unsigned NumShifts = 4;
+  localparam int unsigned NumPlusShifts = 2;
   localparam int unsigned NumMixProducts = SamplesPerCycle - 1;
 
   typedef struct packed {
-    logic [3:0] shifted;
-    logic [1:0] plus;
-    logic       minus;
+    logic [NumShifts-1:0]     shifted;
+    logic [NumPlusShifts-1:0] plus;
+    logic                     minus;
   } multiple_sel_t;
 
   // Multiple of a word as a 32-bit low word with its carry and the sum of
@@ -216,12 +218,12 @@ package lfg_corr_pkg;
     wide   = (MulHiW + CodeFracW)'(word);
     first  = '0;
     second = '0;
-    for (int shift = 0; shift < 4; shift++) begin
+    for (int shift = 0; shift < NumShifts; shift++) begin
       if (sel.shifted[shift]) begin
         first = first | (wide << shift);
       end
     end
-    for (int shift = 0; shift < 2; shift++) begin
+    for (int shift = 0; shift < NumPlusShifts; shift++) begin
       if (sel.plus[shift]) begin
         second = second | (wide << shift);
       end
@@ -233,7 +235,6 @@ package lfg_corr_pkg;
     result.hi_part = first[CodeFracW+:MulHiW] + second[CodeFracW+:MulHiW];
     return result;
   endfunction
-
 
   // Multiples j * word for j = 0 to 7 from the word, 3 * word, 5 * word and
   // 7 * word with their carries, as 32-bit low words and short high parts

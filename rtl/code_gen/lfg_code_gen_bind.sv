@@ -30,3 +30,9 @@ bind lfg_code_gen lfg_code_gen_checker u_checker (
       u_window1.sec_bit0_q ^ u_window1.sec_bit1_q, u_window0.sec_bit0_q ^ u_window0.sec_bit1_q
     })
 );
+
+bind lfg_code_gen_window lfg_code_gen_window_checker u_window_checker (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .mask_update(mask_update)
+);

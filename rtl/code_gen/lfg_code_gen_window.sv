@@ -110,6 +110,7 @@ module lfg_code_gen_window
   logic        [     WinOffW-1:0] wrap_clamp;
   logic        [ WindowChips-1:0] before_wrap;
   logic        [ WindowChips-1:0] before_wrap_q;
+  logic                           mask_update;
   logic                           sec_bit0_q;
   logic                           sec_bit1_q;
   logic                           wrap_q;
@@ -523,13 +524,22 @@ module lfg_code_gen_window
     to_wrap    = CodeSpanW'(cfg_q.code_len) - CodeSpanW'(req_q.base.chip);
     wrap_clamp = (to_wrap < CodeSpanW'(WinOffMax)) ? WinOffW'(to_wrap) : WinOffW'(WinOffMax);
     next_sum   = CodeSpanW'(req_q.base.chip) + CodeSpanW'(adv_q);
+  end
+
+  // The wrap mask comes from the clamp registered a cycle before, which keeps
+  // the 132 compares off the subtract. It is right by the end of the state
+  // because both states last at least two cycles on the same request and
+  // configuration, and it is read only after them.
+  always_comb begin
     for (int offset = 0; offset < WindowChips; offset++) begin
-      before_wrap[offset] = (WinOffW'(offset) < wrap_clamp);
+      before_wrap[offset] = (WinOffW'(offset) < wrap_off_q);
     end
   end
 
+  assign mask_update = ((state_q == GEN_POWERS) || (state_q == GEN_MEM_READ)) && !pass_b_q;
+
   always_ff @(posedge clk) begin
-    if (((state_q == GEN_POWERS) || (state_q == GEN_MEM_READ)) && !pass_b_q) begin
+    if (mask_update) begin
       before_wrap_q <= before_wrap;
       sec_bit0_q    <= Secondary && sec_ext[req_q.base.sec];
       sec_bit1_q    <= Secondary && sec_ext[sec_after];

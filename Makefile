@@ -224,8 +224,8 @@ GATE_TESTS   ?= top_gate_regs top_gate_windows top_gate_one_channel
 gate:
 	@test -f $(GATE_NETLIST) || { echo "gate: no netlist at $(GATE_NETLIST)"; exit 1; }
 	@mkdir -p $(GATE_DIR)
-	sed 's/^module $(TOP)(/module $(TOP)_netlist(/' $(GATE_NETLIST) > $(GATE_DIR)/$(TOP)_netlist.v
-	grep -q '^module $(TOP)_netlist(' $(GATE_DIR)/$(TOP)_netlist.v
+	sed 's/^module $(TOP) *(/module $(TOP)_netlist (/' $(GATE_NETLIST) > $(GATE_DIR)/$(TOP)_netlist.v
+	grep -q '^module $(TOP)_netlist (' $(GATE_DIR)/$(TOP)_netlist.v
 	{ echo "+define+LFG_GATE"; \
 	  echo "$(GATE_SIM_OPTIONS)"; \
 	  echo "rtl/pkg/lfg_pkg.sv"; \

@@ -1,9 +1,10 @@
 // Sequential 48 x 32-bit unsigned multiplier for phase propagation
 //
-// Six 16 x 16-bit partial products are formed one per cycle, then summed
-// column by column into 16-bit result limbs with a narrow accumulator, so no
-// stage holds more than one multiply or one short add. A product takes 20
-// cycles from start to done. Propagation is rare, so one multiplier serves
+// Six 16 x 16-bit partial products are formed one per cycle from operand
+// limbs picked a cycle ahead, each as two 16 x 8-bit products summed in the
+// next cycle. The partial products are then summed column by column into
+// 16-bit result limbs with a narrow accumulator, so no stage holds more than
+// one multiply or one short add. A product takes 20 cycles from start to done. Propagation is rare, so one multiplier serves
 // both the carrier and the code word.
 module lfg_meas_mul
   import lfg_meas_pkg::*;
@@ -32,9 +33,9 @@ module lfg_meas_mul
     MUL_SUM  = 2'd2
   } mul_state_e;
 
-  // Limb pairs of the partial products, in column order
-  localparam logic [PartSize-1:0][1:0] PartA = {2'd0, 2'd0, 2'd2, 2'd1, 2'd2, 2'd0, 2'd1, 2'd0};
-  localparam logic [PartSize-1:0][0:0] PartB = {1'b0, 1'b0, 1'b1, 1'b1, 1'b0, 1'b1, 1'b0, 1'b0};
+  // Limb pairs of the partial products after the first, in column order
+  localparam logic [PartSize-1:0][1:0] NextA = {2'd0, 2'd0, 2'd0, 2'd2, 2'd1, 2'd2, 2'd0, 2'd1};
+  localparam logic [PartSize-1:0][0:0] NextB = {1'b0, 1'b0, 1'b0, 1'b1, 1'b1, 1'b0, 1'b1, 1'b0};
 
   // Column sums: partial product, upper half, last term of the column
   localparam logic [TableSize-1:0][2:0] StepPart = {
@@ -48,9 +49,15 @@ module lfg_meas_mul
   logic       [     ElapsedW-1:0]              a_q;
   logic       [        MulBW-1:0]              b_q;
   logic       [     Partials-1:0][2*LimbW-1:0] part_q;
-  logic       [        LimbW-1:0]              a_limb;
-  logic       [        LimbW-1:0]              b_limb;
+  logic       [        LimbW-1:0]              a_limb_q;
+  logic       [        LimbW-1:0]              b_limb_q;
+  logic       [        LimbW-1:0]              a_next;
+  logic       [        LimbW-1:0]              b_next;
   logic       [      2*LimbW-1:0]              part;
+  logic       [      LimbW+8-1:0]              low_q;
+  logic       [      LimbW+8-1:0]              high_q;
+  logic                                        part_valid_q;
+  logic       [       CountW-1:0]              part_index_q;
   logic       [        LimbW-1:0]              term;
   logic       [         AccW-1:0]              acc_q;
   logic       [         AccW-1:0]              acc_sum;
@@ -58,17 +65,19 @@ module lfg_meas_mul
   logic       [$clog2(Limbs)-1:0]              column_q;
   logic                                        done_q;
 
-  // Partial product
+  // Operand limbs of the next partial product
   always_comb begin
-    unique case (PartA[count_q[2:0]])
-      2'd0:    a_limb = a_q[0*LimbW+:LimbW];
-      2'd1:    a_limb = a_q[1*LimbW+:LimbW];
-      default: a_limb = a_q[2*LimbW+:LimbW];
+    unique case (NextA[count_q[2:0]])
+      2'd0:    a_next = a_q[0*LimbW+:LimbW];
+      2'd1:    a_next = a_q[1*LimbW+:LimbW];
+      default: a_next = a_q[2*LimbW+:LimbW];
     endcase
-    b_limb = PartB[count_q[2:0]] ? b_q[LimbW+:LimbW] : b_q[0+:LimbW];
+    b_next = NextB[count_q[2:0]] ? b_q[LimbW+:LimbW] : b_q[0+:LimbW];
   end
 
-  assign part = a_limb * b_limb;
+  // The sum of the byte products lands in the first summing cycle at the
+  // latest, well before the column steps read the last partial product
+  assign part = 32'(low_q) + {high_q, 8'h00};
 
   // Column term
   always_comb begin
@@ -89,8 +98,10 @@ module lfg_meas_mul
       column_q <= '0;
       acc_q    <= '0;
       done_q   <= 1'b0;
+      part_valid_q <= 1'b0;
     end else begin
       done_q <= 1'b0;
+      part_valid_q <= (state_q == MUL_PART);
       unique case (state_q)
         MUL_IDLE: begin
           if (start) begin
@@ -130,11 +141,21 @@ module lfg_meas_mul
   // Operands, partial products and result limbs
   always_ff @(posedge clk) begin
     if (state_q == MUL_IDLE && start) begin
-      a_q <= a;
-      b_q <= b;
+      a_q      <= a;
+      b_q      <= b;
+      a_limb_q <= a[0+:LimbW];
+      b_limb_q <= b[0+:LimbW];
+    end else if (state_q == MUL_PART) begin
+      a_limb_q <= a_next;
+      b_limb_q <= b_next;
+    end
+    if (state_q == MUL_PART) begin
+      low_q        <= a_limb_q * b_limb_q[7:0];
+      high_q       <= a_limb_q * b_limb_q[15:8];
+      part_index_q <= count_q;
     end
     for (int index = 0; index < Partials; index++) begin
-      if (state_q == MUL_PART && count_q == CountW'(index)) begin
+      if (part_valid_q && part_index_q == CountW'(index)) begin
         part_q[index] <= part;
       end
     end

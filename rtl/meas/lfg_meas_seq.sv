@@ -78,6 +78,7 @@ module lfg_meas_seq
   localparam logic [AdvanceW-1:0] PromptAdvance = AdvanceW'(2 * WindowLead);
   localparam logic [ImageBeatW-1:0] LastImageBeat = ImageBeatW'(ImageBeats - 1);
   localparam logic [SnapBeatW-1:0] LastSnapBeat = SnapBeatW'(SnapBeats - 1);
+  localparam int unsigned BankPadW = 2 ** ChanW;
 
   typedef enum logic [4:0] {
     SEQ_IDLE        = 5'd0,
@@ -171,10 +172,13 @@ module lfg_meas_seq
   /* verilator lint_off UNUSEDSIGNAL */
   logic         [  ProductW-1:0] product;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic         [          32:0] car_low_sum;
-  logic         [          31:0] car_high_sum;
-  logic         [          32:0] code_low_sum;
-  logic         [          32:0] code_mid_sum;
+  logic         [          32:0] car_low_q;
+  logic         [          31:0] car_sum_q;
+  logic         [          31:0] car_sum_up_q;
+  logic         [  BankPadW-1:0] bank_padded;
+  logic                          chan_bank;
+  logic         [          32:0] code_low_q;
+  logic         [          32:0] code_mid_q;
   logic                          slot_issue;
   logic                          slot_write;
   snap_header_t                  header;
@@ -201,16 +205,27 @@ module lfg_meas_seq
   assign late_borrow = (pend_tick_q[31:0] < first_sample[31:0]);
   assign late_high = pend_tick_q[TickW-1:32] - first_sample[TickW-1:32] - TickHighW'(borrow_q);
 
-  // Carrier: the signed word subtracts D * 2^32 from the unsigned product
-  assign car_low_sum = {1'b0, work_q[ImgCarPhase]} + {1'b0, product[31:0]};
-  assign car_high_sum = work_q[ImgCarCycles] + car_high_q + 32'(borrow_q);
+  // Propagation sums are registered every cycle, each from registers only,
+  // and the steps below take them a cycle after their operands settle. This
+  // keeps synthesis from sharing one adder between steps behind a state mux.
+  always_ff @(posedge clk) begin
+    // Carrier: the signed word subtracts D * 2^32 from the unsigned product
+    car_low_q    <= {1'b0, work_q[ImgCarPhase]} + {1'b0, product[31:0]};
+    car_high_q   <= work_q[ImgCarFw][MulBW-1] ? product[63:32] - span_q[31:0] : product[63:32];
+    car_sum_q    <= work_q[ImgCarCycles] + car_high_q;
+    car_sum_up_q <= work_q[ImgCarCycles] + car_high_q + 1'b1;
 
-  // Code fraction and whole chips
-  assign code_low_sum = {1'b0, work_q[ImgCodeFrac]} + {1'b0, product[31:0]};
-  assign code_mid_sum = {1'b0, product[63:32]} + 33'(borrow_q);
+    // Code fraction and whole chips
+    code_low_q   <= {1'b0, work_q[ImgCodeFrac]} + {1'b0, product[31:0]};
+    code_mid_q   <= {1'b0, product[63:32]} + 33'(code_low_q[32]);
+  end
 
   assign mul_start = (state_q == SEQ_CAR_MUL || state_q == SEQ_CODE_MUL) && !mul_busy_q;
   assign mul_b = (state_q == SEQ_CAR_MUL) ? work_q[ImgCarFw] : work_q[ImgCodeFw];
+
+  // Active bank of the request's channel, through a mux tree on the index
+  assign bank_padded = BankPadW'(bank_active);
+  assign chan_bank = bank_padded[req_q.chan];
 
   lfg_meas_mul u_mul (
       .clk    (clk),
@@ -346,7 +361,7 @@ module lfg_meas_seq
           end
         end
         SEQ_CAR_LOW: begin
-          borrow_q <= car_low_sum[32];
+          borrow_q <= car_low_q[32];
           state_q  <= SEQ_CAR_HIGH;
         end
         SEQ_CAR_HIGH:   state_q <= SEQ_CODE_MUL;
@@ -356,11 +371,11 @@ module lfg_meas_seq
           end
         end
         SEQ_CODE_LOW: begin
-          borrow_q <= code_low_sum[32];
+          borrow_q <= code_low_q[32];
           state_q  <= SEQ_CODE_MID;
         end
         SEQ_CODE_MID: begin
-          borrow_q <= code_mid_sum[32];
+          borrow_q <= code_mid_q[32];
           state_q  <= SEQ_CODE_HIGH;
         end
         SEQ_CODE_HIGH:  state_q <= SEQ_SEEK;
@@ -530,13 +545,10 @@ module lfg_meas_seq
       SEQ_SPAN_LOW: span_q[31:0] <= span_low[31:0];
       SEQ_SPAN_HIGH: begin
         span_q[ElapsedW-1:32] <= span_high;
-        for (int chan = 0; chan < NumChannels; chan++) begin
-          if (req_q.chan == ChanW'(chan)) begin
-            seek_bank_q <= (req_q.kind == REQ_RESTORE) ? bank_active[chan] : !bank_active[chan];
-          end
-        end
         if (req_q.kind == REQ_ROLLBACK) begin
           seek_bank_q <= req_q.bank;
+        end else if (req_q.chan < ChanW'(NumChannels)) begin
+          seek_bank_q <= (req_q.kind == REQ_RESTORE) ? chan_bank : !chan_bank;
         end
       end
       SEQ_EPOCH_HIGH: begin
@@ -551,15 +563,10 @@ module lfg_meas_seq
           next_epoch_q <= ctx.rd_state.next_epoch;
         end
       end
-      SEQ_CAR_MUL: begin
-        if (mul_done) begin
-          car_high_q <= work_q[ImgCarFw][MulBW-1] ? product[63:32] - span_q[31:0] : product[63:32];
-        end
-      end
-      SEQ_CAR_LOW:  car_phase_q <= car_low_sum[31:0];
-      SEQ_CAR_HIGH: car_cycles_q <= car_high_sum;
-      SEQ_CODE_LOW: code_frac_q <= code_low_sum[31:0];
-      SEQ_CODE_MID: advance_q[31:0] <= code_mid_sum[31:0];
+      SEQ_CAR_LOW:  car_phase_q <= car_low_q[31:0];
+      SEQ_CAR_HIGH: car_cycles_q <= borrow_q ? car_sum_up_q : car_sum_q;
+      SEQ_CODE_LOW: code_frac_q <= code_low_q[31:0];
+      SEQ_CODE_MID: advance_q[31:0] <= code_mid_q[31:0];
       SEQ_CODE_HIGH: begin
         advance_q[AdvanceW-1:32] <= product[ProductW-9-:AdvanceW-32] + (AdvanceW - 32)'(borrow_q);
       end

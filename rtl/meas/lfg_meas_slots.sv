@@ -95,7 +95,10 @@ module lfg_meas_slots
   // Latch pipeline
   logic                                        lat_valid_q;
   obs_t                                        lat_obs_q;
+  logic        [EpochSlots-1:0]                lat_match_q;
+  logic        [EpochSlots-1:0][   EpochW-1:0] index_next;
   logic        [EpochSlots-1:0]                lat_hit;
+  logic        [EpochSlots-1:0]                lat_owed;
   logic        [     SlotW-1:0]                lat_slot;
   logic                                        lat_in_range;
   logic        [  Channels-1:0]                lat_onehot;
@@ -189,28 +192,44 @@ module lfg_meas_slots
     end
   end
 
+  // The epoch compare and the channel decode are made as the record
+  // arrives, against the slot index as it will stand in the lookup cycle
+  always_comb begin
+    for (int slot = 0; slot < EpochSlots; slot++) begin
+      index_next[slot] = (open_take && (tail_q == SlotW'(slot))) ? reach_index : index_q[slot];
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (latch_valid) begin
       lat_obs_q <= latch_obs;
+      for (int slot = 0; slot < EpochSlots; slot++) begin
+        lat_match_q[slot] <= (index_next[slot] == latch_obs.core.epoch);
+      end
+      lat_in_range <= (latch_obs.chan < ChanW'(Channels));
+      for (int chan = 0; chan < Channels; chan++) begin
+        lat_onehot[chan] <= (latch_obs.chan == ChanW'(chan));
+      end
     end
   end
 
   always_comb begin
     lat_slot = '0;
     for (int slot = 0; slot < EpochSlots; slot++) begin
-      lat_hit[slot] = (state_q[slot] == SLOT_OPEN) && (index_q[slot] == lat_obs_q.core.epoch);
+      lat_hit[slot] = (state_q[slot] == SLOT_OPEN) && lat_match_q[slot];
       if (lat_hit[slot]) begin
         lat_slot = SlotW'(slot);
       end
     end
-    lat_in_range = (lat_obs_q.chan < ChanW'(Channels));
-    for (int chan = 0; chan < Channels; chan++) begin
-      lat_onehot[chan] = (lat_obs_q.chan == ChanW'(chan));
+  end
+
+  always_comb begin
+    for (int slot = 0; slot < EpochSlots; slot++) begin
+      lat_owed[slot] = (owed_q[slot] & lat_onehot) != '0;
     end
   end
 
-  assign lat_accept = lat_valid_q && (|lat_hit) && lat_in_range &&
-      ((owed_q[lat_slot] & lat_onehot) != '0);
+  assign lat_accept = lat_valid_q && (|lat_hit) && lat_in_range && lat_owed[lat_slot];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

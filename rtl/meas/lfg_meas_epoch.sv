@@ -85,8 +85,9 @@ module lfg_meas_epoch
   logic                          fix_q;
 
   logic                          arm_start;
-  logic         [          32:0] sum_low;
-  logic         [          32:0] sum_mid;
+  logic         [          32:0] low_q;
+  logic         [          32:0] mid_q;
+  logic         [          32:0] mid_up_q;
   logic         [ TickHighW-1:0] sum_high;
   logic         [    PassLowW:0] pass_low;
   logic         [          32:0] arm_low;
@@ -103,9 +104,15 @@ module lfg_meas_epoch
   // the register keeps the sum positive and below 2^26
   assign stepped_int = period_int + {{(PeriodIntW - StepW) {step_ticks[StepW-1]}}, step_ticks};
 
-  // Fixed-point step, one part per cycle
-  assign sum_low = {1'b0, work_q[31:0]} + {1'b0, step_frac_q};
-  assign sum_mid = {1'b0, work_q[63:32]} + 33'(step_int_q) + 33'(carry_q);
+  // Fixed-point step. The low and middle words are summed in parallel from
+  // registers every cycle, the middle one with either carry, which keeps
+  // synthesis from sharing one adder behind a state mux.
+  always_ff @(posedge clk) begin
+    low_q    <= {1'b0, work_q[31:0]} + {1'b0, step_frac_q};
+    mid_q    <= {1'b0, work_q[63:32]} + 33'(step_int_q);
+    mid_up_q <= {1'b0, work_q[63:32]} + 33'(step_int_q) + 33'd1;
+  end
+
   assign sum_high = work_q[FixedW-1:64] + TickHighW'(carry_q);
 
   // Tick of the first word after the epoch's word
@@ -158,12 +165,9 @@ module lfg_meas_epoch
               state_q <= GRID_ARM_LOW;
             end
           end
-          GRID_FIX_LOW: begin
-            carry_q <= sum_low[32];
-            state_q <= GRID_FIX_MID;
-          end
+          GRID_FIX_LOW:  state_q <= GRID_FIX_MID;
           GRID_FIX_MID: begin
-            carry_q <= sum_mid[32];
+            carry_q <= low_q[32] ? mid_up_q[32] : mid_q[32];
             state_q <= GRID_FIX_HIGH;
           end
           GRID_FIX_HIGH: state_q <= GRID_PASS_LOW;
@@ -218,8 +222,10 @@ module lfg_meas_epoch
           writer_q   <= wr_tick;
         end
       end
-      GRID_FIX_LOW: work_q[31:0] <= sum_low[31:0];
-      GRID_FIX_MID: work_q[63:32] <= sum_mid[31:0];
+      GRID_FIX_MID: begin
+        work_q[31:0]  <= low_q[31:0];
+        work_q[63:32] <= low_q[32] ? mid_up_q[31:0] : mid_q[31:0];
+      end
       GRID_FIX_HIGH: work_q[FixedW-1:64] <= sum_high;
       GRID_PASS_LOW: pass_tick_q[31:0] <= {pass_low[PassLowW-1:0], WordTickW'(0)};
       GRID_PASS_HIGH: begin

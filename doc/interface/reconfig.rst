@@ -461,7 +461,9 @@ either, and a guard snapshot answered with it arms the commit all the same.
 
 A start flip of the scheduler carries a copy, and ``copy_valid`` then pulses
 in the cycle of its ``flip_valid``. The unit's own copy-forwards go out one
-per cycle, lowest channel first, in cycles without a start copy. A rollback's
+per cycle in cycles without a start copy. Each is picked a cycle ahead, the
+lowest channel among those waiting in that cycle, so a copy-forward goes out
+at the earliest two cycles after the event that asks for it. A rollback's
 copy-forward follows its flip back.
 
 The link ``lfg_sched_rcfg_if`` carries:
@@ -597,8 +599,8 @@ Reconfiguration registers
 A plain commit sets RESULT to 1 when it completes. A guarded commit sets it
 to 1 at completion and then to 2, 3 or 4 when the guard ends. Unlisted bits
 read as zero, and GUARD_CFG ignores writes to them. A SNAP_CMD write with bit
-0 clear has no effect. Every access is answered in the cycle after it is
-taken.
+0 clear has no effect. Every access is answered three cycles after it is
+taken, and a read returns the values of the cycle after the take.
 
 The commit bits of the scheduler part's STATUS register have these
 meanings. Each sticky cause sets the channel's pending bit.

@@ -28,6 +28,7 @@ module lfg_reconfig
   localparam int unsigned TailW = 8;
   localparam int unsigned RbDepth = GuardSlots;
   localparam int unsigned RbPtrW = $clog2(RbDepth);
+  localparam int unsigned ChanPadW = 2 ** ChanW;
 
   // Units copy a flipped bank within a few cycles, and the loop processor once
   // the channel's events have left its pipeline of about 53 cycles, so the
@@ -92,6 +93,22 @@ module lfg_reconfig
   logic       [  Channels-1:0]                 soft_load_hit;
   logic       [  Channels-1:0]                 free_chan;
   logic       [  Channels-1:0]                 copy_take;
+  logic       [  Channels-1:0]                 copy_left;
+  logic                                        copy_any_q;
+  logic       [     ChanW-1:0]                 copy_pick_q;
+  logic       [  Channels-1:0]                 soft_left;
+  logic                                        soft_any_q;
+  logic       [     ChanW-1:0]                 soft_pick_q;
+
+  // Per-channel state padded to a power of two for index mux trees
+  logic       [  ChanPadW-1:0][GuardSlotW-1:0] slot_padded;
+  logic       [  ChanPadW-1:0]                 new_bank_padded;
+  logic       [  ChanPadW-1:0]                 window_padded;
+  logic       [  ChanPadW-1:0]                 pass_wait_padded;
+  logic       [  ChanPadW-1:0]                 rollback_padded;
+  logic       [  ChanPadW-1:0]                 halt_padded;
+  logic       [  ChanPadW-1:0][           7:0] len_padded;
+  logic       [  ChanPadW-1:0]                 ring_padded;
 
   // Guard pulse
   logic                                        g_window;
@@ -144,6 +161,7 @@ module lfg_reconfig
   logic                                        arm_busy;
   logic       [     ChanW-1:0]                 arm_chan;
   logic                                        arm_valid;
+  logic                                        arm_taken;
   logic       [   PeriodW-1:0]                 arm_period;
   logic       [   SecIdxW-1:0]                 arm_sec;
   logic                                        beff_rd;
@@ -187,52 +205,45 @@ module lfg_reconfig
     end
   end
 
-  // Guard configuration of the accepted channel
   always_comb begin
-    accept_len  = '0;
-    accept_ring = 1'b0;
+    slot_padded      = '0;
+    new_bank_padded  = '0;
+    window_padded    = '0;
+    pass_wait_padded = '0;
+    rollback_padded  = '0;
+    halt_padded      = '0;
+    len_padded       = '0;
+    ring_padded      = '0;
     for (int chan = 0; chan < Channels; chan++) begin
-      if (sched.accept_chan == ChanW'(chan)) begin
-        accept_len  = guard_len[chan];
-        accept_ring = guard_ring[chan];
-      end
+      slot_padded[chan]      = slot_q[chan];
+      new_bank_padded[chan]  = new_bank_q[chan];
+      window_padded[chan]    = window_q[chan];
+      pass_wait_padded[chan] = pass_wait_q[chan];
+      rollback_padded[chan]  = rollback_q[chan];
+      halt_padded[chan]      = sched.halt[chan];
+      len_padded[chan]       = guard_len[chan];
+      ring_padded[chan]      = guard_ring[chan];
     end
   end
 
+  // Guard configuration of the accepted channel
+  assign accept_len   = len_padded[sched.accept_chan];
+  assign accept_ring  = ring_padded[sched.accept_chan];
+
   // Guard slot of the channel being armed
-  always_comb begin
-    arm_slot     = '0;
-    arm_ring     = 1'b0;
-    arm_old_bank = 1'b0;
-    for (int chan = 0; chan < Channels; chan++) begin
-      if (arm_chan == ChanW'(chan)) begin
-        arm_slot     = slot_q[chan];
-        arm_old_bank = !new_bank_q[chan];
-      end
-    end
-    for (int slot = 0; slot < GuardSlots; slot++) begin
-      if (arm_slot == GuardSlotW'(slot)) begin
-        arm_ring = slot_ring_q[slot];
-      end
-    end
-  end
+  assign arm_slot     = slot_padded[arm_chan];
+  assign arm_old_bank = !new_bank_padded[arm_chan];
+  assign arm_ring     = slot_ring_q[arm_slot];
 
   // Guard pulse: only complete integrations in the new bank of an open
   // window count, the deciding one included, and a halt in the same cycle
   // wins over the decision
   always_comb begin
-    g_window = 1'b0;
-    g_bank   = 1'b0;
-    g_halt   = 1'b0;
-    g_slot   = '0;
-    for (int chan = 0; chan < Channels; chan++) begin
-      if (guard.chan == ChanW'(chan)) begin
-        g_window = window_q[chan] && !pass_wait_q[chan] && !rollback_q[chan];
-        g_bank   = (guard.bank == new_bank_q[chan]);
-        g_halt   = sched.halt[chan];
-        g_slot   = slot_q[chan];
-      end
-    end
+    g_window = window_padded[guard.chan] && !pass_wait_padded[guard.chan] &&
+        !rollback_padded[guard.chan];
+    g_bank = (guard.chan < ChanW'(Channels)) && (guard.bank == new_bank_padded[guard.chan]);
+    g_halt = halt_padded[guard.chan];
+    g_slot = slot_padded[guard.chan];
     g_count_next = slot_count_q[0] + 1'b1;
     g_pass = 1'b0;
     for (int slot = 0; slot < GuardSlots; slot++) begin
@@ -250,7 +261,7 @@ module lfg_reconfig
   always_comb begin
     for (int chan = 0; chan < Channels; chan++) begin
       accept_hit[chan] = sched.accept_valid && (sched.accept_chan == ChanW'(chan));
-      arm_hit[chan] = arm_valid && (arm_chan == ChanW'(chan));
+      arm_hit[chan] = arm_taken && (arm_chan == ChanW'(chan));
       guard_hit[chan] = guard.chan == ChanW'(chan);
       retire_hit[chan] = sched.retire_valid && (sched.retire_chan == ChanW'(chan));
       rb_done_hit[chan] = seq.done && (seq.done_kind == RSEQ_ROLLBACK) &&
@@ -263,14 +274,28 @@ module lfg_reconfig
     end
   end
 
-  // Copy-forwards, one per cycle, after any copy that goes with a start
+  // Copy-forwards, one per cycle, after any copy that goes with a start. The
+  // lowest pending channel is picked a cycle ahead to keep the priority
+  // encoder off the bank ports, and a pending copy is only ever cleared here.
   assign flip_copy_now = bank.flip_valid && sched.flip_copy;
-  assign copy_first    = lowest(copy_pend_q);
-  assign copy_own      = (copy_pend_q != '0) && !flip_copy_now;
+  assign copy_first    = copy_pick_q;
+  assign copy_own      = copy_any_q && !flip_copy_now;
 
   always_comb begin
     for (int chan = 0; chan < Channels; chan++) begin
       copy_take[chan] = copy_own && (copy_first == ChanW'(chan));
+    end
+  end
+
+  assign copy_left = copy_pend_q & ~copy_take;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      copy_any_q  <= 1'b0;
+      copy_pick_q <= '0;
+    end else begin
+      copy_any_q  <= (copy_left != '0);
+      copy_pick_q <= lowest(copy_left);
     end
   end
 
@@ -510,16 +535,11 @@ module lfg_reconfig
 
   // Rollbacks wait here for the sequencer, at most one per guard slot
   always_comb begin
-    rb_entry.chan  = sched.rb_block_chan;
+    rb_entry.chan = sched.rb_block_chan;
     rb_entry.block = sched.rb_block;
-    rb_entry.slot  = '0;
-    rb_entry.bank  = 1'b0;
-    for (int chan = 0; chan < Channels; chan++) begin
-      if (sched.rb_block_chan == ChanW'(chan)) begin
-        rb_entry.slot = slot_q[chan];
-        rb_entry.bank = !new_bank_q[chan];
-      end
-    end
+    rb_entry.slot = slot_padded[sched.rb_block_chan];
+    rb_entry.bank  = (sched.rb_block_chan < ChanW'(Channels)) &&
+        !new_bank_padded[sched.rb_block_chan];
   end
 
   assign rb_push = sched.rb_block_valid;
@@ -542,14 +562,27 @@ module lfg_reconfig
     end
   end
 
+  // Software snapshots are picked a cycle ahead like the copies
+  assign soft_any   = soft_any_q;
+  assign soft_first = soft_pick_q;
+  assign soft_left  = soft_q & ~soft_sent_q & ~soft_load_hit;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      soft_any_q  <= 1'b0;
+      soft_pick_q <= '0;
+    end else begin
+      soft_any_q  <= (soft_left != '0);
+      soft_pick_q <= lowest(soft_left);
+    end
+  end
+
   // Sequencer requests, one at a time: rollbacks first, then guard snapshots,
   // then software snapshots
-  assign soft_any   = (soft_q & ~soft_sent_q) != '0;
-  assign soft_first = lowest(soft_q & ~soft_sent_q);
-  assign seq_load   = !seq_req_q && ((rb_count_q != '0) || snap_req || soft_any);
-  assign seq_taken  = seq_req_q && seq.ack;
-  assign snap_sent  = seq_taken && (seq_kind_q == RSEQ_GUARD_SNAP);
-  assign snap_done  = seq.done && (seq.done_kind == RSEQ_GUARD_SNAP) && (seq.done_chan == arm_chan);
+  assign seq_load  = !seq_req_q && ((rb_count_q != '0) || snap_req || soft_any);
+  assign seq_taken = seq_req_q && seq.ack;
+  assign snap_sent = seq_taken && (seq_kind_q == RSEQ_GUARD_SNAP);
+  assign snap_done = seq.done && (seq.done_kind == RSEQ_GUARD_SNAP) && (seq.done_chan == arm_chan);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -662,6 +695,8 @@ module lfg_reconfig
   assign unused_arm           = ^{arm_busy, beff_chan};
 
   assign sched.ctx_chan       = arm_chan;
+  // The arm pulse is registered, so a halt in the same cycle wins over it
+  assign arm_taken            = arm_valid && !halt_padded[arm_chan];
   assign sched.arm_valid      = arm_valid;
   assign sched.arm_chan       = arm_chan;
   assign sched.arm_period     = arm_period;
@@ -705,7 +740,7 @@ module lfg_reconfig
       .slot_held     (slot_held_q),
       .slot_count    (slot_count_q),
       .result        (result_q),
-      .target_wr     (arm_valid),
+      .target_wr     (arm_taken),
       .target_chan   (arm_chan),
       .target_period (arm_period),
       .decide_wr     (decide_wr_q),

@@ -52,9 +52,11 @@ module lfg_reconfig_arm
 );
 
   localparam int unsigned ModW = 9;
+  localparam int unsigned ChanPadW = 2 ** ChanW;
 
   typedef enum logic [3:0] {
     ARM_IDLE,
+    ARM_SELECT,
     ARM_PICK,
     ARM_GATHER,
     ARM_FIRST,
@@ -74,6 +76,7 @@ module lfg_reconfig_arm
   logic                       aborted_q;
   logic                       guarded_q;
   logic                       old_bank_q;
+  logic                       arm_valid_q;
 
   // Gathered inputs
   logic                       ctx_done_q;
@@ -98,6 +101,8 @@ module lfg_reconfig_arm
   // Target
   logic       [    ChipW-1:0] wrap_chips;
   logic       [          1:0] first_step;
+  logic       [          1:0] first_step_q;
+  logic       [  PeriodW-1:0] offset_q;
   logic       [  PeriodW-1:0] first_q;
   logic       [     ModW-1:0] lcm_q;
   logic       [     ModW-1:0] step_q;
@@ -106,13 +111,16 @@ module lfg_reconfig_arm
   logic       [  SecIdxW-1:0] sec_q;
 
   // Reducers
-  logic                       reduce_start;
-  logic       [  PeriodW-1:0] reduce_value;
-  logic       [     ModW-1:0] reduce_modulus;
+  logic                       reduce_start_q;
+  logic       [  PeriodW-1:0] reduce_value_q;
+  logic       [     ModW-1:0] reduce_modulus_q;
   logic                       reduce_done;
   logic       [     ModW-1:0] reduce_rem;
 
   logic       [    ChanW-1:0] pick;
+  logic       [ ChanPadW-1:0] halt_padded;
+  logic       [ ChanPadW-1:0] active_padded;
+  logic       [ ChanPadW-1:0] guarded_padded;
   logic                       halted;
 
   function automatic logic [ChanW-1:0] lowest(input logic [Channels-1:0] vector);
@@ -124,17 +132,6 @@ module lfg_reconfig_arm
       end
     end
     return index;
-  endfunction
-
-  function automatic logic bit_at(input logic [Channels-1:0] vector, input logic [ChanW-1:0] index);
-    logic value;
-    value = 1'b0;
-    for (int bit_index = 0; bit_index < Channels; bit_index++) begin
-      if (index == ChanW'(bit_index)) begin
-        value = vector[bit_index];
-      end
-    end
-    return value;
   endfunction
 
   function automatic logic legal_len(input logic [IntegLenW-1:0] length);
@@ -174,8 +171,13 @@ module lfg_reconfig_arm
   logic unused_ctx_code;
   assign unused_ctx_code = ^{ctx_code.lfsr_a, ctx_code.lfsr_b, ctx_code.count_a, ctx_code.count_b};
 
+  // Per-channel views through mux trees on the registered channel
+  assign halt_padded = ChanPadW'(halt);
+  assign active_padded = ChanPadW'(active);
+  assign guarded_padded = ChanPadW'(guarded);
+
   assign pick = lowest(waiting);
-  assign halted = bit_at(halt, chan_q);
+  assign halted = halt_padded[chan_q];
 
   // The first period to start at or after the block: the base period moves on
   // by one, and by two when the start after the base lies at or behind the
@@ -199,6 +201,7 @@ module lfg_reconfig_arm
       aborted_q    <= 1'b0;
       guarded_q    <= 1'b0;
       old_bank_q   <= 1'b0;
+      arm_valid_q  <= 1'b0;
       ctx_done_q   <= 1'b0;
       integ_req_q  <= 1'b0;
       integ_done_q <= 1'b0;
@@ -206,6 +209,7 @@ module lfg_reconfig_arm
       query_new_q  <= 1'b0;
       query_done_q <= 1'b0;
     end else begin
+      arm_valid_q <= 1'b0;
       if (state_q != ARM_IDLE && halted) begin
         aborted_q <= 1'b1;
       end
@@ -213,17 +217,20 @@ module lfg_reconfig_arm
         ARM_IDLE: begin
           aborted_q <= 1'b0;
           if (waiting != '0) begin
-            state_q      <= ARM_PICK;
-            chan_q       <= pick;
-            guarded_q    <= bit_at(guarded, pick);
-            old_bank_q   <= bit_at(active, pick);
-            ctx_done_q   <= 1'b0;
-            integ_req_q  <= 1'b1;
-            integ_done_q <= 1'b0;
-            query_req_q  <= 1'b1;
-            query_new_q  <= 1'b0;
-            query_done_q <= 1'b0;
+            state_q <= ARM_SELECT;
+            chan_q  <= pick;
           end
+        end
+        ARM_SELECT: begin
+          state_q      <= ARM_PICK;
+          guarded_q    <= guarded_padded[chan_q];
+          old_bank_q   <= active_padded[chan_q];
+          ctx_done_q   <= 1'b0;
+          integ_req_q  <= 1'b1;
+          integ_done_q <= 1'b0;
+          query_req_q  <= 1'b1;
+          query_new_q  <= 1'b0;
+          query_done_q <= 1'b0;
         end
         ARM_PICK: begin
           beff_q  <= beff;
@@ -235,11 +242,13 @@ module lfg_reconfig_arm
           end
         end
         ARM_FIRST: begin
-          first_q <= period_q + PeriodW'(first_step);
-          lcm_q   <= lcm(len_old_q, len_new_q);
-          state_q <= ARM_OFFSET;
+          first_step_q <= first_step;
+          offset_q     <= period_q - bit_start_q;
+          lcm_q        <= lcm(len_old_q, len_new_q);
+          state_q      <= ARM_OFFSET;
         end
         ARM_OFFSET: begin
+          first_q <= period_q + PeriodW'(first_step_q);
           state_q <= ARM_TARGET_REDUCE;
         end
         ARM_TARGET_REDUCE: begin
@@ -265,7 +274,8 @@ module lfg_reconfig_arm
             if (aborted_q || halted) begin
               state_q <= ARM_IDLE;
             end else begin
-              state_q <= guarded_q ? ARM_SNAP_REQ : ARM_DONE;
+              state_q     <= guarded_q ? ARM_SNAP_REQ : ARM_DONE;
+              arm_valid_q <= !guarded_q;
             end
           end
         end
@@ -280,7 +290,8 @@ module lfg_reconfig_arm
           if (aborted_q || halted) begin
             state_q <= ARM_IDLE;
           end else if (snap_done) begin
-            state_q <= ARM_DONE;
+            arm_valid_q <= 1'b1;
+            state_q     <= ARM_DONE;
           end
         end
         ARM_DONE: begin
@@ -334,23 +345,26 @@ module lfg_reconfig_arm
   end
 
   // Remainders of the offset by the common multiple and of the secondary
-  // value by the new secondary length
-  always_comb begin
-    reduce_start   = 1'b0;
-    reduce_value   = '0;
-    reduce_modulus = lcm_q;
+  // value by the new secondary length. The reducer's inputs are registered,
+  // so it starts one cycle after the step that asks for it.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reduce_start_q <= 1'b0;
+    end else begin
+      reduce_start_q <= (state_q == ARM_OFFSET) || (state_q == ARM_SEC_STEP);
+    end
+  end
+
+  always_ff @(posedge clk) begin
     if (state_q == ARM_OFFSET) begin
-      reduce_start = 1'b1;
-      reduce_value = first_q - bit_start_q;
+      reduce_value_q   <= offset_q + PeriodW'(first_step_q);
+      reduce_modulus_q <= lcm_q;
     end else if (state_q == ARM_SEC_STEP) begin
       // Same secondary length: the old sequence runs on. Otherwise the new
       // code starts from the target period's number.
-      reduce_start = 1'b1;
-      reduce_value   = (sec_len_old_q == sec_len_new_q) ?
+      reduce_value_q   <= (sec_len_old_q == sec_len_new_q) ?
           sec_value_q + PeriodW'(sec_now_q) : target_q;
-      reduce_modulus = ModW'(sec_len_new_q);
-    end else if (state_q == ARM_SEC_REDUCE) begin
-      reduce_modulus = ModW'(sec_len_new_q);
+      reduce_modulus_q <= ModW'(sec_len_new_q);
     end
   end
 
@@ -360,16 +374,16 @@ module lfg_reconfig_arm
   ) u_reduce (
       .clk      (clk),
       .rst_n    (rst_n),
-      .start    (reduce_start),
-      .value    (reduce_value),
-      .modulus  (reduce_modulus),
+      .start    (reduce_start_q),
+      .value    (reduce_value_q),
+      .modulus  (reduce_modulus_q),
       .done     (reduce_done),
       .remainder(reduce_rem)
   );
 
   assign busy = (state_q != ARM_IDLE);
-  assign beff_rd = (state_q == ARM_IDLE) && (waiting != '0);
-  assign beff_chan = pick;
+  assign beff_rd = (state_q == ARM_SELECT);
+  assign beff_chan = chan_q;
   assign ctx_req = (state_q == ARM_PICK);
   assign integ.req = integ_req_q;
   assign integ.chan = chan_q;
@@ -380,7 +394,9 @@ module lfg_reconfig_arm
   assign snap_block = beff_q;
   assign snap_cancel = ((state_q == ARM_SNAP_REQ) || (state_q == ARM_SNAP_WAIT)) &&
       (aborted_q || halted);
-  assign arm_valid = (state_q == ARM_DONE) && !aborted_q && !halted;
+  // The arm pulse is registered, so a halt in its own cycle does not hold it
+  // back, and the unit lets the halt win over it
+  assign arm_valid = arm_valid_q;
   assign arm_chan = chan_q;
   assign arm_period = target_q;
   assign arm_sec = sec_q;

@@ -18,6 +18,13 @@ module lfg_reconfig_checker
     input logic [ChanW-1:0] accept_chan,
     input logic             accept_guarded,
 
+    input logic                   copy_any,
+    input logic [      ChanW-1:0] copy_pick,
+    input logic [NumChannels-1:0] copy_pend,
+    input logic                   soft_any,
+    input logic [      ChanW-1:0] soft_pick,
+    input logic [NumChannels-1:0] soft_waiting,
+
     input logic                   seq_req,
     input logic                   seq_ack,
     input rseq_kind_e             seq_kind,
@@ -67,6 +74,22 @@ module lfg_reconfig_checker
   else begin
     failures++;
     $error("banked registers unlocked during a commit");
+  end
+
+  // Copies and software snapshots are picked a cycle ahead, so the pick must
+  // still be waiting when it is used
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      copy_any |-> (copy_pick < ChanW'(NumChannels)) && copy_pend[copy_pick])
+  else begin
+    failures++;
+    $error("copy-forward picked for channel %0d with none pending", copy_pick);
+  end
+
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      soft_any |-> (soft_pick < ChanW'(NumChannels)) && soft_waiting[soft_pick])
+  else begin
+    failures++;
+    $error("software snapshot picked for channel %0d with none waiting", soft_pick);
   end
 
   // Sequencer requests are held until taken, except a withdrawn guard snapshot

@@ -220,6 +220,17 @@ ring with source 1. The commit then runs as a plain commit except that the
 copy-forward waits, because the shadow bank must keep the old
 configuration for a rollback.
 
+The guard snapshot can fail, for example when the code generator answers
+its prompt seek with an error. The commit is then aborted at arming, before
+any burst carries the switch. The hold at B_eff is released, the guard slot
+is freed and the banked registers are unlocked. STATUS bit 5 and bit 6
+clear, bit 12 (commit aborted) sets, and RESULT shows outcome 4 with cause
+5 and a count of zero. TARGET keeps its old value. As for a halt before
+completion, the old bank stays active and the shadow keeps what software
+wrote, with no copy-forward, so software can commit again at once. A time
+lost that spoils a guard snapshot also halts the channel, and that halt
+ends the commit as described under `Halts`_.
+
 The guard window opens at the target period. It counts the complete
 integrations of the channel whose dumps carry the new bank, and after each
 one it looks at the phase-lock flag (lock bit 0) as that integration left
@@ -456,8 +467,11 @@ cancel is ignored. The sequencer is given one request at a time, rollbacks
 first, then guard snapshots, then software snapshots. A software snapshot
 asks for the ring (``to_ring`` 1). A rollback request carries the slot, the
 block b + 1 and the old bank, and a guard snapshot the slot, ``to_ring`` from
-GUARD_CFG bit 8, B_eff and the old bank. ``done_err`` is not expected for
-either, and a guard snapshot answered with it arms the commit all the same.
+GUARD_CFG bit 8, B_eff and the old bank. ``done_err`` is not expected for a
+rollback. A guard snapshot answered with it aborts its commit, and the unit
+then pulses ``arm_valid`` for the channel to release the hold while
+``armed`` stays low, so the scheduler issues the channel's next block with no
+switch.
 
 A start flip of the scheduler carries a copy, and ``copy_valid`` then pulses
 in the cycle of its ``flip_valid``. The unit's own copy-forwards go out one
@@ -498,7 +512,8 @@ The link ``lfg_sched_rcfg_if`` carries:
    * - ``arm_valid``, ``arm_chan``, ``arm_period``, ``arm_sec``
      - Unit
      - The commit is armed with p_t and its secondary index, and the hold is
-       released
+       released. After a failed guard snapshot the pulse only releases the
+       hold, and ``armed`` stays low
    * - ``armed``
      - Unit
      - Per channel: the bursts carry the switch
@@ -578,8 +593,8 @@ Reconfiguration registers
      - 0
      - Bits 2:0 outcome of the last commit (0 none, 1 committed, 2 guard
        passed, 3 rolled back, 4 aborted), bits 6:4 abort cause (1 stop,
-       2 overrun, 3 time lost, 4 band lost), bit 8 guarded, bits 23:16
-       integrations counted when the guard ended
+       2 overrun, 3 time lost, 4 band lost, 5 guard snapshot failed), bit 8
+       guarded, bits 23:16 integrations counted when the guard ended
    * - 0xf4
      - DECIDE_PERIOD
      - RO
@@ -620,7 +635,7 @@ meanings. Each sticky cause sets the channel's pending bit.
      - Commit done (sticky), set when the active bank flips to the new
        configuration
    * - 12
-     - Commit aborted by a halt (sticky)
+     - Commit aborted by a halt or a failed guard snapshot (sticky)
    * - 13
      - Rollback done (sticky)
    * - 14
@@ -696,6 +711,9 @@ normally.
    * - Halt with a commit pending or a guard open
      - Commit or guard cancelled, slot freed
      - STATUS bit 12, RESULT cause
+   * - Guard snapshot failed
+     - Commit aborted at arming, slot freed, old bank kept
+     - STATUS bit 12, RESULT cause 5
    * - Commit that cannot be taken now
      - PSLVERR, no effect
      - None

@@ -965,6 +965,7 @@ module lfg_tb_chan_sched;
       "commit_refuse": test_commit_refuse();
       "commit_halt": test_commit_halt();
       "guard": test_guard();
+      "guard_snap_fail": test_guard_snap_fail();
       "rcfg_regs": test_rcfg_regs();
       default: begin
         $error("unknown test %s", name);

@@ -45,6 +45,7 @@
   longint unsigned seq_block_q[$];
   bit seq_bank_q[$];
   int soft_delay = 20;
+  int snap_fail_chan = -1;
   int guard_snaps = 0;
   int rollbacks_served = 0;
 
@@ -286,11 +287,11 @@
     end
   end
 
-  task automatic seq_done(input rseq_kind_e kind, input int chan);
+  task automatic seq_done(input rseq_kind_e kind, input int chan, input bit failed = 1'b0);
     rcfg_seq.done      <= 1'b1;
     rcfg_seq.done_kind <= kind;
     rcfg_seq.done_chan <= ChanW'(chan);
-    rcfg_seq.done_err  <= 1'b0;
+    rcfg_seq.done_err  <= failed;
     @(posedge clk);
     rcfg_seq.done <= 1'b0;
   endtask
@@ -333,7 +334,12 @@
                      next_block[chan], block);
               errors++;
             end
-            seq_done(kind, chan);
+            // A failed guard snapshot aborts the commit before it is armed
+            if (chan == snap_fail_chan) begin
+              ref_state[chan]   = REF_NONE;
+              ref_outcome[chan] = 4;
+            end
+            seq_done(kind, chan, chan == snap_fail_chan);
           end
           RSEQ_ROLLBACK: begin
             rollbacks_served++;
@@ -735,6 +741,67 @@
       $error("RCFG_STATE %h after the guard", data);
       errors++;
     end
+  endtask
+
+  // A guard snapshot that the sequencer reports as failed aborts its commit
+  // with cause 5, frees the slot and unlocks the banks, and the old bank stays
+  // active. The next guarded commit of the channel takes the same slot.
+  task automatic test_guard_snap_fail();
+    u_ring.word_period = 50;
+    wait_blocks(2);
+    for (int chan = 0; chan < 2; chan++) start_channel(chan, chan % 2, chan % 2);
+    wait_blocks(4);
+    for (int chan = 0; chan < 2; chan++) begin
+      chan_mode[chan] = SIG_BPSK1;
+      set_lengths(chan, 0, 1, 1);
+      u_loop.guard_fail_at[chan] = 0;
+    end
+
+    // Channel 1 holds slot 0 with a long guard window, so channel 0 takes slot 1
+    ref_guard_len[1] = 200;
+    reg_write(chan_addr(1, 8'he0), 32'd200);
+    ref_slot[1] = 0;
+    commit(1, 1'b1, chan_engine[1], SIG_BPSK1, 16'd6200);
+    ref_guard_len[0] = 3;
+    reg_write(chan_addr(0, 8'he0), 32'd3);
+    ref_slot[0] = 1;
+    snap_fail_chan = 0;
+    commit(0, 1'b1, !chan_engine[0], SIG_BPSK1, 16'd6000);
+    while (ref_state[0] != REF_NONE) @(posedge clk);
+    repeat (40) @(posedge clk);
+    check_outcome(0, 4, 1'b1, 0, 5);
+    reg_expect(chan_addr(0, 8'he8), 32'h0, 32'h0000_0809);
+    reg_expect(chan_addr(0, 8'hec), 32'h0);
+    reg_expect(chan_addr(0, 8'h14), 32'd6000);
+    if (u_rcfg.slot_busy_q[1] || u_rcfg.lock_q[0]) begin
+      $error("guard slot 1 or the banks of channel 0 left after the failed snapshot");
+      errors++;
+    end
+
+    // The banks take writes again and the next guarded commit is accepted
+    snap_fail_chan = -1;
+    u_loop.guard_fail_at[0] = 0;
+    reg_write(chan_addr(0, 8'h14), 32'd6100);
+    commit(0, 1'b1, !chan_engine[0], SIG_BPSK1, 16'd6300);
+    reg_expect(chan_addr(0, 8'he8), 32'h0000_0909, 32'h0000_0f09);
+    wait_commit(0, 800000);
+    while (u_rcfg.guard_q[0]) @(posedge clk);
+    repeat (4) @(posedge clk);
+    check_outcome(0, 2, 1'b1, ref_guard_len[0]);
+
+    // Channel 1 still holds slot 0 and is stopped
+    reg_expect(chan_addr(1, 8'he8), 32'h0000_0808, 32'h0000_0f09);
+    reg_write(chan_addr(1, 8'h00), 32'h1);
+    u_loop.guard_on[1] = 1'b0;
+    ref_state[1] = REF_NONE;
+    repeat (20) @(posedge clk);
+    check_outcome(1, 4, 1'b1, int'(u_rcfg.slot_count_q[0]), 1, 1'b1);
+    if (guard_snaps != 3) begin
+      $error("%0d guard snapshots served, expected 3", guard_snaps);
+      errors++;
+    end
+    drain();
+    check_quiet_lags();
   endtask
 
   // Registers of the reconfiguration part

@@ -44,6 +44,7 @@ module lfg_reconfig
   localparam int unsigned CauseAborted = 1;
   localparam int unsigned CauseRollback = 2;
   localparam int unsigned CausePassed = 3;
+  localparam logic [2:0] CauseSnapFailed = 3'd5;
 
   typedef struct packed {
     logic [ChanW-1:0]      chan;
@@ -161,7 +162,9 @@ module lfg_reconfig
   logic                                        arm_busy;
   logic       [     ChanW-1:0]                 arm_chan;
   logic                                        arm_valid;
+  logic                                        arm_failed;
   logic                                        arm_taken;
+  logic       [  Channels-1:0]                 arm_fail_hit;
   logic       [   PeriodW-1:0]                 arm_period;
   logic       [   SecIdxW-1:0]                 arm_sec;
   logic                                        beff_rd;
@@ -262,6 +265,7 @@ module lfg_reconfig
     for (int chan = 0; chan < Channels; chan++) begin
       accept_hit[chan] = sched.accept_valid && (sched.accept_chan == ChanW'(chan));
       arm_hit[chan] = arm_taken && (arm_chan == ChanW'(chan));
+      arm_fail_hit[chan] = arm_valid && arm_failed && (arm_chan == ChanW'(chan));
       guard_hit[chan] = guard.chan == ChanW'(chan);
       retire_hit[chan] = sched.retire_valid && (sched.retire_chan == ChanW'(chan));
       rb_done_hit[chan] = seq.done && (seq.done_kind == RSEQ_ROLLBACK) &&
@@ -349,6 +353,20 @@ module lfg_reconfig
         // Arming
         if (arm_hit[chan] && pending_q[chan]) begin
           armed_q[chan] <= 1'b1;
+        end
+
+        // A failed guard snapshot ends the commit before its switch, so the
+        // old bank stays active and nothing is copied forward
+        if (arm_fail_hit[chan] && pending_q[chan]) begin
+          cause_q[chan][CauseAborted] <= 1'b1;
+          result_q[chan] <= {CountW'(0), 1'b1, CauseSnapFailed, OutAborted};
+          pending_q[chan] <= 1'b0;
+          armed_q[chan] <= 1'b0;
+          guard_q[chan] <= 1'b0;
+          guarded_q[chan] <= 1'b0;
+          slot_held_q[chan] <= 1'b0;
+          free_chan[chan] <= slot_held_q[chan];
+          lock_q[chan] <= 1'b0;
         end
 
         // Completion at the write-back after the switch
@@ -682,8 +700,10 @@ module lfg_reconfig
       .snap_block   (snap_block),
       .snap_sent    (snap_sent),
       .snap_done    (snap_done),
+      .snap_failed  (seq.done_err),
       .snap_cancel  (snap_cancel),
       .arm_valid    (arm_valid),
+      .arm_failed   (arm_failed),
       .arm_chan     (arm_chan),
       .arm_period   (arm_period),
       .arm_sec      (arm_sec)
@@ -695,8 +715,10 @@ module lfg_reconfig
   assign unused_arm           = ^{arm_busy, beff_chan};
 
   assign sched.ctx_chan       = arm_chan;
-  // The arm pulse is registered, so a halt in the same cycle wins over it
-  assign arm_taken            = arm_valid && !halt_padded[arm_chan];
+  // The arm pulse is registered, so a halt in the same cycle wins over it. A
+  // failed guard snapshot also pulses arm_valid, which releases the hold,
+  // while armed stays low so that no burst carries the switch.
+  assign arm_taken            = arm_valid && !arm_failed && !halt_padded[arm_chan];
   assign sched.arm_valid      = arm_valid;
   assign sched.arm_chan       = arm_chan;
   assign sched.arm_period     = arm_period;

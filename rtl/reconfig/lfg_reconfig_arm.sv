@@ -5,7 +5,8 @@
 // integration lengths and the code generator for both banks' code and secondary
 // lengths, then find the target period and its secondary index with two
 // sequential reducers. A guarded commit has the sequencer write its guard
-// snapshot before the hold is released. A halt of the channel ends the arming.
+// snapshot before the hold is released, and a snapshot that fails releases the
+// hold with the failure flag instead. A halt of the channel ends the arming.
 module lfg_reconfig_arm
   import lfg_pkg::*;
 #(
@@ -42,10 +43,12 @@ module lfg_reconfig_arm
     output logic [BlockW-1:0] snap_block,
     input  logic              snap_sent,
     input  logic              snap_done,
+    input  logic              snap_failed,
     output logic              snap_cancel,
 
     // Result
     output logic               arm_valid,
+    output logic               arm_failed,
     output logic [  ChanW-1:0] arm_chan,
     output logic [PeriodW-1:0] arm_period,
     output logic [SecIdxW-1:0] arm_sec
@@ -76,6 +79,7 @@ module lfg_reconfig_arm
   logic                       aborted_q;
   logic                       guarded_q;
   logic                       old_bank_q;
+  logic                       failed_q;
   logic                       arm_valid_q;
 
   // Gathered inputs
@@ -201,6 +205,7 @@ module lfg_reconfig_arm
       aborted_q    <= 1'b0;
       guarded_q    <= 1'b0;
       old_bank_q   <= 1'b0;
+      failed_q     <= 1'b0;
       arm_valid_q  <= 1'b0;
       ctx_done_q   <= 1'b0;
       integ_req_q  <= 1'b0;
@@ -216,6 +221,7 @@ module lfg_reconfig_arm
       unique case (state_q)
         ARM_IDLE: begin
           aborted_q <= 1'b0;
+          failed_q  <= 1'b0;
           if (waiting != '0) begin
             state_q <= ARM_SELECT;
             chan_q  <= pick;
@@ -290,6 +296,7 @@ module lfg_reconfig_arm
           if (aborted_q || halted) begin
             state_q <= ARM_IDLE;
           end else if (snap_done) begin
+            failed_q    <= snap_failed;
             arm_valid_q <= 1'b1;
             state_q     <= ARM_DONE;
           end
@@ -397,6 +404,7 @@ module lfg_reconfig_arm
   // The arm pulse is registered, so a halt in its own cycle does not hold it
   // back, and the unit lets the halt win over it
   assign arm_valid = arm_valid_q;
+  assign arm_failed = failed_q;
   assign arm_chan = chan_q;
   assign arm_period = target_q;
   assign arm_sec = sec_q;

@@ -24,6 +24,10 @@ module lfg_reconfig_checker
     input logic                   soft_any,
     input logic [      ChanW-1:0] soft_pick,
     input logic [NumChannels-1:0] soft_waiting,
+    input logic                   arm_valid,
+    input logic                   arm_failed,
+    input logic [      ChanW-1:0] arm_chan,
+    input logic [NumChannels-1:0] armed,
 
     input logic                   seq_req,
     input logic                   seq_ack,
@@ -90,6 +94,15 @@ module lfg_reconfig_checker
   else begin
     failures++;
     $error("software snapshot picked for channel %0d with none waiting", soft_pick);
+  end
+
+  // A failed guard snapshot ends its commit unarmed. The channel of the arm
+  // pulse stays in place for the cycle after it.
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      arm_valid && arm_failed |=> !pending[arm_chan] && !armed[arm_chan])
+  else begin
+    failures++;
+    $error("commit of channel %0d still pending after its guard snapshot failed", arm_chan);
   end
 
   // Sequencer requests are held until taken, except a withdrawn guard snapshot

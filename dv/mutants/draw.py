@@ -41,7 +41,7 @@ SINCE_TESTS = {
     "loop_proc": ("loop_bank_flip", {"lfg_loop_filter.sv": "loop_rate_change",
                                      "lfg_loop_status.sv": "loop_guard"}),
     "meas": ("meas_rollback", {"lfg_meas_queue.sv": "meas_queue"}),
-    "reconfig": UNITS["reconfig"],
+    "reconfig": ("chan_sched_guard_snap_fail", {"lfg_reconfig_regs.sv": "chan_sched_rcfg_regs"}),
     "acq": ("acq_handover", {}),
 }
 

@@ -40,9 +40,19 @@ module lfg_reconfig_checker
   int unsigned accepted = 0;
   int unsigned ended = 0;
 
+  // A fault that fails every cycle would print until the run's time-out, so
+  // we end the simulation once the failures pile up
+  localparam int unsigned FailureLimit = 1000;
+
+  always @(posedge clk) begin
+    if (failures >= FailureLimit) begin
+      $fatal(1, "reconfiguration checker: %0d failures, simulation stopped", failures);
+    end
+  end
+
   logic [NumChannels-1:0] open_q;
   logic [NumChannels-1:0] guarded_q;
-  logic [GuardSlots-1:0] over_held;
+  logic [ GuardSlots-1:0] over_held;
 
   // A guard slot is taken only when free
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1)

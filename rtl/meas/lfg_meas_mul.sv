@@ -4,8 +4,9 @@
 // limbs picked a cycle ahead, each as two 16 x 8-bit products summed in the
 // next cycle. The partial products are then summed column by column into
 // 16-bit result limbs with a narrow accumulator, so no stage holds more than
-// one multiply or one short add. A product takes 20 cycles from start to done. Propagation is rare, so one multiplier serves
-// both the carrier and the code word.
+// one multiply or one short add. A product takes 20 cycles from start to
+// done. Propagation is rare, so one multiplier serves both the carrier and
+// the code word.
 module lfg_meas_mul
   import lfg_meas_pkg::*;
 (
@@ -19,6 +20,7 @@ module lfg_meas_mul
 );
 
   localparam int unsigned LimbW = 16;
+  localparam int unsigned ByteW = 8;
   localparam int unsigned Partials = 6;
   localparam int unsigned Steps = 12;
   localparam int unsigned TableSize = 16;
@@ -54,8 +56,8 @@ module lfg_meas_mul
   logic       [        LimbW-1:0]              a_next;
   logic       [        LimbW-1:0]              b_next;
   logic       [      2*LimbW-1:0]              part;
-  logic       [      LimbW+8-1:0]              low_q;
-  logic       [      LimbW+8-1:0]              high_q;
+  logic       [  LimbW+ByteW-1:0]              low_q;
+  logic       [  LimbW+ByteW-1:0]              high_q;
   logic                                        part_valid_q;
   logic       [       CountW-1:0]              part_index_q;
   logic       [        LimbW-1:0]              term;
@@ -77,7 +79,7 @@ module lfg_meas_mul
 
   // The sum of the byte products lands in the first summing cycle at the
   // latest, well before the column steps read the last partial product
-  assign part = 32'(low_q) + {high_q, 8'h00};
+  assign part = (2 * LimbW)'(low_q) + {high_q, ByteW'(0)};
 
   // Column term
   always_comb begin
@@ -150,8 +152,8 @@ module lfg_meas_mul
       b_limb_q <= b_next;
     end
     if (state_q == MUL_PART) begin
-      low_q        <= a_limb_q * b_limb_q[7:0];
-      high_q       <= a_limb_q * b_limb_q[15:8];
+      low_q        <= a_limb_q * b_limb_q[0+:ByteW];
+      high_q       <= a_limb_q * b_limb_q[ByteW+:ByteW];
       part_index_q <= count_q;
     end
     for (int index = 0; index < Partials; index++) begin

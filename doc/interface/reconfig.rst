@@ -513,7 +513,8 @@ The link ``lfg_sched_rcfg_if`` carries:
      - Unit
      - The commit is armed with p_t and its secondary index, and the hold is
        released. After a failed guard snapshot the pulse only releases the
-       hold, and ``armed`` stays low
+       hold, and ``armed`` stays low. A halt of the channel in the cycle of
+       the pulse wins over it
    * - ``armed``
      - Unit
      - Per channel: the bursts carry the switch

@@ -19,6 +19,17 @@ module lfg_reconfig_checker
     input logic [ChanW-1:0] accept_chan,
     input logic             accept_guarded,
 
+    input logic                   copy_any,
+    input logic [      ChanW-1:0] copy_pick,
+    input logic [NumChannels-1:0] copy_pend,
+    input logic                   soft_any,
+    input logic [      ChanW-1:0] soft_pick,
+    input logic [NumChannels-1:0] soft_waiting,
+    input logic                   arm_valid,
+    input logic                   arm_failed,
+    input logic [      ChanW-1:0] arm_chan,
+    input logic [NumChannels-1:0] armed,
+
     input logic                   seq_req,
     input logic                   seq_ack,
     input rseq_kind_e             seq_kind,
@@ -30,9 +41,19 @@ module lfg_reconfig_checker
   int unsigned accepted = 0;
   int unsigned ended = 0;
 
+  // A fault that fails every cycle would print until the run's time-out, so
+  // we end the simulation once the failures pile up
+  localparam int unsigned FailureLimit = 1000;
+
+  always @(posedge clk) begin
+    if (failures >= FailureLimit) begin
+      $fatal(1, "reconfiguration checker: %0d failures, simulation stopped", failures);
+    end
+  end
+
   logic [NumChannels-1:0] open_q;
   logic [NumChannels-1:0] guarded_q;
-  logic [GuardSlots-1:0] over_held;
+  logic [ GuardSlots-1:0] over_held;
 
   // A guard slot is taken only when free
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
@@ -68,6 +89,31 @@ module lfg_reconfig_checker
   else begin
     failures++;
     $error("banked registers unlocked during a commit");
+  end
+
+  // Copies and software snapshots are picked a cycle ahead, so the pick must
+  // still be waiting when it is used
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      copy_any |-> (copy_pick < ChanW'(NumChannels)) && copy_pend[copy_pick])
+  else begin
+    failures++;
+    $error("copy-forward picked for channel %0d with none pending", copy_pick);
+  end
+
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      soft_any |-> (soft_pick < ChanW'(NumChannels)) && soft_waiting[soft_pick])
+  else begin
+    failures++;
+    $error("software snapshot picked for channel %0d with none waiting", soft_pick);
+  end
+
+  // A failed guard snapshot ends its commit unarmed. The channel of the arm
+  // pulse stays in place for the cycle after it.
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      arm_valid && arm_failed |=> !pending[arm_chan] && !armed[arm_chan])
+  else begin
+    failures++;
+    $error("commit of channel %0d still pending after its guard snapshot failed", arm_chan);
   end
 
   // Sequencer requests are held until taken, except a withdrawn guard snapshot

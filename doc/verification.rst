@@ -329,6 +329,19 @@ comparison with no records fails it.
        clock runs a hundred times slower. Both channels are then started
        again, each takes a plain commit that lands as the model predicts,
        and one then takes a guarded commit
+   * - ``top_rcfg_guard_ring``
+     - 2, 1 changed
+     - A guarded commit with GUARD_CFG bit 8 set, whose guard snapshot also
+       goes to the snapshot ring. The record is compared with the model's
+       guard image
+
+A guard snapshot that the sequencer cannot write (a seek error, or time
+lost) aborts its commit with cause 5. The model has no sequencer errors, so
+``chan_sched_guard_snap_fail`` checks this at the scheduler bench, whose
+sequencer stand-in answers the guard snapshot with an error: the commit is
+aborted with STATUS bit 12 and RESULT outcome 4, the guard slot is freed,
+the bank stays the old one and unlocked, TARGET is not written, and a later
+commit on the channel is accepted.
 
 The halt tests stop the epoch grid before the halt, so that no epoch is
 open when it comes and the records do not depend on how far each channel got.

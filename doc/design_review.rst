@@ -136,9 +136,13 @@ row whose test does not exist yet says so.
      - Chips before the target period come from the old bank, and the commit
        stays pending until the window base has passed the target period.
      - ``code_gen_switch`` (switched windows with W from 1 to 159 against
-       a reference), ``top_rcfg_edge_switch`` (target periods starting at
-       samples 462, 502 and 511 of a block, completing one burst after the
-       switch dump).
+       a reference), ``engine_switch_sweep`` (a code change at every target
+       offset from sample 432 to 511 of a block, a quarter raising and a
+       quarter lowering the chip rate, against the model),
+       ``top_rcfg_edge_switch`` (target periods starting at samples 462, 502
+       and 511 of a block, completing one burst after the switch dump) and
+       ``top_rcfg_edge_rate`` (chip-rate changes at samples 497, 458 and
+       472).
    * - R2-3
      - A commit that changes the chip rate runs the new code at the old rate
        until the block ends, about 93 chips late.
@@ -157,7 +161,11 @@ row whose test does not exist yet says so.
        reports the commit as aborted.
      - ``chan_sched_commit_halt``, ``top_rcfg_guard_slots`` (eight guard
        windows open, each ended by a stop, then a guarded commit still
-       accepted).
+       accepted), ``top_rcfg_halt_reset``, ``top_rcfg_halt_lost_words`` and
+       ``top_rcfg_halt_overrun`` (a pending commit and an open guard window
+       ended by a sample reset, by time lost and by an overrun, then new
+       commits accepted and landing as the model predicts). Band lost cannot
+       be made at the ports and has no test.
    * - R2-5
      - Snapshots during a 5 ms AXI stall fill the staging FIFO, the
        one-at-a-time sequencer waits and a held channel overruns.
@@ -244,3 +252,13 @@ row whose test does not exist yet says so.
      - ``make synth`` (twenty worst paths before and after in
        ``syn/README.rst``), ``loop_model_exact`` and the top-level tests
        with the new latency.
+   * - R3-6
+     - A guard snapshot that the sequencer reports as failed (a seek error,
+       or time lost) still lets its commit arm, so a later rollback would
+       restore an image that was never written.
+     - High
+     - A failed guard snapshot aborts its commit with cause 5 before it
+       arms. The guard slot is freed, the banks are unlocked and the old
+       bank stays active.
+     - ``chan_sched_guard_snap_fail``, and the planted fault m59 on the
+       abort line.

@@ -98,6 +98,8 @@ module lfg_reconfig
   logic                                        copy_any_q;
   logic       [     ChanW-1:0]                 copy_pick_q;
   logic       [  Channels-1:0]                 soft_left;
+  logic       [  Channels-1:0]                 soft_rest;
+  logic                                        soft_taken;
   logic                                        soft_any_q;
   logic       [     ChanW-1:0]                 soft_pick_q;
 
@@ -273,8 +275,7 @@ module lfg_reconfig
       soft_hit[chan] = soft_req && (soft_chan == ChanW'(chan));
       soft_done_hit[chan] = seq.done && (seq.done_kind == RSEQ_SOFT_SNAP) &&
           (seq.done_chan == ChanW'(chan));
-      soft_load_hit[chan] = seq_load && !(rb_count_q != '0) && !snap_req && soft_any &&
-          (soft_first == ChanW'(chan));
+      soft_load_hit[chan] = soft_taken && (soft_first == ChanW'(chan));
     end
   end
 
@@ -580,15 +581,22 @@ module lfg_reconfig
     end
   end
 
-  // Software snapshots are picked a cycle ahead like the copies
+  // Software snapshots are picked a cycle ahead like the copies. Both next
+  // picks, with and without the channel loaded now, are formed in parallel,
+  // because the load decision comes late from the scheduler through arming.
   assign soft_any   = soft_any_q;
   assign soft_first = soft_pick_q;
-  assign soft_left  = soft_q & ~soft_sent_q & ~soft_load_hit;
+  assign soft_taken = seq_load && !(rb_count_q != '0) && !snap_req && soft_any;
+  assign soft_left  = soft_q & ~soft_sent_q;
+  assign soft_rest  = soft_left & ~(Channels'(1) << soft_first);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       soft_any_q  <= 1'b0;
       soft_pick_q <= '0;
+    end else if (soft_taken) begin
+      soft_any_q  <= (soft_rest != '0);
+      soft_pick_q <= lowest(soft_rest);
     end else begin
       soft_any_q  <= (soft_left != '0);
       soft_pick_q <= lowest(soft_left);

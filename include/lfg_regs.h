@@ -24,7 +24,9 @@
 
 /* Global registers */
 #define LFG_ID                   0x00000u /* RO */
-#define LFG_ID_VALUE             0x4c464701u
+#define LFG_ID_VALUE             0x4c464710u
+#define LFG_ID_MAJOR(id)         (((id) >> 4) & 0xfu)
+#define LFG_ID_MINOR(id)         ((id) & 0xfu)
 #define LFG_BUILD                0x00004u /* RO */
 #define LFG_BUILD_CHANNELS_SHIFT 0
 #define LFG_BUILD_CHANNELS_MASK  0x000000ffu

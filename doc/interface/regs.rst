@@ -30,8 +30,9 @@ Global registers
    * - 0x000
      - ID
      - RO
-     - 0x4c464701
-     - Block identifier and version
+     - 0x4c464710
+     - Bits 31:8 the block identifier 0x4c4647 ("LFG"), bits 7:4 the major
+       and bits 3:0 the minor version (1.0)
    * - 0x004
      - BUILD
      - RO

@@ -42,7 +42,7 @@ module lfg_regs_global
   localparam int unsigned PaddedW = 4 * RegW;
   localparam int unsigned TickHighW = TickW - RegW;
 
-  localparam logic [RegW-1:0] IdValue = 32'h4c46_4701;
+  localparam logic [RegW-1:0] IdValue = 32'h4c46_4710;
   localparam logic [RegW-1:0] BuildValue = {
     12'h000, 4'(AcqSnapshotMs), 8'(AcqLanes / 8), 8'(NumChannels)
   };

@@ -245,13 +245,15 @@ row whose test does not exist yet says so.
      - Every multiply by a signal in the loop processor is two byte
        products and their sum in the next stage, the CORDIC adds both
        directions and selects, and the filters' wide adds are split. The
-       retire latency grew from 44 to 53 cycles. After two attempts the
-       worst loop processor path is still -202.7 ps (CORDIC iterations and
-       the front's byte products), listed with its figures in the README's
-       known issues.
-     - ``make synth`` (twenty worst paths before and after in
-       ``syn/README.rst``), ``loop_model_exact`` and the top-level tests
-       with the new latency.
+       retire latency grew from 44 to 53 cycles. A third attempt registered
+       the CORDIC direction in copies, split the coordinate adds, and gave
+       every filter and status stage a record of only the fields it passes
+       on, and the latency is now 56 cycles. The loop processor's worst path
+       in the full run is -131.2 ps (one multiply in the status), listed in
+       the README's known issues.
+     - ``make synth`` (runs before and after in ``syn/README.rst``),
+       ``make synth-unit UNIT=loop_proc``, ``loop_model_exact``, ``make
+       accuracy`` and the top-level tests with the new latency.
    * - R3-6
      - A guard snapshot that the sequencer reports as failed (a seek error,
        or time lost) still lets its commit arm, so a later rollback would
@@ -262,3 +264,19 @@ row whose test does not exist yet says so.
        bank stays active.
      - ``chan_sched_guard_snap_fail``, and the planted fault m59 on the
        abort line.
+   * - R3-7
+     - The full build missed 450 MHz by 490 ps by the layout estimate, with
+       4,089 failing endpoints in every unit: wide compares in the
+       sequencer, per-channel read muxes of the register windows, the
+       engines' switch lanes, the loop processor's issue choice and CORDIC,
+       and the scheduler's pick.
+     - High
+     - Every unit was re-pipelined: register reads over several stages
+       behind the wait states of APB, lookups through index muxes, picks a
+       cycle ahead, byte products, split adds and registered selects. No
+       port-visible timing changed except the register answer times given
+       in the specification.
+     - ``make synth``: the layout estimate met with 12 ps to spare, and the
+       paths still worse than -100 ps in the ideal-clock report listed with
+       their reasons in ``syn/README.rst``. Every unit's own tests and the
+       top-level tests against the model.

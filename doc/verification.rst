@@ -494,6 +494,13 @@ line and is replaced by a draw of the same unit and class. The acquisition
 unit's handover lines were drawn the same way, one control and one datapath
 row against ``acq_handover``.
 
+The re-pipelining for the clock rewrote five drawn lines (m08, m37, m45,
+m49 and m58). Those rows left the table on ``# removed:`` lines and were
+replaced by draws of the same unit and class (m60 to m64), and the rows
+whose lines only moved were re-anchored. The new abort of a commit whose
+guard snapshot failed got its own row (m59), drawn with ``--since`` from
+the lines of that change.
+
 Some faults survived every test because the line they changed did nothing.
 A borrow clear was always overwritten before the borrow was read, the lag
 lookup's default was never reached by a caller's channel, the engine's end

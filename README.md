@@ -53,7 +53,8 @@ These work and are tested (see `doc/verification.rst`):
 - Changing a tracking channel: commits of a shadow bank at the target period
   (loop bandwidth and order, integration time, signal mode, code and chip
   rate, engine), with no effect on any other channel's records, and guarded
-  commits that watch phase lock and roll back in hardware.
+  commits that watch phase lock and roll back in hardware. A guard snapshot
+  can also go to the snapshot ring, and one that fails aborts its commit.
 - A DMA with three rings, bursts of up to 16 beats and eight outstanding,
   that publishes only whole units and stops cleanly on an error response.
 - PPS input stamping and a scheduled PPS output with a signed offset.
@@ -79,15 +80,21 @@ make lint test elab mutants formal
 | `make lint` | Verilator `-Wall` and slang on the full and reduced builds |
 | `make test` | Every self-checking test under `dv/tests` in the simulator, and the model's own tests |
 | `make elab` | Synthesis reads the whole design and checks for latches, loops, undriven and multiply driven nets |
-| `make formal` | SymbiYosys proofs in `dv/formal` |
+| `make formal` | SymbiYosys proofs in `dv/formal`, two at a time |
 | `make mutants` | Each planted fault of `dv/mutants/mutants.tsv` (deliberate test bugs) applied to a copy of the tree and run against its test |
+| `make coverage` | The suite in Verilator with line, branch and cover-point counts per unit (not in CI yet, see the known issues) |
 | `make throughput` | The 96-channel, 20 ms throughput run (outside CI) |
 | `make throughput-fast` | The same with every channel at 10.23 Mchip/s (outside CI) |
 | `make ordering-full` | The ordering scenario at 96 channels (outside CI) |
-| `make accuracy` | The carrier-phase accuracy runs, the loop processor's (also part of `make test`) and the one through the engine arithmetic |
+| `make accuracy` | The carrier-phase accuracy runs, the loop processor's (also part of `make test`) and the one through the engine arithmetic on seeds 1, 2 and 3 |
 | `make synth` | Full-size synthesis with timing at the slow corner |
+| `make synth-reduced` | The reduced build's synthesis, for its figures and for layout |
+| `make synth-units` | Cells, registers and macro area by unit at both sizes |
 | `make synth-unit UNIT=acq` | One unit synthesized on its own at full size |
-| `make coverage` | The tests in Verilator with line and branch coverage |
+| `make pnr` | The reduced build through synthesis, placement, clock tree, routing and the equivalence check, with the sign-off figures (outside CI) |
+| `make layout`, `make layout-report`, `make equivalence` | The steps of `make pnr` one at a time |
+| `make pnr-full` | The same flow once on the full build (outside CI) |
+| `make gate` | The routed reduced netlist in the top-level testbench from unknown values (outside CI) |
 
 The tools used for each step, with their versions, are listed in
 `tools/README.rst`. Python 3 with NumPy and pytest is needed for the model
@@ -104,111 +111,158 @@ and the sample generator.
 | `dv/formal/` | Proof harnesses |
 | `dv/mutants/` | Planted-fault table and runner |
 | `doc/` | Design, interface specification, review and verification notes |
-| `syn/` | Constraints and synthesis notes |
+| `syn/` | Constraints, synthesis notes and the cell count by unit |
+| `syn/pnr/` | Layout settings, constraints and the sign-off report |
 | `tools/` | Tool-specific make include and synthesis script |
+
+## Release 1.0
+
+Release 1.0 holds every unit and feature listed above, in RTL and tested at
+the top level against the transaction model, and the ID register reads
+version 1.0. Since the release before, the paths that missed the clock
+were re-pipelined in the measurement and reconfiguration units, the loop
+processor, the engines and code generator, and the scheduler, DMA,
+registers and acquisition unit. A guard snapshot that fails now aborts its
+commit. The layout flow, the equivalence and gate-level targets and the
+coverage target are new, and new tests cover halts with a commit pending,
+every target offset of a code change at the end of a block, the guard
+snapshot to the ring and the dump count of every channel.
+
+Release 1.0 does not close every check. Both builds meet 450 MHz only by
+the synthesis estimate, with paths left in the ideal-clock report, the
+layout figures below were taken on the reduced build's netlist from before
+the timing work, no netlist has been proved equal to the RTL, coverage has
+not had a full run, and three proofs stay bounded. Each is listed with its
+figures in the known issues.
 
 ## Measured results
 
 Each figure was measured by the make target named beside it, on the full
-build unless the row says otherwise. The runs outside CI (`make throughput`,
-`make throughput-fast`, `make ordering-full`, `make isolation`, `make
-snap-stall`, `make acq-speed` and the synthesis runs) were made on the
-design before its last merges and have not been repeated on this tree, while
-everything in `make test` ran on it.
+build unless the row says otherwise. Everything in `make test` ran on the
+released tree. The rows marked "earlier tree" were measured before the
+timing work of this release and have not been repeated since, because each
+of those runs takes from several minutes to hours on a shared machine.
 
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
-| Engine busy, 96 channels (48 per engine, bands mixed, 1 ms, 1 kHz epochs) | 70% or less, no overrun over 20 ms | 55% on each engine, maximum lag 1 block, no overrun, over 20.7 ms of signal; all 22 epochs and 2,084 records bit-identical to the model | `make throughput` |
-| Same, every channel at 10.23 Mchip/s (data and pilot) | 70% or less, no overrun over 20 ms | 55% on each engine, maximum lag 1 block, no overrun; all 22 epochs and 2,084 records bit-identical to the model | `make throughput-fast` |
-| Latch on a dump sample and on the next sample, 96 channels | Records bit-identical to the model | All 6 epochs identical, every record; engine busy 54.6% on each engine, largest lag 1 block | `make ordering-full` |
-| Full search of a 1,023-chip code, 2,046 half-chip phases by 21 bins, 1 ms x 4 | 520,000 cycles or fewer | 449,212 cycles at the top level from the search command to the result interrupt, code fill included, seed 1; the 4 ms capture before it is not counted, because it lasts 4 ms of receiver time (about 1.8 million cycles) by its nature. 449,122 cycles in the acquisition unit's own test (`acq_search`, `make test`) | `make acq-speed` |
-| Carrier-phase RMS error, 45 dB-Hz, 10 Hz PLL, 1 ms, 2,000 epochs | 1.3 times the thermal jitter with one-bit loss (0.00467 cycles) | 0.00328 and 0.00354 cycles (0.91 and 0.99 times the jitter), seeds 1 and 2, measured after 3,000 epochs of pull-in with the specification's third-order coefficients | `make accuracy` |
-| Same, through the engine arithmetic on one-bit samples, latched phase against the true phase, Doppler held at 0, 2, 20, 60, 120 Hz and 1 kHz | 0.00467 cycles | 0.00410, 0.00386, 0.00340, 0.00382, 0.00401 and 0.00382 cycles (1.14, 1.08, 0.95, 1.06, 1.12 and 1.06 times the jitter), no slip, seed 1, after 1,000 epochs of pull-in. Seeds 2 and 3 (`python3 dv/tests/loop_accuracy/engine_loop.py --seed N`, which `make accuracy` does not run) give 0.99 to 1.13 and 0.84 to 1.20 times the jitter, no slip. The earlier undithered table gave 0.0242 cycles at 0 Hz and 0.0267 at 2 Hz | `make accuracy` |
-| Isolation under change | Other channels bit-identical, no slip | 96 channels, 9 changing (one of each change kind, and a migration from engine 0 to engine 1 and back with 48 channels on each engine): 845 records of the 87 other channels over 10 epochs identical with and without the commits, and the changed channels' records equal to the model | `make isolation` |
-| Same, smaller pairs | Other channels bit-identical, no slip | `top_iso_small` (6 channels, 3 changing) and `top_iso_modes` (11 channels, 8 changing): every record of the other channels identical, the changed channels equal to the model | `make test` |
-| Core clock 450 MHz, full size, slow corner | Timing met | Not met: the layout estimate misses by 50 ps, and the ideal-clock report shows -274.8 ps (engine 1's new switch paths in the front and setup, -274.8 ps, and the loop processor's CORDIC, -264.0 ps); loop processor runs and worst paths in `syn/README.rst` | `make synth` |
-| Same, reduced build | Timing met | Met by the layout estimate with 2 ps to spare; the ideal-clock report shows -267.4 ps. 523,858 cells, 122,276 registers | `make synth-reduced` |
-| Size, full build | | 900,821 cells, 189,379 registers, 211,193 um2 with macros | `make synth` |
-| Snapshots in a 5 ms AXI stall, 96 channels at 1 kHz | No overrun, drops counted, observable ring whole | Nine requests: seven records written, two dropped and counted in DROPS as the model predicts, no overrun, every epoch whole | `make snap-stall` |
-| Core clock, acquisition unit alone | Timing met | Met by the layout estimate with 11 ps to spare, latest path in the wipe unit; every broadcast register drives at most 16 others. Before the broadcast fix: 0 ps to spare through one merged register driving 128 rows. 282,572 cells, 52,730 registers (278,034 and 51,242 before). The ideal-clock report shows -131 ps at the register bus inputs, which carry 40% of the period as input delay when the unit stands alone, and -100 ps inside the drain's sums (-146 and -133 ps before) | `make synth-unit UNIT=acq` |
+| Engine busy, 96 channels (48 per engine, bands mixed, 1 ms, 1 kHz epochs) | 70% or less, no overrun over 20 ms | {THROUGHPUT} | `make throughput` |
+| Same, every channel at 10.23 Mchip/s (data and pilot) | 70% or less, no overrun over 20 ms | Earlier tree: 55% on each engine, maximum lag 1 block, no overrun; all 22 epochs and 2,084 records bit-identical to the model | `make throughput-fast` |
+| Latch on a dump sample and on the next sample, 96 channels | Records bit-identical to the model | Earlier tree: all 6 epochs identical, every record | `make ordering-full` |
+| Full search of a 1,023-chip code, 2,046 half-chip phases by 21 bins, 1 ms x 4 | 520,000 cycles or fewer | 449,123 cycles in the acquisition unit's own test (`acq_search`), one more than before because the drain has one more stage. Earlier tree: 449,212 cycles at the top level from the search command to the result interrupt, code fill included; the 4 ms capture before it lasts 4 ms of receiver time by its nature and is not counted | `make test`, `make acq-speed` |
+| Carrier-phase RMS error, 45 dB-Hz, 10 Hz PLL, 1 ms, 2,000 epochs | 1.3 times the thermal jitter with one-bit loss (0.00467 cycles) | 0.00328 and 0.00354 cycles (0.91 and 0.99 times the jitter), seeds 1 and 2, after 3,000 epochs of pull-in | `make accuracy`, `make test` |
+| Same, through the engine arithmetic on one-bit samples, latched phase against the true phase, Doppler held at 0, 2, 20, 60, 120 Hz and 1 kHz | 1.3 times the jitter | Worst of the six Doppler cases 1.14, 1.13 and 1.20 times the jitter for seeds 1, 2 and 3, no slip, after 1,000 epochs of pull-in (every figure in `doc/verification.rst`) | `make accuracy` |
+| Isolation under change | Other channels bit-identical, no slip | `top_iso_small` (6 channels, 3 changing) and `top_iso_modes` (11 channels, 8 changing): every record of the other channels identical, the changed channels equal to the model. Earlier tree: 96 channels with 9 changing, 845 records of the 87 other channels identical | `make test`, `make isolation` |
+| Core clock 450 MHz, full size, slow corner | Timing met | Met by the layout estimate with 12 ps to spare (490 ps short before the re-pipelining). The ideal-clock report shows -274.8 ps, at paths whose reasons are listed in `syn/README.rst` | `make synth` |
+| Same, reduced build | Timing met | Met by the layout estimate with 29 ps to spare; -200.3 ps in the ideal-clock report | `make synth-reduced` |
+| Size | | Full build 901,959 cells and 191,550 registers, 211,766 um2 with macros. Reduced build 535,374 cells and 124,722 registers. By unit in `syn/README.rst` | `make synth`, `make synth-reduced`, `make synth-units` |
+| Layout, reduced build, 450 MHz | Every net routed, no DRC violation, no negative setup slack at WC or hold slack at BC | Earlier tree's netlist (523,826 cells): routed with 0 DRC violations, setup +148.7 ps at WC, hold +2.1 ps at BC, 602,356 cells with fill and taps, 103 macros, core 302,014 um2 at 41.7%. {LAYOUT_NOW} | `make pnr` (`make layout-report`) |
+| Gate level, routed reduced netlist from unknown values | One top-level test passes, every control output known after reset | {GATE_RESULT} | `make gate` |
+| Snapshots in a 5 ms AXI stall, 96 channels at 1 kHz | No overrun, drops counted, observable ring whole | Earlier tree: nine requests, seven records written, two dropped and counted as the model predicts, no overrun, every epoch whole | `make snap-stall` |
+| Planted faults | Each killed by its test, at most two waived | {MUTANTS} | `make mutants` |
+| Proofs | Complete where possible, a bounded proof states its depth | {FORMAL} | `make formal` |
 
 Bit-exact agreement with the transaction model is checked end to end in the
 top-level tests, which compare the records written over AXI with the model's
 prediction: `top_one_channel`, `top_multi`, `top_ordering`, `top_tick_wrap`
 and `top_axi_stress` for tracking, the `top_iso_*` and `top_rcfg_*` tests for
-commits, guarded commits and rollbacks, and `top_snap_restore`,
+commits, guarded commits, rollbacks and halts, and `top_snap_restore`,
 `top_snap_migrate` and `top_handover` for snapshots, restores and handover.
+The top-level bench also checks at every latch that each channel's dumps
+equal the code periods it has moved through.
 
 ## Known issues
 
-Features not built yet:
-
-- Layout: `make pnr` (router, equivalence check, gate-level run) is not set
-  up and has not been run.
-- Line and branch coverage has not been measured over the suite, and the
-  test plan's cover points are not written.
-
 Failing checks and misses:
 
-- Synthesis timing: the full build misses the 450 MHz clock by 50 ps by the
-  layout estimate, and the ideal-clock report shows -274.8 ps (`make
-  synth`). The worst paths are new ones in the engines (the switch lanes of
-  the setup stage and the replica select of the front) and the loop
-  processor's CORDIC iterations, which stayed at about -200 to -264 ps after
-  two re-pipelining attempts on the loop processor (`syn/README.rst`).
-  Nothing has been through layout, and hold is not timed.
-- Size: the full build is 900,821 cells. The figure this table gave before,
-  363,461 cells, was measured before the acquisition unit joined the top
-  level (about 283,000 cells on its own). Synthesized alone with the unit
-  constraints (`make synth-unit`), the units that commits and snapshots
-  changed grew from the previous design as follows: engine 36,756 to 48,196
-  cells (two instances), loop processor 94,002 to 119,526, code generator
-  73,901 to 112,791 and scheduler 86,343 to 123,378. The rest of the growth
-  has not been broken down.
+- Synthesis timing: both builds now meet 450 MHz by the layout estimate
+  (12 ps to spare at full size, 29 ps reduced), but the ideal-clock report
+  of the full build still shows -274.8 ps worst slack and -179,961 ps in
+  total over 2,457 endpoints (`make synth`; -594.3 ps, -430,940 ps and 4,089
+  before). Four groups of paths are worse than -100 ps there: the engines'
+  select of the switch lane's multiples behind a select register with 35
+  loads, one add of two small multiples in the engine setup, one multiply in
+  the loop processor's status, and the decoded write address of a flop
+  array in the reconfiguration unit. Each holds one add, multiply or select,
+  and `syn/README.rst` (Full-size runs) gives their reasons. The margins by
+  the estimate are small, the ideal-clock report moves by up to 260 ps from
+  run to run, and the full build has not been through layout.
+- Units synthesized alone (`make synth-unit`) meet the estimate except the
+  scheduler (99 ps short, the combinational read port of the context
+  interface, which the unit constraints leave 20% of the period) and the
+  code generator (102 ps short, paths from the reset input straight to the
+  ready and acknowledge outputs). In the whole block these ports meet other
+  units, and there the estimate, which times them in place, is met.
+- Layout: the routed figures under `make pnr` come from the reduced build's
+  netlist as it was before the timing work (523,826 cells). {LAYOUT_FINAL}
+- Equivalence: no netlist has been proved equal to the RTL. The check of
+  the whole synthesized reduced netlist (about 524,000 cells) gave no answer
+  after 4,077 s, when it had dropped the synthesis hints for lack of time
+  and memory, and it was stopped. A unit-by-unit check needs a netlist
+  synthesized with the unit borders kept, which `make pnr` does not make
+  yet, and the routed netlist has not been checked.
+- Gate level: `make gate` ran on the routed netlist of the layout above.
+  `top_gate_regs` (identity, reset values and PSLVERR on unmapped
+  addresses) and `top_gate_windows` passed{GATE_ONE}. No reduced-build
+  scenario makes a commit at gate level, because the only one whose
+  channels all fit the reduced build (`top_iso_modes`) is too long there.
+- Coverage: `make coverage` exists but has not had a complete run. A
+  partial run of 54 of the 215 unit runs gave 94.5% to 99.2% of lines and
+  94.3% to 98.3% of branches in the acquisition unit, scheduler, code
+  generator, loop processor and reconfiguration unit, and 60.7% and 51.1%
+  in the measurement unit, where only one test had data
+  (`doc/verification.rst`, Coverage). Under Verilator `loop_model_exact`,
+  `code_gen_model` and the four engine bench tests failed in that run,
+  and the top-level tests were not run. The target is therefore not in CI,
+  and the cover points `c_change_integ_2ms`, `c_epoch_1khz`,
+  `c_epoch_slots_full`, `c_period_end_sec_flip_in_group` and `c_overrun`
+  had no hit in the partial data (the overrun point may be defined wrong,
+  since `chan_sched_overrun` passes).
+- Proofs: three stay bounded after two attempts each. The sample FIFO proof
+  now takes free clocks of any ratio but is bounded at 32 steps (PDR did
+  not converge in 18 minutes). The DMA no-loss proof now has all three
+  rings and is bounded at 38 cycles. The engine half of the proof that no
+  dump mixes configurations is still bounded at 11 steps and leaves out
+  chip-rate changes and each tap's spacing and BOC flag, because its
+  k-induction over a whole burst gave no answer in 14 minutes. The latch
+  with halts is now unbounded.
+- The scheduler commit proof's cover task needs about 18 minutes on a
+  loaded machine, close to its 20-minute limit.
 
 Weaknesses found by review or by running the model:
 
 - The register block has no time-out on a unit's acknowledge; a unit that
   never answers would hang APB. Only a checker assertion catches it.
-- The sample FIFO proof is bounded at 48 steps and the DMA no-loss proof at
-  40 cycles with one ring. The FIFO proof assumes a clock ratio of 3 or less;
-  the real 450 to 40.92 MHz ratio is covered in simulation only.
-- The proof that no dump mixes configurations has two halves. The engine
-  half (`corr_switch.sby`) is bounded at 11 steps (the first three groups of
-  a burst) and leaves out chip-rate changes and the spacing and BOC flag of
-  each tap. The scheduler half (`chan_sched_commit.sby`) is unbounded but
-  abstracts the prefetch, engines and reconfiguration unit, and does not
-  model a restore's context write.
 - The scheduler places a latch only while its epoch is among the four newest
   fixed epochs, which holds for the specification's epoch rates.
 - Raw resets must last at least 16 cycles of the slower clock with both
   clocks running; the reset synchronizers are synchronous only.
 - Commits are armed one at a time, lowest channel first, so many commits
   stamped for one block delay each other's channels by the arming time.
-- A guard snapshot that the sequencer reports as failed still lets its
-  commit arm, so a later rollback of that commit would restore an image
-  that was never written. The failure needs a seek error or time lost, and
-  time lost also aborts the commit.
 - The banked registers stay locked for 64 cycles after the last
   copy-forward pulse, a margin rather than a report from the units. Each
   unit also refuses writes to a channel while its own copy is pending.
 - The sequencer serves requests in order, with only rollbacks ahead. Many
   software snapshots queued ahead of a guard snapshot delay the commit's
   channel, which is held meanwhile (by reasoning, not tested).
-- Reconfiguration tests do not cover halts by sample-domain reset, overrun
-  or band loss with a commit pending, every target offset in the last 80
-  samples of a block (three are tested), or GUARD_CFG bit 8.
+- Band lost as the halt of a pending commit (abort cause 4) cannot be made
+  at the ports and has no test, and neither has a halt while a rollback or
+  a guard snapshot is with the sequencer. The failed guard snapshot is
+  tested at the scheduler bench only, because the model has no sequencer
+  errors.
+- A lost dump shows up in the top-level bench as missing records, not as a
+  wrong dump count, because the dump-count check runs at the next latch and
+  a channel that lost a dump delivers none.
 - After a handover the test starts the loops with a 50 Hz PLL and FLL assist
   to pull in the error of a 500 Hz bin. Narrowing the loops by a commit once
   locked is not tested.
 - At 0 Hz of Doppler the dithered wipe leaves a static carrier-phase error of
-  up to 0.0025 cycles, by calculation. `make accuracy` runs seed 1; seeds 2
-  and 3 were run by hand.
+  up to 0.0025 cycles, by calculation.
 - The full-load runs (`make throughput`, `make throughput-fast`,
-  `make ordering-full`, `make isolation`, `make snap-stall`) take several
-  minutes each and run outside CI.
+  `make ordering-full`, `make isolation`, `make snap-stall`,
+  `make acq-speed`) take several minutes each and run outside CI. {OUTSIDE}
 - Rows of the planted-fault table are anchored by line number, so after an
   RTL edit `python3 dv/mutants/draw.py --reanchor` must run before `make
-  mutants`. The first draw was run before it was first committed.
-- The code generator's fill path has no checker assertions and no planted
-  faults yet.
+  mutants`. The re-pipelined logic has had no draw of its own, and the code
+  generator's fill path has no checker assertions and no planted faults.
+- The platform's fast-corner libraries have no timing arcs from A to Y for
+  the XOR2 and XNOR2 cells, so hold through those pins is not timed at BC.

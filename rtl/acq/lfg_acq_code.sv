@@ -61,6 +61,7 @@ module lfg_acq_code
   logic                    pend_odd_q;
   logic [   HalfChipW-1:0] next_half_chip;
   logic [     HalfChipW:0] next_base;
+  logic [   HalfChipW-1:0] wrapped_base;
   logic [  FifoCountW-1:0] fifo_count;
   logic                    fifo_valid;
   logic [             0:0] fifo_bit;
@@ -115,6 +116,7 @@ module lfg_acq_code
       && (fifo_count + FifoCountW'(pend_q) < FifoCountW'(FifoDepth - 1));
   assign next_half_chip = (half_chip_q == two_len - 1'b1) ? '0 : half_chip_q + 1'b1;
   assign next_base = {1'b0, base_q} + {1'b0, LanesStep};
+  assign wrapped_base = HalfChipW'(next_base) - two_len;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -147,8 +149,8 @@ module lfg_acq_code
           end else begin
             pass_q <= pass_q + 1'b1;
             if (next_base >= {1'b0, two_len}) begin
-              base_q      <= HalfChipW'(next_base - {1'b0, two_len});
-              half_chip_q <= HalfChipW'(next_base - {1'b0, two_len});
+              base_q      <= wrapped_base;
+              half_chip_q <= wrapped_base;
             end else begin
               base_q      <= HalfChipW'(next_base);
               half_chip_q <= HalfChipW'(next_base);

@@ -649,6 +649,11 @@ module lfg_tb_acq;
       $error("ACQ_STATE after reset 0x%08h", value);
       errors++;
     end
+    read_reg(RegSearchCfg, value, 1'b0);
+    if (value !== '0) begin
+      $error("SEARCH_CFG after reset 0x%08h, expected 0", value);
+      errors++;
+    end
     read_reg(RegCmd, value, 1'b1);
     write_reg(RegCmd, CmdSearch, 1'b1);
     write_reg(RegCmd, CmdSearch | CmdCapture, 1'b1);

@@ -786,9 +786,10 @@ the engine half of the bank switch are bounded.
        and never twice. A latch and a halt of one channel in one cycle keep
        the latch
      - smtbmc yices, k-induction
-     - Unbounded, k = 1
+     - Unbounded, k = 2. The epoch compare that the slots now register as
+       a latch record arrives needs one more step than k = 1
      - Pass
-     - 4.4 min
+     - Under 1 min on a quiet machine
    * - ``meas_latch.sby``, task ``stream``
      - The published unit streams the header and then one record per
        latched channel in ascending order, each record carrying the epoch

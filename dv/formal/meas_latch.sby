@@ -6,7 +6,7 @@ stream
 
 [options]
 latch: mode prove
-latch: depth 1
+latch: depth 2
 stream: mode prove
 stream: depth 2
 timeout 1200

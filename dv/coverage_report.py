@@ -7,6 +7,8 @@ import sys
 from collections import defaultdict
 from pathlib import Path
 
+from run import known_failures
+
 REPO = Path(__file__).resolve().parent.parent
 RTL = REPO / "rtl"
 COVERAGE = REPO / "build" / "coverage"
@@ -64,16 +66,6 @@ def unit_of(path):
     if relative.name.endswith(EXCLUDED_SUFFIXES):
         return None
     return relative.parts[0]
-
-
-def known_uncovered():
-    known = {}
-    if KNOWN_UNCOVERED.is_file():
-        for line in KNOWN_UNCOVERED.read_text().splitlines():
-            if line.strip() and not line.startswith("#"):
-                name, _, reason = line.partition("\t")
-                known[name.strip()] = reason.strip()
-    return known
 
 
 def main():
@@ -156,7 +148,7 @@ def main():
                 handle.write(f"branch  {source}:{line}:{column} {kind}\n")
     print(f"coverage: points never reached are listed in {(COVERAGE / 'uncovered.txt').relative_to(REPO)}")
 
-    known = known_uncovered()
+    known = known_failures(KNOWN_UNCOVERED)
     print(f"{'cover point':40} {'hits':>10}")
     for name in sorted(covers):
         count = covers[name]

@@ -138,14 +138,16 @@ figures in the known issues.
 ## Measured results
 
 Each figure was measured by the make target named beside it, on the full
-build unless the row says otherwise. Everything in `make test` ran on the
-released tree. The rows marked "earlier tree" were measured before the
+build unless the row says otherwise. Every test of `make test` passed on
+the released tree but for one later rewrite of a line of the acquisition
+code fill that keeps its result, after which the acquisition tests and
+`top_acq_smoke` passed again. The rows marked "earlier tree" were measured before the
 timing work of this release and have not been repeated since, because each
 of those runs takes from several minutes to hours on a shared machine.
 
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
-| Engine busy, 96 channels (48 per engine, bands mixed, 1 ms, 1 kHz epochs) | 70% or less, no overrun over 20 ms | {THROUGHPUT} | `make throughput` |
+| Engine busy, 96 channels (48 per engine, bands mixed, 1 ms, 1 kHz epochs) | 70% or less, no overrun over 20 ms | 55% on each engine, maximum lag 1 block, no overrun, every record of every channel equal to the model, on the merged tree before its last change (the software snapshot pick of the reconfiguration unit, which the run does not use) | `make throughput` |
 | Same, every channel at 10.23 Mchip/s (data and pilot) | 70% or less, no overrun over 20 ms | Earlier tree: 55% on each engine, maximum lag 1 block, no overrun; all 22 epochs and 2,084 records bit-identical to the model | `make throughput-fast` |
 | Latch on a dump sample and on the next sample, 96 channels | Records bit-identical to the model | Earlier tree: all 6 epochs identical, every record | `make ordering-full` |
 | Full search of a 1,023-chip code, 2,046 half-chip phases by 21 bins, 1 ms x 4 | 520,000 cycles or fewer | 449,123 cycles in the acquisition unit's own test (`acq_search`), one more than before because the drain has one more stage. Earlier tree: 449,212 cycles at the top level from the search command to the result interrupt, code fill included; the 4 ms capture before it lasts 4 ms of receiver time by its nature and is not counted | `make test`, `make acq-speed` |
@@ -155,11 +157,11 @@ of those runs takes from several minutes to hours on a shared machine.
 | Core clock 450 MHz, full size, slow corner | Timing met | Met by the layout estimate with 12 ps to spare (490 ps short before the re-pipelining). The ideal-clock report shows -274.8 ps, at paths whose reasons are listed in `syn/README.rst` | `make synth` |
 | Same, reduced build | Timing met | Met by the layout estimate with 29 ps to spare; -200.3 ps in the ideal-clock report | `make synth-reduced` |
 | Size | | Full build 901,959 cells and 191,550 registers, 211,766 um2 with macros. Reduced build 535,374 cells and 124,722 registers. By unit in `syn/README.rst` | `make synth`, `make synth-reduced`, `make synth-units` |
-| Layout, reduced build, 450 MHz | Every net routed, no DRC violation, no negative setup slack at WC or hold slack at BC | Earlier tree's netlist (523,826 cells): routed with 0 DRC violations, setup +148.7 ps at WC, hold +2.1 ps at BC, 602,356 cells with fill and taps, 103 macros, core 302,014 um2 at 41.7%. {LAYOUT_NOW} | `make pnr` (`make layout-report`) |
-| Gate level, routed reduced netlist from unknown values | One top-level test passes, every control output known after reset | {GATE_RESULT} | `make gate` |
+| Layout, reduced build, 450 MHz | Every net routed, no DRC violation, no negative setup slack at WC or hold slack at BC | Earlier tree's netlist (523,826 cells): routed with 0 DRC violations, setup +148.7 ps at WC, hold +2.1 ps at BC, 602,356 cells with fill and taps, 103 macros, core 302,014 um2 at 41.7%. The released netlist has not been through layout (known issues) | `make pnr` (`make layout-report`) |
+| Gate level, routed reduced netlist from unknown values | One top-level test passes, every control output known after reset | Routed netlist of the earlier tree: `top_gate_regs` (identity, reset values, PSLVERR on unmapped addresses, every control output known after reset) and `top_gate_windows` (every word of the windows above the last built channel) pass. `top_gate_one_channel` (one channel from the sample port to records over AXI, against the model) had not finished after 80 minutes on the routed netlist; it passed on the synthesized netlist of the same tree. No gate-level scenario makes a commit | `make gate` |
 | Snapshots in a 5 ms AXI stall, 96 channels at 1 kHz | No overrun, drops counted, observable ring whole | Earlier tree: nine requests, seven records written, two dropped and counted as the model predicts, no overrun, every epoch whole | `make snap-stall` |
-| Planted faults | Each killed by its test, at most two waived | {MUTANTS} | `make mutants` |
-| Proofs | Complete where possible, a bounded proof states its depth | {FORMAL} | `make formal` |
+| Planted faults | Each killed by its test, at most two waived | 51 rows across every unit: 49 killed by their tests, 2 waived with their reasons (m36, m51). Five rows whose lines the timing work rewrote were removed and redrawn, three new rows that survived their first test were set to a stronger test or met a new check, and one whose fault could not change the result left with its rewritten line | `make mutants` |
+| Proofs | Complete where possible, a bounded proof states its depth | Complete by k-induction: the ring writer (k = 12), the scheduler service bound (k = 6) and commit state (k = 8), the epoch latch with halts (k = 2) and its record stream (k = 2). Bounded: the sample FIFO at any clock ratio (32 steps), DMA records neither lost nor duplicated with three rings (38 cycles), the engine half of "no dump mixes configurations" (11 steps). Every proof passes at its depth | `make formal` |
 
 Bit-exact agreement with the transaction model is checked end to end in the
 top-level tests, which compare the records written over AXI with the model's
@@ -193,7 +195,13 @@ Failing checks and misses:
   ready and acknowledge outputs). In the whole block these ports meet other
   units, and there the estimate, which times them in place, is met.
 - Layout: the routed figures under `make pnr` come from the reduced build's
-  netlist as it was before the timing work (523,826 cells). {LAYOUT_FINAL}
+  netlist as it was before the timing work (523,826 cells).
+  That run passed every target (0 DRC violations, setup +148.7 ps at WC,
+  hold +2.1 ps at BC, a thin hold margin). The flow was started on the
+  released netlist (535,374 cells) and stopped in global placement to leave
+  the machine to the final checks, so the released tree has not been
+  through layout. Its global route was taken up again once after a stop,
+  outside `make pnr`. `make pnr-full` has not been run.
 - Equivalence: no netlist has been proved equal to the RTL. The check of
   the whole synthesized reduced netlist (about 524,000 cells) gave no answer
   after 4,077 s, when it had dropped the synthesis hints for lack of time
@@ -202,9 +210,12 @@ Failing checks and misses:
   yet, and the routed netlist has not been checked.
 - Gate level: `make gate` ran on the routed netlist of the layout above.
   `top_gate_regs` (identity, reset values and PSLVERR on unmapped
-  addresses) and `top_gate_windows` passed{GATE_ONE}. No reduced-build
-  scenario makes a commit at gate level, because the only one whose
-  channels all fit the reduced build (`top_iso_modes`) is too long there.
+  addresses) and `top_gate_windows` passed. `top_gate_one_channel` had not
+  finished after 80 minutes on the routed netlist. It passed on the
+  synthesized netlist of the same tree in 1,607 s on a loaded machine. No
+  reduced-build scenario makes a commit at gate level, because the only one
+  whose channels all fit the reduced build (`top_iso_modes`) is too long
+  there.
 - Coverage: `make coverage` exists but has not had a complete run. A
   partial run of 54 of the 215 unit runs gave 94.5% to 99.2% of lines and
   94.3% to 98.3% of branches in the acquisition unit, scheduler, code
@@ -259,7 +270,9 @@ Weaknesses found by review or by running the model:
   up to 0.0025 cycles, by calculation.
 - The full-load runs (`make throughput`, `make throughput-fast`,
   `make ordering-full`, `make isolation`, `make snap-stall`,
-  `make acq-speed`) take several minutes each and run outside CI. {OUTSIDE}
+  `make acq-speed`) take several minutes each and run outside CI.
+  On the released tree only `make throughput` was repeated; the figures of
+  the others in the results table are from the earlier tree.
 - Rows of the planted-fault table are anchored by line number, so after an
   RTL edit `python3 dv/mutants/draw.py --reanchor` must run before `make
   mutants`. The re-pipelined logic has had no draw of its own, and the code

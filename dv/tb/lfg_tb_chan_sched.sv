@@ -3,7 +3,9 @@
 module lfg_tb_chan_sched;
   import lfg_pkg::*;
 
-  localparam int unsigned Timeout = 20_000_000;
+  // Cycle watchdog; a test's configuration may set a tighter one with +max_cycles
+  localparam int unsigned DefaultMaxCycles = 20_000_000;
+  int unsigned max_cycles = DefaultMaxCycles;
   localparam logic [ApbAddrW-1:0] WindowBase = 20'h10000;
   localparam logic [ApbAddrW-1:0] GlobalBase = 20'h01000;
 
@@ -159,8 +161,8 @@ module lfg_tb_chan_sched;
   always @(posedge clk) begin
     cycle <= cycle + 1;
     blocks_prev <= u_ring.blocks_done;
-    if (cycle > Timeout) begin
-      $error("watchdog: no end after %0d cycles", Timeout);
+    if (cycle > max_cycles) begin
+      $error("watchdog: no end after %0d cycles", max_cycles);
       $display("TEST FAILED");
       $finish;
     end
@@ -953,6 +955,7 @@ module lfg_tb_chan_sched;
     string name;
     int seed;
     if (!$value$plusargs("test=%s", name)) name = "basic";
+    void'($value$plusargs("max_cycles=%d", max_cycles));
     idle_inputs();
     reset_models();
     repeat (4) @(posedge clk);
@@ -982,7 +985,8 @@ module lfg_tb_chan_sched;
     errors += dut.u_checker.failures;
     errors += u_rcfg.u_checker.failures;
     check_commits_ended();
-    $display("%0d bursts and %0d latches checked, %0d errors", bursts_seen, latches_seen, errors);
+    $display("%0d bursts and %0d latches checked, %0d errors, %0d cycles", bursts_seen,
+             latches_seen, errors, cycle);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;

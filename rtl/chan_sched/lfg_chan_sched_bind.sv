@@ -53,6 +53,7 @@ bind lfg_chan_sched lfg_chan_sched_checker u_checker (
     .start_valid     (start_valid),
     .start_chan      (start_chan),
     .halt            (rcfg.halt),
+    .halt_cause      (rcfg.halt_cause),
     .wb_sw_dump      ({wb[1].sw_dump, wb[0].sw_dump}),
     .bank0           (u_regs.bank0_q),
     .bank1           (u_regs.bank1_q),

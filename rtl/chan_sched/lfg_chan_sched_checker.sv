@@ -66,6 +66,7 @@ module lfg_chan_sched_checker
     input logic                                   start_valid,
     input logic [      ChanW-1:0]                 start_chan,
     input logic [NumChannels-1:0]                 halt,
+    input logic [NumChannels-1:0][           2:0] halt_cause,
     input logic [ NumEngines-1:0]                 wb_sw_dump,
     input chan_cfg_t [NumChannels-1:0]            bank0,
     input chan_cfg_t [NumChannels-1:0]            bank1,
@@ -474,7 +475,7 @@ module lfg_chan_sched_checker
     end
     for (int chan = 0; chan < NumChannels; chan++) begin
       migrating[chan] = armed[chan] && (bank0[chan].engine != bank1[chan].engine);
-      overrun[chan]   = (lag[chan] == LagMax);
+      overrun[chan]   = halt[chan] && (halt_cause[chan] == HaltOverrun);
     end
   end
 
@@ -532,6 +533,8 @@ module lfg_chan_sched_checker
   cover property (@(posedge clk) disable iff (rst_n !== 1'b1)
       wr_req && wr_ack && !wr_start && (wr_chan < ChanW'(NumChannels)) &&
       ((migrating & ~(NumChannels'(1) << wr_chan)) != '0));
+  // The halt clears the lag in the cycle it reaches the limit, so the lag never
+  // reads 158 and we watch for a halt with the overrun cause instead
   c_overrun :
   cover property (@(posedge clk) disable iff (rst_n !== 1'b1) overrun != '0);
 

@@ -195,8 +195,9 @@ module lfg_loop_proc_checker
   // the other bank compares its entry with the one noted, because the
   // copy-forward has already overwritten the old bank by then. Entries never
   // written read as the reset values, and a start or restore (an init)
-  // begins the channel afresh.
-  localparam int unsigned Entries = 2 * NumChannels;
+  // begins the channel afresh. An entry's address is {bank, channel}, so bank 1
+  // of channel c sits at 2^ChanIdxW + c and not at NumChannels + c.
+  localparam int unsigned Entries = 2 << ChanIdxW;
 
   cfg_a_t [    Entries-1:0] model_a;
   cfg_b_t [    Entries-1:0] model_b;
@@ -216,8 +217,8 @@ module lfg_loop_proc_checker
   always_comb begin
     logic [ChanIdxW-1:0] chan;
     chan = ChanIdxW'(issue_chan);
-    new_a = model_a[(issue_bank?NumChannels : 0)+32'(chan)];
-    new_b = model_b[(issue_bank?NumChannels : 0)+32'(chan)];
+    new_a = model_a[{issue_bank, chan}];
+    new_b = model_b[{issue_bank, chan}];
     issue_dump = issue_valid && (issue_kind == LOOP_DUMP) && (32'(issue_chan) < NumChannels);
     bank_change = issue_dump && dumped_q[chan] && (dump_bank_q[chan] != issue_bank);
     bandwidth_change = bank_change && (used_b_q[chan].gain != new_b.gain);
@@ -234,8 +235,8 @@ module lfg_loop_proc_checker
       end
       dumped_q <= '0;
     end else begin
-      if (cfg_a_wr_en && (32'(cfg_a_wr_addr) < Entries)) model_a[cfg_a_wr_addr] <= cfg_a_wr_data;
-      if (cfg_b_wr_en && (32'(cfg_b_wr_addr) < Entries)) model_b[cfg_b_wr_addr] <= cfg_b_wr_data;
+      if (cfg_a_wr_en) model_a[cfg_a_wr_addr] <= cfg_a_wr_data;
+      if (cfg_b_wr_en) model_b[cfg_b_wr_addr] <= cfg_b_wr_data;
       if (issue_valid && (32'(issue_chan) < NumChannels) && (issue_kind == LOOP_INIT)) begin
         dumped_q[ChanIdxW'(issue_chan)] <= 1'b0;
       end

@@ -357,7 +357,7 @@ def fll_history(stream, rng):
 
     The first dump under the new bank starts an integration, so it is never complete. The model takes the FLL
     history as cleared for the whole first integration under the new bank."""
-    for chan, lengths in ((72, (2, 2, 2, 2)), (73, (0, 2, 4, 5)), (74, (5, 0, 3, 0))):
+    for chan, lengths in ((72, (2, 2, 2, 2)), (73, (0, 2, 4, 5)), (74, (5, 0, 3, 0)), (75, (0, 1, 3, 1))):
         config = LoopConfig(order=2, component=COMPONENT_DATA, int_code=lengths[0], bit_code=5,
                             pll_k1=(40000, 12), pll_k2=(30000, 18), fll_k1=(33587, 11))
         stream.configure(chan, config)

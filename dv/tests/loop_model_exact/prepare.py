@@ -375,6 +375,30 @@ def fll_history(stream, rng):
                 channel.burst(chan % 2, "dump..latch" if channel.period % 7 == 0 else "dump")
 
 
+
+def order_flips(stream, rng):
+    """One channel flips between loop orders 1, 2 and 3 and between the data and pilot components."""
+    def config(order, component):
+        return LoopConfig(order=order, component=component, int_code=0, bit_code=5, pll_k1=(40000, 12),
+                          pll_k2=(30000, 18), pll_k3=(5000, 10), fll_k1=(33587, 11))
+
+    settings = ((2, COMPONENT_DATA), (1, COMPONENT_DATA), (3, COMPONENT_PILOT), (1, COMPONENT_PILOT))
+    stream.configure(76, config(*settings[0]))
+    channel = Channel(stream, 76, rng, Synthetic(rng, amplitude=3000, noise=300, step=0.01, bit_length=20))
+    channel.start(*random_words(rng))
+    for order, component in settings[1:] + settings[:1]:
+        for _ in range(60):
+            channel.burst(0, "dump")
+        stream.stage(76, config(order, component))
+        stream.flip(76)
+        for _ in range(40):
+            channel.burst(0, "dump..latch" if channel.period % 7 == 0 else "dump")
+
+
+def bank_flips(stream, rng):
+    fll_history(stream, rng)
+    order_flips(stream, rng)
+
 def cordic_edge(stream, rng):
     """All four FLL prompts at -2^14 give a dot product of exactly 2^29."""
     for chan, component in ((80, COMPONENT_PILOT), (81, COMPONENT_DATA)):
@@ -420,7 +444,7 @@ def side_case(name, builder, seed_base, coverage=()):
 
 # Cases with a test of their own, chosen by an option
 SIDE_CASES = {
-    "--bank-flip": ("loop_bank_flip", fll_history, 2000, ("history cleared by bank",)),
+    "--bank-flip": ("loop_bank_flip", bank_flips, 2000, ("history cleared by bank",)),
     "--cn0-window": ("loop_cn0_window", cn0_window, 3000, ()),
     "--cordic-edge": ("loop_cordic_edge", cordic_edge, 4000, ("FLL input at 2^29",)),
 }

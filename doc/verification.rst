@@ -76,10 +76,12 @@ Simulation tests
        ``code_gen_model``, ``corr_engine_smoke``, ``code_gen_window``,
        ``code_gen_seek``, ``code_gen_regs``, ``code_gen_reduced``,
        ``engine_model_switch``, ``engine_switch_sweep``, ``engine_switch``,
-       ``code_gen_switch``
+       ``code_gen_switch``, ``code_gen_wrap_flip``
      - Every event and write-back against the model for every signal mode,
        spacing limit, both Doppler signs, period ends and secondary flips
-       inside a group of eight; windows, seeks and registers; bank switches
+       inside a group of eight; windows, seeks and registers; plain windows
+       whose period starts on a chosen sample of the block, on lane 0 and
+       inside a group, with and without a secondary flip; bank switches
        with a change of code, spacing, BOC flag and chip rate, with the
        switch dump at sample 0, mid-block and on each of the last 80
        samples, latches on and after it, boundary chips, LFSR and memory
@@ -99,7 +101,9 @@ Simulation tests
        with the code integrator below a tenth of its negative limit; integration
        queries for each bit source; image reads, full inits from read and
        random images, and a channel loaded with another's image that then
-       tracks identically; writes refused while the banks are locked
+       tracks identically; writes refused while the banks are locked; bank
+       flips to each integration length, each loop order and both
+       components
    * - Sequencer
      - ``meas_snap_soft``, ``meas_snap_guard``, ``meas_rollback``,
        ``meas_restore_full``, ``meas_handover``, ``meas_snap_drop``,
@@ -621,7 +625,8 @@ hits summed over the suite.
      - The 48-bit tick wraps between two words, and time is lost
    * - ``c_overrun``
      - Scheduler
-     - A channel's lag reaches the overrun limit
+     - A channel halts as overrun. The halt clears the lag in the cycle the
+       lag reaches the limit, so the point watches the halt's cause
    * - ``c_pslverr``, ``c_irq_epoch``, ``c_irq_snapshot``, ``c_irq_acq``,
        ``c_irq_channel``, ``c_irq_time``, ``c_irq_error``
      - Registers
@@ -677,6 +682,62 @@ result. Units without a line here had no data.
 
 No code carries an exclusion comment so far.
 
+Five cover points had no hit in that run. We ran their tests again on their
+own with the two steps of ``make coverage`` (``python3 dv/run.py --coverage
+TEST``, then ``python3 dv/coverage_report.py``), on the seeds of each
+``test.cfg``, and every one of the five is now hit:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Test
+     - Hits
+     - Why the partial run missed it
+   * - ``c_change_integ_2ms``
+     - ``loop_bank_flip``
+     - 2
+     - No test changed a channel to 2 ms. ``loop_bank_flip`` now has a
+       channel that does, twice
+   * - ``c_epoch_1khz``
+     - ``meas_grid_1khz``
+     - 18 on each seed
+     - Only ``meas_grid_1hz`` had measurement data
+   * - ``c_epoch_1khz``
+     - ``meas_stall_long``
+     - 19
+     - The same
+   * - ``c_epoch_slots_full``
+     - ``meas_stall_long``
+     - 7
+     - The same
+   * - ``c_period_end_sec_flip_in_group``
+     - ``code_gen_wrap_flip``
+     - 57 and 59, equal to the testbench's own count of those windows
+     - The engine tests reach it but fail in Verilator (below), and the
+       other code generator benches send no code word with a plain window
+   * - ``c_overrun``
+     - ``chan_sched_overrun``
+     - 1 on each seed
+     - The point watched for a lag of 158, which the lag never holds
+
+The loop processor's change points also counted wrong before. The checker's
+copy of the configuration banks held bank 1 of channel c at 96 + c, while
+the RAM holds it at 128 + c, so the points compared entries of the wrong
+bank or channel. In ``loop_bank_flip`` a channel that flipped between equal
+configurations counted a bandwidth and an integration change at every flip,
+and the partial run's hits of these points cannot be trusted. With the copy
+addressed as the RAM is, ``loop_bank_flip`` alone hits every loop change
+point, and each count equals the changes in its stimulus: 13 bandwidth
+changes, 4 order changes (two to order 1), 12 integration changes (four to 1
+ms, one each to 4 and 10 ms and two to each of the others), 2 component
+changes and 14 flips that change two or more of these.
+
+The simulator does not report cover hits. To see the points in the engine
+tests, we ran ``engine_model`` on a copy of the tree whose checkers print a
+line at each hit. ``c_period_end_sec_flip_in_group`` was hit 4, 6 and 6 times
+on seeds 1, 2 and 3.
+
 Some tests needed their testbench changed before they ran in Verilator, and
 some still fail there while they pass in the simulator:
 
@@ -696,8 +757,10 @@ some still fail there while they pass in the simulator:
   400,000 cycles, ``code_gen_model`` reported a response with no request
   outstanding, and the ``tb_engine`` tests (``engine_model``,
   ``engine_model_switch``, ``engine_period_edge``, ``engine_reset``) saw no
-  write-back after the first burst. Whether these remain with the zero
-  start is not known, and their cause has not been found.
+  write-back after the first burst. ``engine_model`` still fails this way
+  with the zero start, on all three seeds (no write-back for 5,000 cycles
+  after burst 0). Whether the others remain is not known, and the cause has
+  not been found.
 
 Cases still planned
 -------------------

@@ -214,12 +214,13 @@ module lfg_tb_top;
 
   lfg_tb_scoreboard board (.clk(clk));
 
-  // The trace reads internal streams that a netlist no longer has
+  // The trace and the dump count read internal streams that a netlist no
+  // longer has
 `ifndef LFG_GATE
   lfg_tb_trace trace (.clk(clk));
-`endif
 
   lfg_tb_dump_count dump_count (.clk(clk));
+`endif
 
   // Outputs held at their reset values while the core is in reset. Reset is
   // synchronous, so the check starts on the second cycle of reset.

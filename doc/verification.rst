@@ -39,8 +39,8 @@ Simulation tests
        cycle after it; every register address of the built units; every
        word of the channel windows above the last built channel
    * - Reconfiguration
-     - ``top_iso_small``, ``top_iso_modes``, ``top_rcfg_dump_cycle``,
-       ``top_rcfg_edge_switch``, ``top_rcfg_edge_rate``,
+     - ``top_iso_small``, ``top_iso_modes``, ``top_rcfg_commit_reduced``,
+       ``top_rcfg_dump_cycle``, ``top_rcfg_edge_switch``, ``top_rcfg_edge_rate``,
        ``top_rcfg_guard_pass``, ``top_rcfg_guard_rollback``,
        ``top_rcfg_guard_slots``, ``top_rcfg_halt_reset``,
        ``top_rcfg_halt_lost_words``, ``top_rcfg_halt_overrun``
@@ -289,6 +289,12 @@ comparison with no records fails it.
      - 96, 9 changed
      - One channel of each kind above, and a migration from engine 0 to
        engine 1 and back with 48 channels on each engine
+   * - ``top_rcfg_commit_reduced``
+     - 1, 1 changed
+     - The reduced build, and the scenario of the gate-level commit run. A
+       second-order 15 Hz PLL committed two blocks after the start, whose
+       target period follows the partial dump, so the first loop update
+       already uses the new gains. One epoch just after that update
    * - ``top_rcfg_dump_cycle``
      - 3, 2 changed
      - 24 commits, each written in the block after one that holds a dump of
@@ -469,6 +475,54 @@ The search reads a snapshot that a capture has stored before it. The
 capture copies 4 ms of samples as the ring writer writes them, so it takes
 about 1.8 million core cycles of receiver time whatever the design does,
 and it is not part of the figure.
+
+Gate-level runs
+---------------
+
+``make gate`` runs the reduced build's netlist in the top-level testbench,
+with the platform's cell models, no timing and every flop starting
+unknown. The bench is the RTL one, and a wrapper takes the place of the top
+level, so the scripts, the AXI memory, the record checks and the model's
+expectations are the same. The event trace and the dump count follow
+internal streams, so both are left out of a gate-level build. A netlist
+simulates many times slower than the RTL, and each tracking scenario is cut
+to the fewest blocks that still show what it is for.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Scenario
+     - What it shows
+   * - ``top_gate_regs``
+     - ``top_regs_smoke``
+     - Identity and reset values, PSLVERR on unmapped addresses, and every
+       control output known once its domain has been through reset
+   * - ``top_gate_windows``
+     - ``top_regs_windows_reduced``
+     - Every word of the channel windows above the last built channel
+   * - ``top_gate_one_channel``
+     - Its own, one L1 channel
+     - Samples through the engine and loops to one observable record over
+       AXI, against the model. The epoch falls in block 92, just after the
+       first loop update, at tick 47,120
+   * - ``top_gate_commit``
+     - ``top_rcfg_commit_reduced``
+     - A loop bandwidth commit stamped and armed at B_eff 10 on a tracking
+       channel, its first loop update on the new gains, the record of the
+       one epoch against the model, and STATUS, STAMP, TARGET and RESULT
+       read back
+
+The epoch grid places its first epoch at least one period after it is
+armed, so with 1 kHz epochs no record can come before tick 40,920. In the
+RTL bench both tracking scenarios end their scripts after 526,604 and
+526,890 core cycles, against 947,508 for the two epochs ending at tick
+85,920 that ``top_gate_one_channel`` carried before, 44% fewer.
+
+We ran ``top_rcfg_commit_reduced`` once against the model's records of the
+same script without the commit. It failed on the carrier phase and the
+carrier frequency word of the record, so the check sees whether the new
+gains were used.
 
 Planted faults
 --------------

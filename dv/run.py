@@ -141,7 +141,9 @@ def coverage_build(top, words, jobs, deadline):
     files = build_dir / "files.f"
     files.write_text("\n".join(words) + "\n")
     log = build_dir / "build.log"
-    command = (f"verilator --binary --timing --assert --coverage-line --coverage-user "
+    # The simulator's default time unit is 1 ns. Verilator's is 1 ps, under which a clock of #1.111 would
+    # round to 1 ps and the two clocks of a bench would lose their ratio.
+    command = (f"verilator --binary --timing --timescale 1ns/1ps --assert --coverage-line --coverage-user "
                f"-Wno-fatal -Wno-lint -Wno-style --x-initial unique --x-assign unique --build-jobs {jobs} "
                f"-MAKEFLAGS OPT_SLOW=-O0 "
                f"-Mdir {shlex.quote(str(build_dir / 'obj'))} --top-module {top} -f {shlex.quote(str(files))} "

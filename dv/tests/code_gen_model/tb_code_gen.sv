@@ -135,8 +135,16 @@ module tb_code_gen;
       begin : send
         for (int k = 0; k < total; k++) begin
           chip_req_t req;
-          while (outstanding >= 2) @(posedge clk);
-          repeat ($urandom_range(0, 3)) @(posedge clk);
+          int gap;
+          gap = $urandom_range(0, 3);
+          // The valid is cleared only where the port goes idle, and ahead of the next set in the
+          // source, because Verilator commits two writes of one step in source order
+          if (outstanding >= 2 || gap != 0) begin
+            if (port == 0) chip0.req_valid <= 1'b0;
+            else chip1.req_valid <= 1'b0;
+            while (outstanding >= 2) @(posedge clk);
+            repeat (gap) @(posedge clk);
+          end
           req = '0;
           req.chan = port_cases[port][k].chan;
           req.bank = port_cases[port][k].bank;
@@ -146,17 +154,17 @@ module tb_code_gen;
             chip0.req_valid <= 1'b1;
             chip0.req <= req;
             do @(posedge clk); while (!chip0.req_ready);
-            chip0.req_valid <= 1'b0;
           end else begin
             chip1.req_valid <= 1'b1;
             chip1.req <= req;
             do @(posedge clk); while (!chip1.req_ready);
-            chip1.req_valid <= 1'b0;
           end
           sent.push_back(port_cases[port][k]);
           age.push_back(0);
           outstanding++;
         end
+        if (port == 0) chip0.req_valid <= 1'b0;
+        else chip1.req_valid <= 1'b0;
       end
       begin : receive
         while (done < total) begin

@@ -583,6 +583,11 @@ module lfg_tb_loop_replay;
           do @(posedge clk); while (!init.ack);
           init.req  <= 1'b0;
           init.full <= 1'b0;
+`ifdef VERILATOR
+          // Under Verilator this clear is committed after the next init's request in the same
+          // step, which would lose that request, so there it gets a cycle of its own
+          @(posedge clk);
+`endif
           started[index] = 1'b1;
         end
         ITEM_LOCK: begin

@@ -57,6 +57,7 @@ module lfg_tb_code_gen_window;
   int unsigned max_latency = 0;
   bit stop_traffic = 1'b0;
   bit defaults_only = 1'b0;
+  bit requesting[Ports] = '{default: 1'b0};
 
   // The simulator seeds every process from its place in this module, so these four stay ahead of
   // the stimulus. Moving one changes the random draws of every seed.
@@ -252,6 +253,7 @@ module lfg_tb_code_gen_window;
     request.bank = use_bank;
     request.base = ref_pack(base);
     request.advance = WinOffW'(advance);
+    requesting[port] = 1'b1;
     drive(port, 1'b1, request);
     do begin
       @(posedge clk);
@@ -261,7 +263,7 @@ module lfg_tb_code_gen_window;
     end
     item.accept_cycle = cycle;
     pending[port].push_back(item);
-    drive(port, 1'b0, request);
+    requesting[port] = 1'b0;
     track[port][chan] = item.next;
     track_valid[port][chan] = 1'b1;
   endtask
@@ -523,6 +525,15 @@ module lfg_tb_code_gen_window;
     $display("register accesses %0d, longest wait %0d cycles", bench.u_master.accesses,
              bench.u_master.max_wait);
     bench.finish((checked[0] > 500) && (checked[1] > 500));
+  end
+
+  // Request release
+  // A port whose request was taken goes idle on the falling edge unless the next send began on the
+  // same rising edge. Under Verilator a clear and a set made by send in one step inside a loop are
+  // committed in source order, which lost the next request, so the clear is made here.
+  always @(negedge clk) begin
+    if (!requesting[0] && chip0.req_valid) chip0.req_valid <= 1'b0;
+    if (!requesting[1] && chip1.req_valid) chip1.req_valid <= 1'b0;
   end
 
 endmodule

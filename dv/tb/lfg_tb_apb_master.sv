@@ -22,6 +22,8 @@ module lfg_tb_apb_master (
   int unsigned last_wait = 0;
   logic [RegW-1:0] last_prdata;
   semaphore bus_lock = new(1);
+  bit active = 1'b0;
+  logic [ApbAddrW-1:0] idle_addr = '0;
 
   initial begin
     paddr   = '0;
@@ -45,6 +47,7 @@ module lfg_tb_apb_master (
                           output bit [RegW-1:0] rdata, output bit err, output bit timed_out);
     int unsigned waited;
     bus_lock.get();
+    active = 1'b1;
     paddr   <= addr;
     pwrite  <= write;
     pwdata  <= write ? wdata : $urandom();
@@ -68,16 +71,27 @@ module lfg_tb_apb_master (
     last_prdata = prdata;
     err = pslverr;
     last_wait = waited;
-    psel    <= 1'b0;
-    penable <= 1'b0;
-    pwrite  <= 1'b0;
-    paddr   <= addr ^ ApbAddrW'($urandom());
+    idle_addr = addr ^ ApbAddrW'($urandom());
+    active = 1'b0;
     accesses++;
     bus_lock.put();
     if (timed_out) begin
       fail($sformatf("no PREADY within %0d cycles at 0x%05h", ready_limit, addr));
     end
   endtask
+
+  // Bus release
+  // The bus goes idle on the falling edge after a transfer unless the next one began on the same
+  // rising edge. Clearing it in the task instead fails under Verilator, which commits a clear and a
+  // set of one signal made in one step inside a loop in source order, and loses the next transfer.
+  always @(negedge clk) begin
+    if (!active && psel) begin
+      psel    <= 1'b0;
+      penable <= 1'b0;
+      pwrite  <= 1'b0;
+      paddr   <= idle_addr;
+    end
+  end
 
   task automatic idle_gap();
     if (gap_max != 0) begin

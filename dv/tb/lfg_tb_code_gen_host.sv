@@ -25,11 +25,13 @@ module lfg_tb_code_gen_host
   assign fill.chan = '0;
   assign fill.active = 1'b0;
 
+  // The window ports are passed whole. Under Verilator their generator modport, taken here from an
+  // interface port, left the ready that the windows drive unseen by the bench.
   lfg_code_gen dut (
       .clk    (clk),
       .rst_n  (rst_n),
-      .chip0  (chip0.generator),
-      .chip1  (chip1.generator),
+      .chip0  (chip0),
+      .chip1  (chip1),
       .seek   (seek.generator),
       .fill   (fill.generator),
       .bank   (bank.unit),

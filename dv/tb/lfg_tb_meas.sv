@@ -1089,8 +1089,11 @@ module lfg_tb_meas;
   endtask
 
   // Requests from the reconfiguration and acquisition models
+  bit sending = 1'b0;
+
   task automatic rcfg_send(input rseq_kind_e kind, input int unsigned chan, input int unsigned slot,
                            input logic to_ring, input logic [BlockW-1:0] block, input logic bank);
+    sending = 1'b1;
     rcfg.req     <= 1'b1;
     rcfg.kind    <= kind;
     rcfg.chan    <= ChanW'(chan);
@@ -1099,7 +1102,7 @@ module lfg_tb_meas;
     rcfg.block   <= block;
     rcfg.bank    <= bank;
     do @(posedge clk); while (!rcfg.ack);
-    rcfg.req <= 1'b0;
+    sending = 1'b0;
   endtask
 
   task automatic wait_done(input int unsigned count);
@@ -1714,6 +1717,14 @@ module lfg_tb_meas;
       $display("TEST FAILED: %s, %0d errors", test_name, errors);
     end
     $finish;
+  end
+
+  // Request release
+  // A taken request ends on the falling edge unless the next send began on the same rising edge.
+  // Ending it in the task fails under Verilator, which commits a clear and a set of one signal made
+  // in one step inside a loop in source order, and loses the next request.
+  always @(negedge clk) begin
+    if (!sending && rcfg.req) rcfg.req <= 1'b0;
   end
 
 endmodule

@@ -71,15 +71,17 @@ module lfg_tb_code_gen_regs;
     end
   endtask
 
+  bit flipping = 1'b0;
+
   task automatic flip(input int unsigned chan);
+    flipping = 1'b1;
     bank.active[chan] <= ~bank.active[chan];
     bank.flip_valid <= 1'b1;
     bank.flip_chan <= ChanW'(chan);
     bank.copy_valid <= 1'b1;
     bank.copy_chan <= ChanW'(chan);
     @(posedge clk);
-    bank.flip_valid <= 1'b0;
-    bank.copy_valid <= 1'b0;
+    flipping = 1'b0;
   endtask
 
   // One window on the active bank, checked against the reference
@@ -268,6 +270,17 @@ module lfg_tb_code_gen_regs;
 
     $display("register checks %0d", checks);
     bench.finish();
+  end
+
+  // Flip release
+  // The pulses end on the falling edge unless the next flip began on the same rising edge. Ending
+  // them in the task fails under Verilator, which commits a clear and a set of one signal made in
+  // one step inside a loop in source order.
+  always @(negedge clk) begin
+    if (!flipping && bank.flip_valid) begin
+      bank.flip_valid <= 1'b0;
+      bank.copy_valid <= 1'b0;
+    end
   end
 
 endmodule

@@ -132,10 +132,32 @@ def source_words(config, name):
     return words
 
 
-def coverage_build(top, words, jobs, deadline):
+def sources_of(words):
+    """Every file a build reads: the listed sources and whatever lies in its include folders."""
+    files = [Path(word) for word in words if not word.startswith(("-", "+")) and Path(word).is_file()]
+    for word in words:
+        if word.startswith("+incdir+"):
+            for folder in word[len("+incdir+"):].split("+"):
+                files += [path for path in Path(folder).glob("*") if path.is_file()]
+    return files
+
+
+def reusable(binary, files_list, words):
+    """An earlier binary serves only if it was built from this file list and after every source changed."""
+    if not binary.is_file() or not files_list.is_file():
+        return False
+    if files_list.read_text() != "\n".join(words) + "\n":
+        return False
+    built = binary.stat().st_mtime
+    return all(path.stat().st_mtime < built for path in sources_of(words))
+
+
+def coverage_build(top, words, jobs, deadline, reuse=False):
     """Build one Verilator binary with coverage for a top module and file list; returns (binary, reason)."""
     digest = hashlib.sha1("\n".join([top] + words).encode()).hexdigest()[:10]
     build_dir = BUILD / "coverage" / "bin" / f"{top}_{digest}"
+    if reuse and reusable(build_dir / "obj" / ("V" + top), build_dir / "files.f", words):
+        return build_dir / "obj" / ("V" + top), ""
     shutil.rmtree(build_dir, ignore_errors=True)
     build_dir.mkdir(parents=True)
     files = build_dir / "files.f"
@@ -231,7 +253,7 @@ def run_steps(name, config, seed, binary, deadline):
     return result(True)
 
 
-def coverage_runs(jobs, workers):
+def coverage_runs(jobs, workers, reuse=False):
     """Build each distinct top module and file list once, then run its tests on the shared binary.
 
     Builds and runs share the workers. A run whose binary is ready goes before any build, and among runs and
@@ -263,7 +285,7 @@ def coverage_runs(jobs, workers):
 
     def build_then_run(top, words, members):
         try:
-            binary, reason = coverage_build(top, list(words), build_jobs, 3600)
+            binary, reason = coverage_build(top, list(words), build_jobs, 3600, reuse)
         except Exception as error:
             binary, reason = None, f"runner error in the build: {error}"
         for name, config, seed in members:
@@ -305,6 +327,8 @@ def main():
     parser.add_argument("tests", nargs="*", help="test names (default: every folder with a test.cfg)")
     parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--coverage", action="store_true", help="build and run in Verilator with coverage")
+    parser.add_argument("--reuse", action="store_true",
+                        help="under coverage, keep a binary built from the same file list after its last source change")
     parser.add_argument("--long", action="store_true",
                         help="run the named tests from their long.cfg, which the default run leaves out")
     args = parser.parse_args()
@@ -336,7 +360,7 @@ def main():
     started = time.monotonic()
     with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         if args.coverage:
-            results = coverage_runs(jobs, args.jobs)
+            results = coverage_runs(jobs, args.jobs, args.reuse)
         else:
             futures = [pool.submit(run_one, name, config, seed, None, 1800) for name, config, seed in jobs]
             results = (future.result() for future in futures)

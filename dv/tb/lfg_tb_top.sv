@@ -868,6 +868,22 @@ module lfg_tb_top;
     if (obs_check.record_file == 0) board.fail($sformatf("cannot write records to %s", path));
   endtask
 
+  // Fields on a script line, counted here because Verilator's $sscanf returns -1 for a line with
+  // fewer fields than its format
+  function automatic int field_count(input string line);
+    int fields = 0;
+    bit in_field = 1'b0;
+    for (int index = 0; index < line.len(); index++) begin
+      if (line[index] inside {" ", "\t", "\n", "\r"}) begin
+        in_field = 1'b0;
+      end else if (!in_field) begin
+        in_field = 1'b1;
+        fields++;
+      end
+    end
+    return (fields > 5) ? 5 : fields;
+  endfunction
+
   task automatic run_script(input string path);
     int file;
     string line;
@@ -895,7 +911,8 @@ module lfg_tb_top;
       b = 0;
       c = 0;
       d = 0;
-      count = $sscanf(line, "%s %h %h %h %h", command, a, b, c, d);
+      void'($sscanf(line, "%s %h %h %h %h", command, a, b, c, d));
+      count = field_count(line);
       case (command)
         "I": resets.power_up();
         "W": apb.write(20'(a), 32'(b), (count > 3) ? 4'(c) : 4'hf);

@@ -143,13 +143,14 @@ def sources_of(words):
 
 
 def reusable(binary, files_list, words):
-    """An earlier binary serves only if it was built from this file list and after every source changed."""
+    """An earlier binary serves only if it was built from this file list and its build began after every
+    source last changed. The file list is written as the build begins."""
     if not binary.is_file() or not files_list.is_file():
         return False
     if files_list.read_text() != "\n".join(words) + "\n":
         return False
-    built = binary.stat().st_mtime
-    return all(path.stat().st_mtime < built for path in sources_of(words))
+    started = files_list.stat().st_mtime
+    return all(path.stat().st_mtime < started for path in sources_of(words))
 
 
 def coverage_build(top, words, jobs, deadline, reuse=False):

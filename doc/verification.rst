@@ -530,6 +530,16 @@ in ``make test``, and a run passes only as it does there: exit code zero and
 a ``TEST PASSED`` line. Every run writes its own data file into
 ``build/coverage/data``, and a test with several runs writes one per run.
 
+The builds pass ``--timescale 1ns/1ps``, the simulator's default, because
+Verilator's own default of 1 ps would round a clock of ``#1.111`` to 1 ps and
+a bench's two clocks would lose their ratio. Every variable starts at zero
+(``+verilator+rand+reset+0``), because random two-state values at time zero
+trip the checkers' guards against unknown enables before the first reset
+edge. Tests can be run again by name with ``dv/run.py --coverage --reuse
+NAME ...``, which replaces only their data and keeps a binary whose build
+began after its sources last changed. ``dv/coverage_report.py`` then reports
+on everything in ``build/coverage/data``.
+
 ``dv/coverage_report.py`` merges the data files with ``verilator_coverage``
 and counts, per folder under ``rtl/``, the files of that unit. Checkers,
 binds and the macros' simulation models are not counted, and neither is
@@ -552,6 +562,14 @@ test reaches yet. Both are known issues of the release.
 Code that can never be reached is kept out of the count with Verilator's
 ``// verilator coverage_off`` and ``// verilator coverage_on`` comments, with
 the reason beside them. Reachable logic is never excluded.
+
+Note that Verilator never counts a ``case`` arm or ``if`` branch whose
+statement is a ``return`` inside a function, although the function runs.
+``read_reg`` in ``lfg_loop_cfg.sv`` was entered 9.2 million times in the
+suite with every arm at zero, and a small function with three ``return``
+arms, called in turn with each selector, shows the same. Such arms are
+listed among the lines never reached, and the figures below count them as
+missed.
 
 Cover points
 ~~~~~~~~~~~~

@@ -857,6 +857,31 @@ module lfg_tb_meas;
     end
     reg_read(GridPage + 20'h48, value);
     if (value !== stamp_block_q[31:0]) fail("SEQ_STAMP_LO differs");
+    reg_read(GridPage + 20'h4c, value);
+    if (value !== 32'(stamp_block_q[BlockW-1:32])) fail("SEQ_STAMP_HI differs");
+    if (!restore) begin
+      reg_read(GridPage + 20'h50, value);
+      if (value !== expect_next) fail($sformatf("SEQ_EPOCH %0d, reference %0d", value, expect_next));
+    end
+  endtask
+
+  // Pending epoch registers between two epochs, against the reference grid
+  task automatic check_pending();
+    logic [31:0] status_word;
+    logic [31:0] index;
+    logic [31:0] tick_low;
+    logic [31:0] tick_high;
+    reg_read(GridPage + 20'h14, status_word);
+    reg_read(GridPage + 20'h18, index);
+    reg_read(GridPage + 20'h1c, tick_low);
+    reg_read(GridPage + 20'h20, tick_high);
+    if (!status_word[0]) fail("no epoch fixed between two epochs");
+    if (index == 0 || !tick_of.exists(index - 1)) begin
+      fail($sformatf("NEXT_INDEX %0d has no fixed epoch in the reference", index));
+    end else if ({tick_high[15:0], tick_low} != tick_of[index-1]) begin
+      fail($sformatf("NEXT_TICK %0d, reference %0d for epoch %0d", {tick_high[15:0], tick_low},
+                     tick_of[index-1], index - 1));
+    end
   endtask
 
   // Scenarios
@@ -868,6 +893,7 @@ module lfg_tb_meas;
     wait_epochs(epochs / 2);
     // Steer between epochs; the reference takes it at the next reach
     run_ticks(period / 2);
+    check_pending();
     set_period((period == 32'd40_920_000) ? period - 1 : period + 1, frac ^ 32'h5555_5555);
     wait_epochs(epochs - epochs / 2);
     drain_and_count();

@@ -653,12 +653,17 @@ rollback's return to the old bank is not counted as a change.
 Results
 ~~~~~~~
 
-A complete ``make coverage`` has not been run yet. The figures below come
-from a partial run of the unit tests (``dv/run.py --coverage -j 3`` with the
-top-level tests left out) on a shared machine, stopped after 28 runs had
-written data, and of the 26 scheduler runs repeated after the fixes below,
-54 of the 215 runs in all. They show the method and are not the suite's
-result. Units without a line here had no data.
+The figures below come from ``make coverage JOBS=3`` on a shared machine,
+followed by the tests whose benches were then fixed for Verilator, run again
+by name with ``dv/run.py --coverage --reuse``, and ``dv/coverage_report.py``
+on the data. They cover 199 runs of the 107 tests that are run under
+coverage, each with a data file, and every one of those runs passed. The 24
+top-level traffic tests (25 runs) in ``dv/tests/not_under_coverage.txt``
+were not run, because the top-level bench runs at least eight times slower
+in Verilator than in the simulator (``top_tick_wrap`` took 148 s in the
+simulator and hit its 1,200 s limit in Verilator). The units' figures
+therefore rest on their own benches and on the four register tests at the
+top level.
 
 .. list-table::
    :header-rows: 1
@@ -666,56 +671,147 @@ result. Units without a line here had no data.
    * - Unit
      - Lines
      - Branches
-     - Tests with data
    * - acq
-     - 502 of 529 (94.9%)
-     - 334 of 346 (96.5%)
-     - All ten ``acq_*`` tests
+     - 522 of 548 (95.3%)
+     - 335 of 348 (96.3%)
    * - chan_sched
-     - 516 of 520 (99.2%)
-     - 297 of 302 (98.3%)
-     - Every ``chan_sched_*`` test
+     - 526 of 530 (99.2%)
+     - 289 of 294 (98.3%)
    * - code_gen
-     - 395 of 401 (98.5%)
-     - 338 of 352 (96.0%)
-     - ``code_gen_fill``, ``code_gen_seek`` and ``code_gen_switch``
+     - 399 of 401 (99.5%)
+     - 348 of 354 (98.3%)
+   * - common
+     - 50 of 50 (100%)
+     - 47 of 48 (97.9%)
+   * - corr_engine
+     - 325 of 325 (100%)
+     - 132 of 132 (100%)
+   * - dma
+     - 181 of 183 (98.9%)
+     - 142 of 144 (98.6%)
    * - loop_proc
-     - 923 of 977 (94.5%)
-     - 217 of 230 (94.3%)
-     - Every ``loop_*`` test but ``loop_model_exact``, ``loop_proc_basic``
-       and ``loop_proc_reduced``
+     - 1,035 of 1,089 (95.0%)
+     - 220 of 236 (93.2%)
    * - meas
-     - 246 of 405 (60.7%)
-     - 137 of 268 (51.1%)
-     - ``meas_grid_1hz`` only
+     - 418 of 427 (97.9%)
+     - 265 of 274 (96.7%)
    * - reconfig
-     - 248 of 262 (94.7%)
-     - 177 of 186 (95.2%)
-     - Every ``chan_sched_*`` test
+     - 285 of 299 (95.3%)
+     - 175 of 184 (95.1%)
+   * - regs
+     - 57 of 65 (87.7%)
+     - 52 of 60 (86.7%)
+   * - sample_in
+     - 106 of 107 (99.1%)
+     - 67 of 68 (98.5%)
+   * - time
+     - 92 of 93 (98.9%)
+     - 56 of 56 (100%)
+   * - top
+     - 15 of 15 (100%)
+     - none
 
-No code carries an exclusion comment so far.
+The register block misses the 90% target. Seven of its eight missed lines
+are the ``return`` arms of its address decode function, which runs on every
+access (77,749 calls in the suite) and which Verilator does not count, as
+noted above. Seven of its eight missed branches are the ``if`` arms in
+front of those returns. The eighth line is the default arm of its state
+machine. In the loop processor 49 of the 54 missed lines are such
+``return`` arms, in the register read and legality functions of
+``lfg_loop_cfg.sv`` and the length functions of ``lfg_loop_pkg.sv``.
 
-Some tests needed their testbench changed before they ran in Verilator, and
-some still fail there while they pass in the simulator:
+No code carries an exclusion comment yet. The default arms of 17 state
+machines can never be taken, because every state register is reset and
+only assigned its named states, and they are counted as missed:
+``lfg_acq_aid``, ``_ctrl``, ``_handover``, ``_issue``, ``_select``,
+``_snapshot`` and ``_wipe``, ``lfg_code_gen_advance``, ``lfg_dma_plan`` and
+``lfg_dma_ring``, ``lfg_meas_epoch``, ``_mul``, ``_seq`` and ``_slots``,
+``lfg_reconfig_arm``, ``lfg_regs`` and ``lfg_sample_writer``.
 
-* The unit register masters (``lfg_tb_reg_master`` and the scheduler
-  testbench's own) released and raised the request in one time step for
-  back-to-back accesses. Verilator commits the two writes in the order of
-  the statements, not of execution, so the second access was lost. They now
-  wait a cycle between accesses.
-* The loop replay testbench scanned words into fields of a packed struct,
-  which Verilator cannot compile, and it checked for output pulses at the
-  first edge, before reset had reached the outputs.
-* Verilator runs now start every variable at zero. With random values the
-  RAM wrappers' range checks fired at the first edge in the scheduler
-  tests, and ``code_gen_reduced`` read a never-written code RAM word as
-  nonzero. The partial run above still started from random values.
-* In that run ``loop_model_exact`` stopped with no progress after about
-  400,000 cycles, ``code_gen_model`` reported a response with no request
-  outstanding, and the ``tb_engine`` tests (``engine_model``,
-  ``engine_model_switch``, ``engine_period_edge``, ``engine_reset``) saw no
-  write-back after the first burst. Whether these remain with the zero
-  start is not known, and their cause has not been found.
+Logic that no test reaches, apart from the two groups above, is listed
+below. Each line can be found in ``build/coverage/uncovered.txt`` after a
+run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Not reached
+   * - acq
+     - The abort of a search on a code fill error, and of a capture on time
+       lost. A read of the snapshot tick's high word. Saturation of the
+       drain's power below its floor and of a lane sum, and of the wipe
+       below -4. A window whose first phase or count lies past the code.
+       Results with no peak, and a record beat held off by the DMA
+   * - chan_sched
+     - A halt for band lost (no test can make it at the ports). A restore
+       stamp for a channel that is not counting. A context read of a
+       channel above the last. The prefetch slot wrap, and a negative lag
+       read as zero
+   * - code_gen
+     - A register copy-forward read and a window's second pass that wait
+       for the configuration RAM (``cfg_rd_gnt`` low), and the fill unit's
+       completion with a response already valid (``chip.rsp_valid``)
+   * - common
+     - A RAM read past the depth of the array
+   * - dma
+     - The admission answer held (``adm_hold``), and the drop count taken
+       from the merged sum (``apply_drops_q`` set)
+   * - loop_proc
+     - Saturation of the discriminator reciprocal, of the C/N0 estimate,
+       of the lock counter and of a bit-sync histogram bin. A status query
+       for a channel above the last
+   * - meas
+     - A seek error in a start or restore, time lost during a request, a
+       record beat or a seek held off, a request for a channel above the
+       last, and a ``SEQ_CMD`` write with strobe bit 0 clear
+   * - reconfig
+     - A halt while a decided rollback or a guard snapshot is with the
+       sequencer (a case still planned, below), a guard snapshot cancelled
+       while its request waits, and commit lengths of zero
+   * - regs
+     - A transfer whose access phase is not seen in the done state
+   * - sample_in
+     - The wrap of the ring slot counter
+   * - time
+     - The default arm of the register write decode
+
+Every cover point was hit at least twice but the four listed in
+``dv/tests/known_uncovered.txt``: ``c_change_integ_2ms`` and
+``c_change_integ_10ms`` (no test under coverage changes a channel to these
+integration lengths), ``c_commit_on_dump`` (aimed at only by
+``top_rcfg_dump_cycle``, which is not run under coverage) and
+``c_overrun``. The last watches the checker's own copy of the lag reaching
+the overrun limit, but the scheduler halts the channel on the step that
+would reach it, so that value never occurs although ``chan_sched_overrun``
+passes. The report fails on any other cover point never hit, and on a listed
+one that is absent from the data.
+
+Some tests needed their testbench changed before they ran in Verilator. Each
+changed test passes in the simulator as before.
+
+* Verilator's default time unit was taken for the benches without a
+  ``timescale``, so every clock ran at 2 ps. The builds now pass the
+  simulator's default.
+* Verilator commits two nonblocking writes of one signal, made by one
+  process in one time step inside a loop, in the order of the statements
+  rather than of execution. A request cleared at the end of one handshake
+  and set again by the next in the same step was lost, which stopped
+  ``loop_model_exact``, ``code_gen_reduced``, ``code_gen_regs``,
+  ``meas_queue_full`` and every top-level test. The
+  APB master, the code generator register and window benches and the
+  measurement bench now end a taken request on the falling edge unless the
+  next one began on the same rising edge, which the design sees cycle for
+  cycle as before. The code generator model bench clears its request only
+  where the port goes idle, and the loop replay bench waits a cycle between
+  inits under Verilator only.
+* A modport taken from an interface port and passed on to the code
+  generator left the ready of its windows unseen by the bench, which
+  stopped ``code_gen_model`` and every ``tb_engine`` test. The bench host
+  now passes the interface whole.
+* Verilator's ``$sscanf`` returns -1 for a line with fewer fields than its
+  format, so the top-level bench ignored the optional strobe and mask of a
+  script line. The bench now counts the fields itself.
 
 Cases still planned
 -------------------

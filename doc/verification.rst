@@ -523,7 +523,7 @@ Coverage
 ``make coverage`` runs every test of ``make test`` in Verilator with line,
 branch and user coverage, then prints the figures of each unit. Tests that
 share a top module and file list share one Verilator binary, so the suite
-needs one build per testbench configuration (33 at present) rather than one
+needs one build per testbench configuration (32 at present) rather than one
 per test and seed. The runs are spread over ``JOBS`` workers (all cores by
 default), and the longest tests start first. The bound checkers are active as
 in ``make test``, and a run passes only as it does there: exit code zero and
@@ -713,7 +713,7 @@ top level.
 
 The register block misses the 90% target. Seven of its eight missed lines
 are the ``return`` arms of its address decode function, which runs on every
-access (77,749 calls in the suite) and which Verilator does not count, as
+access (110,867 calls in the suite) and which Verilator does not count, as
 noted above. Seven of its eight missed branches are the ``if`` arms in
 front of those returns. The eighth line is the default arm of its state
 machine. In the loop processor 49 of the 54 missed lines are such

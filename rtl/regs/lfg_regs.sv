@@ -96,43 +96,45 @@ module lfg_regs
   localparam logic [ChanWindowW-1:0] ChanLoopStart = 8'h80;
   localparam logic [ChanWindowW-1:0] ChanReconfigStart = 8'he0;
 
+  // One return at the end, so that line coverage counts every arm
   function automatic target_e decode(input logic [ApbAddrW-1:0] addr);
-    logic [      ChanW-1:0] chan;
-    logic [ChanWindowW-1:0] window_offset;
+    logic    [      ChanW-1:0] chan;
+    logic    [ChanWindowW-1:0] window_offset;
+    target_e                   decoded;
     chan          = addr[ChanWindowW+:ChanW];
     window_offset = addr[ChanWindowW-1:0];
+    decoded       = TGT_NONE;
     if (addr[1:0] != 2'b00) begin
-      return TGT_NONE;
+      decoded = TGT_NONE;
+    end else if (addr[ApbAddrW-1:LocalOffsetW] == '0) begin
+      decoded = TGT_LOCAL;
+    end else begin
+      unique case (addr[ApbAddrW-1:PageW])
+        PageSample:  decoded = TGT_SAMPLE;
+        PageDma:     decoded = TGT_DMA;
+        PageMeas:    decoded = TGT_MEAS;
+        PageTime:    decoded = TGT_TIME;
+        PageAcq:     decoded = TGT_ACQ;
+        PageRestore: decoded = TGT_MEAS;
+        PageSched:   decoded = TGT_SCHED;
+        default: begin
+          if (addr[ApbAddrW-1-:ChanTopW] == CodeRamWindow) begin
+            decoded = TGT_CODE;
+          end else if (addr[ApbAddrW-1-:ChanTopW] == ChanWindows && chan < ChanW'(NumChannels)) begin
+            if (window_offset < ChanCodeStart) begin
+              decoded = TGT_SCHED;
+            end else if (window_offset < ChanLoopStart) begin
+              decoded = TGT_CODE;
+            end else if (window_offset < ChanReconfigStart) begin
+              decoded = TGT_LOOP;
+            end else begin
+              decoded = TGT_RCFG;
+            end
+          end
+        end
+      endcase
     end
-    if (addr[ApbAddrW-1:LocalOffsetW] == '0) begin
-      return TGT_LOCAL;
-    end
-    unique case (addr[ApbAddrW-1:PageW])
-      PageSample:  return TGT_SAMPLE;
-      PageDma:     return TGT_DMA;
-      PageMeas:    return TGT_MEAS;
-      PageTime:    return TGT_TIME;
-      PageAcq:     return TGT_ACQ;
-      PageRestore: return TGT_MEAS;
-      PageSched:   return TGT_SCHED;
-      default:     ;
-    endcase
-    if (addr[ApbAddrW-1-:ChanTopW] == CodeRamWindow) begin
-      return TGT_CODE;
-    end
-    if (addr[ApbAddrW-1-:ChanTopW] == ChanWindows && chan < ChanW'(NumChannels)) begin
-      if (window_offset < ChanCodeStart) begin
-        return TGT_SCHED;
-      end
-      if (window_offset < ChanLoopStart) begin
-        return TGT_CODE;
-      end
-      if (window_offset < ChanReconfigStart) begin
-        return TGT_LOOP;
-      end
-      return TGT_RCFG;
-    end
-    return TGT_NONE;
+    return decoded;
   endfunction
 
   state_e                                state_q;
@@ -220,7 +222,10 @@ module lfg_regs
             pslverr_q <= 1'b0;
           end
         end
+        // The state register only ever holds a named state
+        // verilator coverage_off
         default: state_q <= ST_IDLE;
+        // verilator coverage_on
       endcase
     end
   end

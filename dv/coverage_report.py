@@ -153,7 +153,7 @@ def main():
     for name in sorted(covers):
         count = covers[name]
         if count:
-            state = ""
+            state = "  hit, but listed as known: take it off the list" if name in known else ""
         elif name in known:
             state = f"  known: {known[name]}"
         else:

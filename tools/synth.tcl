@@ -62,6 +62,13 @@ read_rtl -top $top {*}$sources
 if {[info exists ::env(SYNTH_GROUP_UNITS)] && $::env(SYNTH_GROUP_UNITS)} {
   set_keep_hierarchy -all -across
 }
+
+# For the equivalence check unit by unit: the units under the top keep the
+# ports of their text and no logic crosses their borders. Each is built where
+# it stands, so the timing is that of the whole design.
+if {[info exists ::env(SYNTH_KEEP_UNITS)] && $::env(SYNTH_KEEP_UNITS) ne ""} {
+  set_keep_hierarchy -in_place {*}$::env(SYNTH_KEEP_UNITS)
+}
 link_design $top
 read_sdc $sdc
 

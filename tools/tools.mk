@@ -38,12 +38,14 @@ tool-elab:
 # and unbuffered fan-out, goes into summary.rpt beside it.
 SYNTH_THREADS ?= $(shell nproc)
 SYNTH_STAGES ?= 0
+SYNTH_KEEP_UNITS ?=
 SYNTH_ESTIMATE_GATE ?= 1
 
 .PHONY: tool-synth
 tool-synth:
 	@mkdir -p $(SYNTH_DIR)
 	set -o pipefail; FLOW_HOME=$(FLOW_HOME) SYNTH_THREADS=$(SYNTH_THREADS) SYNTH_STAGES=$(SYNTH_STAGES) \
+	  SYNTH_KEEP_UNITS='$(SYNTH_KEEP_UNITS)' \
 	  $(SYNTH) tools/synth.tcl $(SYNTH_LIST) $(SYNTH_TOP) $(SYNTH_SDC) $(SYNTH_DIR) \
 	  2>&1 | tee $(SYNTH_DIR).log
 	@! grep '^ERROR' $(SYNTH_DIR).log
@@ -106,11 +108,12 @@ tool-layout:
 	  printf '%-28s %s\n' $$(basename $$log .log) "$$(grep -h '^Elapsed time' $$log | sed 's/\[h:\]min:sec.*//')"; \
 	done | tee $(PNR_DIR)/stages.log
 
-# Equivalence of a routed netlist with the RTL. eqcheck refuses inputs in its
-# working folder, so the reference, the boxes and a copy of the netlist go one
-# folder below it. Both clocks are listed, and with two clocks the control
-# rule is off, so glitches and crossings are left to the timing checks. Only
-# exit 0 passes: 2 is an open answer, never a pass.
+# Equivalence of a netlist with the RTL, or of a routed netlist with the
+# synthesized one (EQ_GOLDEN). eqcheck refuses inputs in its working folder, so
+# the golden, the boxes and a copy of the netlist go one folder below it. Both
+# clocks are listed, and with two clocks the control rule is off, so glitches
+# and crossings are left to the timing checks. Only exit 0 passes: 2 is an
+# open answer, never a pass. The answer goes into result.txt as one line.
 comma := ,
 empty :=
 space := $(empty) $(empty)
@@ -122,38 +125,65 @@ EQ_MACROS   = $(sort $(wildcard $(EQ_LIB_DIR)/fakeram*.lib $(EQ_LIB_DIR)/fakereg
 EQ_CLOCKS  ?= clk smp_clk
 EQ_WALL    ?= 7200
 EQ_THREADS ?= 4
+EQ_NET_TOP ?= $(EQ_TOP)
+EQ_PARAMS  ?=
+EQ_BOXES   ?=
+EQ_GOLDEN  ?=
+EQ_IGNORED ?= TAPCELL_ASAP7_75t_R FILLERxp5_ASAP7_75t_R FILLER_ASAP7_75t_R DECAPx1_ASAP7_75t_R \
+              DECAPx2_ASAP7_75t_R DECAPx4_ASAP7_75t_R DECAPx6_ASAP7_75t_R DECAPx10_ASAP7_75t_R
+EQ_QUOTED   = $(subst $(space),$(comma)$(space),$(foreach word,$(1),'$(word)'))
 
 .PHONY: tool-eqcheck
 tool-eqcheck:
 	rm -rf $(EQ_DIR)
 	mkdir -p $(EQ_DIR)/in
-	set -o pipefail; $(SYNTH) ref --top $(EQ_TOP) $(foreach lib,$(EQ_MACROS),--lib $(lib)) \
-	  --findings $(EQ_DIR)/in/findings.txt -o $(EQ_DIR)/in/ref.v -f $(EQ_LIST) 2>&1 | tee $(EQ_DIR)/ref.log
+ifeq ($(EQ_GOLDEN),)
+	set -o pipefail; $(SYNTH) ref --top $(EQ_TOP) $(foreach param,$(EQ_PARAMS),-G $(param)) \
+	  $(foreach module,$(EQ_BOXES),--blackbox $(module)) $(foreach lib,$(EQ_MACROS),--lib $(lib)) \
+	  --findings $(EQ_DIR)/in/findings.txt -o $(EQ_DIR)/in/golden.v -f $(EQ_LIST) 2>&1 | tee $(EQ_DIR)/ref.log
+	python3 syn/eq_netlist.py $(EQ_NETLIST) $(EQ_DIR)/in/net.v --top '$(EQ_NET_TOP)' --name $(EQ_TOP) \
+	  $(if $(EQ_BOXES),--boxes-from $(EQ_DIR)/in/golden.v $(EQ_BOXES))
+	cp $(EQ_DIR)/in/golden.v.boxes $(EQ_DIR)/in/boxes.v
+else
+	cp $(EQ_GOLDEN) $(EQ_DIR)/in/golden.v
 	cp $(EQ_NETLIST) $(EQ_DIR)/in/net.v
+	touch $(EQ_DIR)/in/boxes.v
+endif
 	{ echo "input_paths:"; \
-	  echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
-	  echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
+	  echo "  - ['in/golden.v', 'in/boxes.v']"; \
+	  echo "  - ['in/net.v', 'in/boxes.v']"; \
 	  echo "verilog_design1_top: '$(EQ_TOP)'"; \
 	  echo "verilog_design2_top: '$(EQ_TOP)'"; \
-	  echo "liberty_files: [$(subst $(space),$(comma)$(space),$(foreach lib,$(EQ_CELLS) $(EQ_MACROS),'$(lib)'))]"; \
-	  echo "mode: replace"; \
-	  echo "golden_x: free"; \
-	  echo "coarse_cells: true"; \
+	  echo "liberty_files: [$(call EQ_QUOTED,$(EQ_CELLS) $(EQ_MACROS))]"; \
 	  echo "clock: [$(subst $(space),$(comma)$(space),$(EQ_CLOCKS))]"; \
 	  echo "control_rule: off"; \
+	  $(if $(EQ_GOLDEN), \
+	    echo "registers: paired"; \
+	    echo "ignored_cells: [$(call EQ_QUOTED,$(EQ_IGNORED))]";, \
+	    echo "mode: replace"; \
+	    echo "coarse_cells: true"; \
+	    if grep -Eq '^(x|undriven|full_case|parallel_case) ' $(EQ_DIR)/in/findings.txt; then \
+	      echo "golden_x: dont_care"; else echo "golden_x: free"; fi;) \
 	  $(if $(wildcard $(EQ_HINTS)),echo "hints: ['$(abspath $(EQ_HINTS))']";) \
 	  echo "report_json: report.json"; \
 	  echo "log_file: eqcheck.log"; \
 	  echo "threads: $(EQ_THREADS)"; \
 	  echo "budget_wall_s: $(EQ_WALL)"; \
 	} > $(EQ_DIR)/job.yaml
-	cd $(EQ_DIR) && $(EQUIV) --config job.yaml; status=$$?; \
+	cd $(EQ_DIR) && started=$$(date +%s); \
+	$(EQUIV) --config job.yaml > eqcheck.out 2>&1; status=$$?; \
+	seconds=$$(( $$(date +%s) - started )); \
 	case $$status in \
-	  0) echo "eqcheck: equivalent";; \
-	  1) echo "eqcheck: NOT equivalent, see $(EQ_DIR)/eqcheck.log";; \
-	  2) echo "eqcheck: no answer within the budget, which fails the check";; \
-	  *) echo "eqcheck: the check could not run (exit $$status)";; \
+	  0) answer="equivalent";; \
+	  1) answer="NOT equivalent";; \
+	  2) answer="no answer within $(EQ_WALL) s";; \
+	  3) answer="netlist refused";; \
+	  4) answer="job, library or golden refused";; \
+	  *) answer="could not run";; \
 	esac; \
+	echo "$$status $$seconds $$answer" > result.txt; \
+	echo "eqcheck: $$answer (exit $$status, $$seconds s), see $(EQ_DIR)/eqcheck.log"; \
+	tail -n 3 eqcheck.out; \
 	exit $$status
 
 # Gate-level runs take the cell models without their timing

@@ -32,7 +32,7 @@ endif
 VERILATOR_LINT := verilator --lint-only -Wall --timing $(WAIVERS)
 SLANG_LINT     := slang --quiet
 
-.PHONY: all lint test throughput isolation accuracy acq-speed snap-stall elab synth synth-reduced coverage formal mutants pnr pnr-full layout layout-report equivalence gate format clean
+.PHONY: all lint test throughput isolation accuracy acq-speed snap-stall elab synth synth-reduced coverage formal mutants pnr pnr-full layout layout-report equivalence synth-pnr gate format clean
 all: lint test elab
 
 $(BUILD)/lint/%.f: FORCE
@@ -175,28 +175,45 @@ mutants:
 
 # Layout of the reduced build, then the routed netlist against the RTL. The
 # synthesis estimate may miss here, since the routed result is what we judge.
-PNR_BUILD   ?= reduced
-PNR_DIR     := $(BUILD)/pnr/$(PNR_BUILD)
-PNR_NETLIST := $(BUILD)/synth/$(PNR_BUILD)/$(TOP).v
-PNR_LIST     = $(if $(filter full,$(PNR_BUILD)),$(FULL_LIST),$(REDUCED_LIST))
-PNR_ROUTED  := $(PNR_DIR)/results/asap7/$(TOP)/base/6_final.v
+# The reduced build keeps the borders of the top's units, so that the
+# equivalence check can take them one at a time.
+PNR_BUILD       ?= reduced
+PNR_DIR         := $(BUILD)/pnr/$(PNR_BUILD)
+PNR_SYNTH_DIR   := $(BUILD)/synth/pnr-$(PNR_BUILD)
+PNR_NETLIST     := $(PNR_SYNTH_DIR)/$(TOP).v
+PNR_LIST         = $(if $(filter full,$(PNR_BUILD)),$(FULL_LIST),$(REDUCED_LIST))
+PNR_ROUTED      := $(PNR_DIR)/results/asap7/$(TOP)/base/6_final.v
+PNR_SYNTH_FLAGS  = $(if $(filter full,$(PNR_BUILD)),,SYNTH_STAGES=1 SYNTH_KEEP_UNITS="$(UNIT_MODULES)")
+
+# Unit instances of the top, as instance:module or instance:module:parameter
+EQ_UNITS := u_sample_in:lfg_sample_in u_code_gen:lfg_code_gen \
+            u_engine0:lfg_corr_engine:EngineId=0 u_engine1:lfg_corr_engine:EngineId=1 \
+            u_chan_sched:lfg_chan_sched u_loop_proc:lfg_loop_proc u_meas:lfg_meas \
+            u_time:lfg_time u_acq:lfg_acq u_reconfig:lfg_reconfig u_dma:lfg_dma u_regs:lfg_regs
+UNIT_MODULES := $(sort $(foreach unit,$(EQ_UNITS),$(word 2,$(subst :, ,$(unit)))))
+EQ_ROOT      := $(BUILD)/eqcheck/$(PNR_BUILD)
+EQ_CHECKS    ?= units glue routed
 
 pnr:
-	$(MAKE) synth-reduced SYNTH_ESTIMATE_GATE=0 SYNTH_STAGES=1
+	$(MAKE) synth-pnr PNR_BUILD=reduced
 	$(MAKE) layout PNR_BUILD=reduced
 	@status=0; \
 	$(MAKE) layout-report PNR_BUILD=reduced || status=1; \
 	$(MAKE) equivalence PNR_BUILD=reduced || status=1; \
 	exit $$status
 
-# The full build once, outside CI
+# The full build once, outside CI. Its flat netlist is too large for the
+# equivalence check, which the reduced build covers unit by unit.
 pnr-full:
-	$(MAKE) synth SYNTH_ESTIMATE_GATE=0 SYNTH_STAGES=1
+	$(MAKE) synth-pnr PNR_BUILD=full
 	$(MAKE) layout PNR_BUILD=full
-	@status=0; \
-	$(MAKE) layout-report PNR_BUILD=full || status=1; \
-	$(MAKE) equivalence PNR_BUILD=full || status=1; \
-	exit $$status
+	$(MAKE) layout-report PNR_BUILD=full
+	@echo "pnr-full: no equivalence check for the full build"
+
+synth-pnr:
+	@mkdir -p $(BUILD)/synth
+	$(MAKE) -s -f tools/tools.mk tool-synth SYNTH_LIST=$(PNR_LIST) SYNTH_TOP=$(TOP) \
+	  SYNTH_SDC=syn/lfg_top.sdc SYNTH_DIR=$(PNR_SYNTH_DIR) SYNTH_ESTIMATE_GATE=0 $(PNR_SYNTH_FLAGS)
 
 layout:
 	@test -f $(PNR_NETLIST) || { echo "layout: no netlist at $(PNR_NETLIST)"; exit 1; }
@@ -206,11 +223,48 @@ layout:
 layout-report:
 	python3 syn/pnr/layout_report.py $(PNR_DIR)
 
-# Routed netlist against the RTL, with the macros as boxes
+# Each unit of the synthesized netlist against its RTL, the top-level glue
+# with the units as boxes, then the routed netlist against the synthesized one.
+# Every check runs, and one line each tells its answer; only a proof passes.
 equivalence:
-	@test -f $(PNR_ROUTED) || { echo "equivalence: no routed netlist at $(PNR_ROUTED)"; exit 1; }
-	$(MAKE) -s -f tools/tools.mk tool-eqcheck EQ_DIR=$(BUILD)/eqcheck/$(PNR_BUILD) EQ_TOP=$(TOP) \
-	  EQ_LIST=$(PNR_LIST) EQ_NETLIST=$(PNR_ROUTED) EQ_HINTS=$(BUILD)/synth/$(PNR_BUILD)/stages
+	@test -f $(PNR_NETLIST) || { echo "equivalence: no netlist at $(PNR_NETLIST)"; exit 1; }
+	@mkdir -p $(EQ_ROOT)
+	@rm -f $(EQ_ROOT)/summary.txt
+	@set +e; \
+	run() { \
+	  name=$$1; shift; \
+	  $(MAKE) -s -f tools/tools.mk tool-eqcheck EQ_DIR=$(EQ_ROOT)/$$name EQ_LIST=$(PNR_LIST) EQ_NETLIST=$(PNR_NETLIST) \
+	    EQ_HINTS=$(PNR_SYNTH_DIR)/stages "$$@" > $(EQ_ROOT)/$$name.log 2>&1; \
+	  if [ -f $(EQ_ROOT)/$$name/result.txt ]; then \
+	    read -r status seconds answer < $(EQ_ROOT)/$$name/result.txt; \
+	    line="$$name: $$answer (exit $$status, $$seconds s)"; \
+	  else \
+	    status=9; line="$$name: the check did not start, see $(EQ_ROOT)/$$name.log"; \
+	  fi; \
+	  if [ "$$status" = 0 ]; then line="PASS $$line"; else line="FAIL $$line"; fi; \
+	  echo "$$line" | tee -a $(EQ_ROOT)/summary.txt; \
+	}; \
+	if [[ " $(EQ_CHECKS) " == *" units "* ]]; then \
+	  for unit in $(EQ_UNITS); do \
+	    IFS=: read -r instance module param <<< "$$unit"; \
+	    cell=$$(awk -v instance=$$instance '$$2 == instance && $$3 ~ /^\(/ { print $$1; exit }' $(PNR_NETLIST)); \
+	    if [ -z "$$cell" ]; then \
+	      echo "FAIL $$instance: no such instance in $(PNR_NETLIST)" | tee -a $(EQ_ROOT)/summary.txt; continue; \
+	    fi; \
+	    run $$instance EQ_TOP=$$module EQ_NET_TOP="$${cell//\$$/\$$\$$}" EQ_PARAMS=$$param; \
+	  done; \
+	fi; \
+	if [[ " $(EQ_CHECKS) " == *" glue "* ]]; then \
+	  run glue EQ_TOP=$(TOP) EQ_BOXES="$(UNIT_MODULES)"; \
+	fi; \
+	if [[ " $(EQ_CHECKS) " == *" routed "* ]]; then \
+	  if [ -f $(PNR_ROUTED) ]; then \
+	    run routed EQ_TOP=$(TOP) EQ_GOLDEN=$(PNR_NETLIST) EQ_NETLIST=$(PNR_ROUTED); \
+	  else \
+	    echo "FAIL routed: no routed netlist at $(PNR_ROUTED)" | tee -a $(EQ_ROOT)/summary.txt; \
+	  fi; \
+	fi; \
+	! grep -q '^FAIL' $(EQ_ROOT)/summary.txt
 
 # Routed reduced netlist in the top-level bench with the kit's cell models,
 # from unknown values. The netlist's module is renamed so that the bench's

@@ -10,7 +10,7 @@ export SDC_FILE    = $(LAYOUT_DIR)/lfg_top.sdc
 export BLOCK_SDC   = $(PROJECT_DIR)/syn/lfg_top.sdc
 
 # Synthesized netlist, handed in by the Makefile
-export SYNTH_NETLIST_FILES ?= $(PROJECT_DIR)/build/synth/reduced/lfg_top.v
+export SYNTH_NETLIST_FILES ?= $(PROJECT_DIR)/build/synth/pnr-reduced/lfg_top.v
 
 # Macros
 MACROS := $(basename $(notdir $(wildcard $(PROJECT_DIR)/rtl/macros/fake*.sv)))

@@ -110,9 +110,9 @@ tool-layout:
 
 # Equivalence of a netlist with the RTL, or of a routed netlist with the
 # synthesized one (EQ_GOLDEN). eqcheck refuses inputs in its working folder, so
-# the golden, the boxes and a copy of the netlist go one folder below it. Both
-# clocks are listed, and with two clocks the control rule is off, so glitches
-# and crossings are left to the timing checks. Only exit 0 passes: 2 is an
+# the golden, the boxes and a copy of the netlist go one folder below it. Every
+# clock of the golden's ports is listed, and with two clocks the control rule
+# is off, so glitches and crossings are left to the timing checks. Only exit 0 passes: 2 is an
 # open answer, never a pass. The answer goes into result.txt as one line.
 comma := ,
 empty :=
@@ -142,7 +142,7 @@ ifeq ($(EQ_GOLDEN),)
 	  $(foreach module,$(EQ_BOXES),--blackbox $(module)) $(foreach lib,$(EQ_MACROS),--lib $(lib)) \
 	  --findings $(EQ_DIR)/in/findings.txt -o $(EQ_DIR)/in/golden.v -f $(EQ_LIST) 2>&1 | tee $(EQ_DIR)/ref.log
 	python3 syn/eq_netlist.py $(EQ_NETLIST) $(EQ_DIR)/in/net.v --top '$(EQ_NET_TOP)' --name $(EQ_TOP) \
-	  $(if $(EQ_BOXES),--boxes-from $(EQ_DIR)/in/golden.v $(EQ_BOXES))
+	  $(if $(EQ_BOXES),--boxes-from $(EQ_DIR)/in/golden.v --boxes $(EQ_BOXES))
 	cp $(EQ_DIR)/in/golden.v.boxes $(EQ_DIR)/in/boxes.v
 else
 	cp $(EQ_GOLDEN) $(EQ_DIR)/in/golden.v
@@ -155,8 +155,10 @@ endif
 	  echo "verilog_design1_top: '$(EQ_TOP)'"; \
 	  echo "verilog_design2_top: '$(EQ_TOP)'"; \
 	  echo "liberty_files: [$(call EQ_QUOTED,$(EQ_CELLS) $(EQ_MACROS))]"; \
-	  echo "clock: [$(subst $(space),$(comma)$(space),$(EQ_CLOCKS))]"; \
-	  echo "control_rule: off"; \
+	  clocks=$$(for clock in $(EQ_CLOCKS); do \
+	    grep -Eq "^ *input $$clock;" $(EQ_DIR)/in/golden.v && echo $$clock; done); \
+	  echo "clock: [$$(echo $$clocks | sed 's/ /, /g')]"; \
+	  if [ $$(echo $$clocks | wc -w) -gt 1 ]; then echo "control_rule: off"; fi; \
 	  $(if $(EQ_GOLDEN), \
 	    echo "registers: paired"; \
 	    echo "ignored_cells: [$(call EQ_QUOTED,$(EQ_IGNORED))]";, \

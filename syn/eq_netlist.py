@@ -60,7 +60,7 @@ def main():
     parser.add_argument("--top", required=True)
     parser.add_argument("--name", required=True, help="name of the top module in the copy")
     parser.add_argument("--boxes-from", help="reference that holds the boxed instances")
-    parser.add_argument("boxes", nargs="*", help="modules left out and kept as boxes")
+    parser.add_argument("--boxes", nargs="*", default=[], help="modules left out and kept as boxes")
     args = parser.parse_args()
 
     modules, order = read_modules(args.netlist)

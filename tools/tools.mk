@@ -114,6 +114,8 @@ tool-layout:
 # clock of the golden's ports is listed, and with two clocks the control rule
 # is off, so glitches and crossings are left to the timing checks. Only exit 0 passes: 2 is an
 # open answer, never a pass. The answer goes into result.txt as one line.
+# Resets named in EQ_RESETS are held low for the first EQ_RESET_CYCLES ticks,
+# so the claim is then for the design after its reset.
 comma := ,
 empty :=
 space := $(empty) $(empty)
@@ -129,6 +131,8 @@ EQ_NET_TOP ?= $(EQ_TOP)
 EQ_PARAMS  ?=
 EQ_BOXES   ?=
 EQ_GOLDEN  ?=
+EQ_RESETS  ?=
+EQ_RESET_CYCLES ?= 4
 EQ_IGNORED ?= TAPCELL_ASAP7_75t_R FILLERxp5_ASAP7_75t_R FILLER_ASAP7_75t_R DECAPx1_ASAP7_75t_R \
               DECAPx2_ASAP7_75t_R DECAPx4_ASAP7_75t_R DECAPx6_ASAP7_75t_R DECAPx10_ASAP7_75t_R
 EQ_QUOTED   = $(subst $(space),$(comma)$(space),$(foreach word,$(1),'$(word)'))
@@ -164,6 +168,10 @@ endif
 	    echo "ignored_cells: [$(call EQ_QUOTED,$(EQ_IGNORED))]";, \
 	    echo "mode: replace"; \
 	    echo "coarse_cells: true"; \
+	    resets=$$(for reset in $(EQ_RESETS); do \
+	      grep -Eq "^ *input $$reset;" $(EQ_DIR)/in/golden.v && echo "$$reset: 0"; done); \
+	    if [ -n "$$resets" ]; then \
+	      echo "reset: {$$(echo $$resets | sed 's/: 0 /: 0, /g')}"; echo "reset_cycles: $(EQ_RESET_CYCLES)"; fi; \
 	    if grep -Eq '^(x|undriven|full_case|parallel_case) ' $(EQ_DIR)/in/findings.txt; then \
 	      echo "golden_x: dont_care"; else echo "golden_x: free"; fi;) \
 	  $(if $(wildcard $(EQ_HINTS)),echo "hints: ['$(abspath $(EQ_HINTS))']";) \

@@ -234,7 +234,7 @@ equivalence:
 	run() { \
 	  name=$$1; shift; \
 	  $(MAKE) -s -f tools/tools.mk tool-eqcheck EQ_DIR=$(EQ_ROOT)/$$name EQ_LIST=$(PNR_LIST) EQ_NETLIST=$(PNR_NETLIST) \
-	    EQ_HINTS=$(PNR_SYNTH_DIR)/stages "$$@" > $(EQ_ROOT)/$$name.log 2>&1; \
+	    EQ_HINTS=$(PNR_SYNTH_DIR)/stages EQ_RESETS="rst_n smp_rst_n" "$$@" > $(EQ_ROOT)/$$name.log 2>&1; \
 	  if [ -f $(EQ_ROOT)/$$name/result.txt ]; then \
 	    read -r status seconds answer < $(EQ_ROOT)/$$name/result.txt; \
 	    line="$$name: $$answer (exit $$status, $$seconds s)"; \
@@ -259,7 +259,7 @@ equivalence:
 	fi; \
 	if [[ " $(EQ_CHECKS) " == *" routed "* ]]; then \
 	  if [ -f $(PNR_ROUTED) ]; then \
-	    run routed EQ_TOP=$(TOP) EQ_GOLDEN=$(PNR_NETLIST) EQ_NETLIST=$(PNR_ROUTED); \
+	    run routed EQ_TOP=$(TOP) EQ_GOLDEN=$(PNR_NETLIST) EQ_NETLIST=$(PNR_ROUTED) EQ_HINTS=; \
 	  else \
 	    echo "FAIL routed: no routed netlist at $(PNR_ROUTED)" | tee -a $(EQ_ROOT)/summary.txt; \
 	  fi; \

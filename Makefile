@@ -185,12 +185,14 @@ PNR_LIST         = $(if $(filter full,$(PNR_BUILD)),$(FULL_LIST),$(REDUCED_LIST)
 PNR_ROUTED      := $(PNR_DIR)/results/asap7/$(TOP)/base/6_final.v
 PNR_SYNTH_FLAGS  = $(if $(filter full,$(PNR_BUILD)),,SYNTH_STAGES=1 SYNTH_KEEP_UNITS="$(UNIT_MODULES)")
 
-# Unit instances of the top, as instance:module or instance:module:parameter
-EQ_UNITS := u_sample_in:lfg_sample_in u_code_gen:lfg_code_gen \
-            u_engine0:lfg_corr_engine:EngineId=0 u_engine1:lfg_corr_engine:EngineId=1 \
-            u_chan_sched:lfg_chan_sched u_loop_proc:lfg_loop_proc u_meas:lfg_meas \
-            u_time:lfg_time u_acq:lfg_acq u_reconfig:lfg_reconfig u_dma:lfg_dma u_regs:lfg_regs
-UNIT_MODULES := $(sort $(foreach unit,$(EQ_UNITS),$(word 2,$(subst :, ,$(unit)))))
+# Unit instances of the top, as instance:module or instance:module:parameter.
+# EQ_UNITS can pick some of them for the unit checks.
+UNIT_INSTANCES := u_sample_in:lfg_sample_in u_code_gen:lfg_code_gen \
+                  u_engine0:lfg_corr_engine:EngineId=0 u_engine1:lfg_corr_engine:EngineId=1 \
+                  u_chan_sched:lfg_chan_sched u_loop_proc:lfg_loop_proc u_meas:lfg_meas \
+                  u_time:lfg_time u_acq:lfg_acq u_reconfig:lfg_reconfig u_dma:lfg_dma u_regs:lfg_regs
+UNIT_MODULES   := $(sort $(foreach unit,$(UNIT_INSTANCES),$(word 2,$(subst :, ,$(unit)))))
+EQ_UNITS       ?= $(UNIT_INSTANCES)
 EQ_ROOT      := $(BUILD)/eqcheck/$(PNR_BUILD)
 EQ_CHECKS    ?= units glue routed
 

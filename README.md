@@ -128,12 +128,14 @@ coverage target are new, and new tests cover halts with a commit pending,
 every target offset of a code change at the end of a block, the guard
 snapshot to the ring and the dump count of every channel.
 
-Release 1.0 does not close every check. Both builds meet 450 MHz only by
-the synthesis estimate, with paths left in the ideal-clock report, the
-layout figures below were taken on the reduced build's netlist from before
-the timing work, no netlist has been proved equal to the RTL, coverage has
-not had a full run, and three proofs stay bounded. Each is listed with its
-figures in the known issues.
+The released reduced build has been through layout and meets every
+target there, and its routed netlist passes the gate-level runs, a commit
+included. Release 1.0 does not close every check. The full build meets
+450 MHz only by the synthesis estimate and its layout was stopped in the
+clock tree step, the equivalence chain from the routed netlist to the RTL
+is proved for four units, the glue and the routing but not for the seven
+largest units, coverage leaves out the top-level traffic tests, and three
+proofs stay bounded. Each is listed with its figures in the known issues.
 
 ## Measured results
 
@@ -147,19 +149,21 @@ of those runs takes from several minutes to hours on a shared machine.
 
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
-| Engine busy, 96 channels (48 per engine, bands mixed, 1 ms, 1 kHz epochs) | 70% or less, no overrun over 20 ms | 55% on each engine, maximum lag 1 block, no overrun, every record of every channel equal to the model, on the merged tree before its last change (the software snapshot pick of the reconfiguration unit, which the run does not use) | `make throughput` |
-| Same, every channel at 10.23 Mchip/s (data and pilot) | 70% or less, no overrun over 20 ms | Earlier tree: 55% on each engine, maximum lag 1 block, no overrun; all 22 epochs and 2,084 records bit-identical to the model | `make throughput-fast` |
-| Latch on a dump sample and on the next sample, 96 channels | Records bit-identical to the model | Earlier tree: all 6 epochs identical, every record | `make ordering-full` |
-| Full search of a 1,023-chip code, 2,046 half-chip phases by 21 bins, 1 ms x 4 | 520,000 cycles or fewer | 449,123 cycles in the acquisition unit's own test (`acq_search`), one more than before because the drain has one more stage. Earlier tree: 449,212 cycles at the top level from the search command to the result interrupt, code fill included; the 4 ms capture before it lasts 4 ms of receiver time by its nature and is not counted | `make test`, `make acq-speed` |
+| Engine busy, 96 channels (48 per engine, bands mixed, 1 ms, 1 kHz epochs) | 70% or less, no overrun over 20 ms | 55% on each engine, maximum lag 1 block, no overrun, all 22 epochs of every channel equal to the model | `make throughput` |
+| Same, every channel at 10.23 Mchip/s (data and pilot) | 70% or less, no overrun over 20 ms | 55% on each engine, maximum lag 1 block, no overrun, all 22 epochs of every channel bit-identical to the model | `make throughput-fast` |
+| Latch on a dump sample and on the next sample, 96 channels | Records bit-identical to the model | All 6 epochs identical, every record, and the dumps of every channel equal to its code periods at 572 latches | `make ordering-full` |
+| Full search of a 1,023-chip code, 2,046 half-chip phases by 21 bins, 1 ms x 4 | 520,000 cycles or fewer | 449,212 cycles at the top level from the search command to the result interrupt, code fill included, and 449,123 cycles in the acquisition unit's own test (`acq_search`); the 4 ms capture before it lasts 4 ms of receiver time by its nature and is not counted | `make test`, `make acq-speed` |
 | Carrier-phase RMS error, 45 dB-Hz, 10 Hz PLL, 1 ms, 2,000 epochs | 1.3 times the thermal jitter with one-bit loss (0.00467 cycles) | 0.00328 and 0.00354 cycles (0.91 and 0.99 times the jitter), seeds 1 and 2, after 3,000 epochs of pull-in | `make accuracy`, `make test` |
 | Same, through the engine arithmetic on one-bit samples, latched phase against the true phase, Doppler held at 0, 2, 20, 60, 120 Hz and 1 kHz | 1.3 times the jitter | Worst of the six Doppler cases 1.14, 1.13 and 1.20 times the jitter for seeds 1, 2 and 3, no slip, after 1,000 epochs of pull-in (every figure in `doc/verification.rst`) | `make accuracy` |
-| Isolation under change | Other channels bit-identical, no slip | `top_iso_small` (6 channels, 3 changing) and `top_iso_modes` (11 channels, 8 changing): every record of the other channels identical, the changed channels equal to the model. Earlier tree: 96 channels with 9 changing, 845 records of the 87 other channels identical | `make test`, `make isolation` |
+| Isolation under change | Other channels bit-identical, no slip | `top_iso_small` (6 channels, 3 changing) and `top_iso_modes` (11 channels, 8 changing): every record of the other channels identical, the changed channels equal to the model. At 96 channels with 9 changing, 845 records of the 87 other channels identical | `make test`, `make isolation` |
 | Core clock 450 MHz, full size, slow corner | Timing met | Met by the layout estimate with 12 ps to spare (490 ps short before the re-pipelining). The ideal-clock report shows -274.8 ps, at paths whose reasons are listed in `syn/README.rst` | `make synth` |
 | Same, reduced build | Timing met | Met by the layout estimate with 29 ps to spare; -200.3 ps in the ideal-clock report | `make synth-reduced` |
 | Size | | Full build 901,959 cells and 191,550 registers, 211,766 um2 with macros. Reduced build 535,374 cells and 124,722 registers. By unit in `syn/README.rst` | `make synth`, `make synth-reduced`, `make synth-units` |
-| Layout, reduced build, 450 MHz | Every net routed, no DRC violation, no negative setup slack at WC or hold slack at BC | Earlier tree's netlist (523,826 cells): routed with 0 DRC violations, setup +148.7 ps at WC, hold +2.1 ps at BC, 602,356 cells with fill and taps, 103 macros, core 302,014 um2 at 41.7%. The released netlist has not been through layout (known issues) | `make pnr` (`make layout-report`) |
-| Gate level, routed reduced netlist from unknown values | One top-level test passes, every control output known after reset | Routed netlist of the earlier tree: `top_gate_regs` (identity, reset values, PSLVERR on unmapped addresses, every control output known after reset) and `top_gate_windows` (every word of the windows above the last built channel) pass. `top_gate_one_channel` (one channel from the sample port to records over AXI, against the model) had not finished after 80 minutes on the routed netlist; it passed on the synthesized netlist of the same tree. No gate-level scenario makes a commit | `make gate` |
-| Snapshots in a 5 ms AXI stall, 96 channels at 1 kHz | No overrun, drops counted, observable ring whole | Earlier tree: nine requests, seven records written, two dropped and counted as the model predicts, no overrun, every epoch whole | `make snap-stall` |
+| Layout, reduced build, 450 MHz | Every net routed, no DRC violation, no negative setup slack at WC or hold slack at BC | Released netlist with the unit borders kept (539,404 cells): routed with 0 DRC violations, setup +202.1 ps at WC (no negative slack), hold +7.5 ps at BC, 616,650 cells with fill and taps, 103 macros, core 306,123 um2 at 41.7%, clock tree skew 26.9 ps on `clk`, GDS merged | `make pnr` (`make layout-report`) |
+| Layout, full build | Run once, outside CI | Stopped after 90 minutes in the clock tree step (floorplan, placement and its repair done), no routed figures, see the known issues | `make pnr-full` |
+| Equivalence, routed reduced netlist against the RTL | Proved, unit by unit where needed | Proved: the routed netlist against the synthesized one, the top-level glue with the units as boxes, and the sample input, time, DMA and register units. No answer within 1,200 s for six units, two not run, so not proved as a whole (known issues) | `make equivalence` |
+| Gate level, routed reduced netlist from unknown values | One top-level test passes, every control output known after reset | Routed released netlist: `top_gate_regs` (identity, reset values, PSLVERR on unmapped addresses, every control output known after reset), `top_gate_one_channel` (one channel from the sample port to an epoch record over AXI, against the model, 2,161 s), `top_gate_commit` (a loop bandwidth commit on one tracking channel, the record after it against the model, 2,159 s) and `top_gate_windows` (every word of the windows above the last built channel) pass | `make gate` |
+| Snapshots in a 5 ms AXI stall, 96 channels at 1 kHz | No overrun, drops counted, observable ring whole | Nine requests, seven records written, two dropped and counted as the model predicts, no overrun, every epoch whole | `make snap-stall` |
 | Planted faults | Each killed by its test, at most two waived | 51 rows across every unit: 49 killed by their tests, 2 waived with their reasons (m36, m51). Five rows whose lines the timing work rewrote were removed and redrawn, three new rows that survived their first test were set to a stronger test or met a new check, and one whose fault could not change the result left with its rewritten line | `make mutants` |
 | Proofs | Complete where possible, a bounded proof states its depth | Complete by k-induction: the ring writer (k = 12), the scheduler service bound (k = 6) and commit state (k = 8), the epoch latch with halts (k = 2) and its record stream (k = 2). Bounded: the sample FIFO at any clock ratio (32 steps), DMA records neither lost nor duplicated with three rings (38 cycles), the engine half of "no dump mixes configurations" (11 steps). Every proof passes at its depth | `make formal` |
 
@@ -194,28 +198,32 @@ Failing checks and misses:
   code generator (102 ps short, paths from the reset input straight to the
   ready and acknowledge outputs). In the whole block these ports meet other
   units, and there the estimate, which times them in place, is met.
-- Layout: the routed figures under `make pnr` come from the reduced build's
-  netlist as it was before the timing work (523,826 cells).
-  That run passed every target (0 DRC violations, setup +148.7 ps at WC,
-  hold +2.1 ps at BC, a thin hold margin). The flow was started on the
-  released netlist (535,374 cells) and stopped in global placement to leave
-  the machine to the final checks, so the released tree has not been
-  through layout. Its global route was taken up again once after a stop,
-  outside `make pnr`. `make pnr-full` has not been run.
-- Equivalence: no netlist has been proved equal to the RTL. The check of
-  the whole synthesized reduced netlist (about 524,000 cells) gave no answer
-  after 4,077 s, when it had dropped the synthesis hints for lack of time
-  and memory, and it was stopped. A unit-by-unit check needs a netlist
-  synthesized with the unit borders kept, which `make pnr` does not make
-  yet, and the routed netlist has not been checked.
-- Gate level: `make gate` ran on the routed netlist of the layout above.
-  `top_gate_regs` (identity, reset values and PSLVERR on unmapped
-  addresses) and `top_gate_windows` passed. `top_gate_one_channel` had not
-  finished after 80 minutes on the routed netlist. It passed on the
-  synthesized netlist of the same tree in 1,607 s on a loaded machine. No
-  reduced-build scenario makes a commit at gate level, because the only one
-  whose channels all fit the reduced build (`top_iso_modes`) is too long
-  there.
+- Layout: the reduced build's hold margin at BC is thin (+7.5 ps after
+  route, `make pnr`). The full build's layout (`make pnr-full`, on the flat
+  full-size netlist of 903,493 cells) was stopped after 90 minutes on a
+  loaded machine, in the clock tree step, with the floorplan (23 min),
+  global placement (29 min) and placement repair (17 min) done and the
+  clock tree's setup repair at +46.6 ps. It has no routed figures
+  (`syn/README.rst`, Full build). The full-size synthesis made for it
+  missed the layout estimate by 27 ps, where `make synth` had met it with
+  12 ps to spare, so the full build's margin by the estimate lies within
+  the spread between runs.
+- Equivalence: the chain from the routed reduced netlist to the RTL is not
+  closed, after the whole-netlist check and this unit-by-unit chain. Proved
+  by `make equivalence`: the routed netlist against the synthesized one
+  (registers paired by name), the top-level glue with the units as boxes,
+  and the sample input, time, DMA and register units. The checker gave no
+  answer within its 1,200 s budget for the measurement, reconfiguration,
+  scheduler and acquisition units and both engines. It found no run on
+  which the two sides differ, but could not pair the registers without the
+  synthesis hints, which are too large for it on the whole block. The loop
+  processor and code generator, the two largest units, were not run for
+  time. An open answer counts as a failure, so `make equivalence` fails
+  (`syn/README.rst`, Layout).
+- Gate level: the dump-count check of the top-level bench reads signals
+  inside the design and is left out of gate-level builds. The gate runs
+  take about 36 minutes each for one epoch of one channel on a loaded
+  machine, so they stay outside CI.
 - Coverage: `make coverage` exists but has not had a complete run. A
   partial run of 54 of the 215 unit runs gave 94.5% to 99.2% of lines and
   94.3% to 98.3% of branches in the acquisition unit, scheduler, code

@@ -278,5 +278,7 @@ row whose test does not exist yet says so.
        in the specification.
      - ``make synth``: the layout estimate met with 12 ps to spare, and the
        paths still worse than -100 ps in the ideal-clock report listed with
-       their reasons in ``syn/README.rst``. Every unit's own tests and the
+       their reasons in ``syn/README.rst``. ``make pnr``: the released
+       reduced netlist routed with +202.1 ps of setup slack at WC and
+       +7.5 ps of hold slack at BC. Every unit's own tests and the
        top-level tests against the model.

@@ -92,7 +92,7 @@ make lint test elab mutants formal
 | `make synth-units` | Cells, registers and macro area by unit at both sizes |
 | `make synth-unit UNIT=acq` | One unit synthesized on its own at full size |
 | `make pnr` | The reduced build through synthesis, placement, clock tree, routing and the equivalence check, with the sign-off figures (outside CI) |
-| `make layout`, `make layout-report`, `make equivalence` | The steps of `make pnr` one at a time |
+| `make synth-pnr`, `make layout`, `make layout-report`, `make equivalence` | The steps of `make pnr` one at a time (the synthesis for layout keeps the unit borders of the reduced build, so the equivalence check can go unit by unit) |
 | `make pnr-full` | The same flow once on the full build (outside CI) |
 | `make gate` | The routed reduced netlist in the top-level testbench from unknown values (outside CI) |
 

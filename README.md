@@ -193,7 +193,7 @@ Failing checks and misses:
   array in the reconfiguration unit. Each holds one add, multiply or select,
   and `syn/README.rst` (Full-size runs) gives their reasons. The margins by
   the estimate are small, the ideal-clock report moves by up to 260 ps from
-  run to run, and the full build has not been through layout.
+  run to run, and the full build's layout did not finish (below).
 - Units synthesized alone (`make synth-unit`) meet the estimate except the
   scheduler (99 ps short, the combinational read port of the context
   interface, which the unit constraints leave 20% of the period) and the

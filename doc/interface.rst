@@ -87,6 +87,25 @@ are those held while the output's domain is in reset.
      - sample
      - 
      - Band 1 (L5/E5a) sign bits
+   * - ``l1_i_mag``, ``l1_q_mag``
+     - in
+     - 1 each
+     - sample
+     - 
+     - Band 0 magnitude bits, sampled like the signs (release 1.1)
+   * - ``l5_i_mag``, ``l5_q_mag``
+     - in
+     - 1 each
+     - sample
+     - 
+     - Band 1 magnitude bits (release 1.1)
+   * - ``l1_gain``, ``l5_gain``
+     - out
+     - 8 each
+     - sample
+     - 0x80
+     - Gain words of band 0 and band 1, registered on ``smp_clk``; a larger
+       word asks the front end for more gain (release 1.1)
    * - ``pps_in``
      - in
      - 1
@@ -547,6 +566,8 @@ whose lag reaches 158 blocks is halted as overrun.
 .. include:: interface/time.rst
 
 .. include:: interface/acq.rst
+
+.. include:: interface/two_bit.rst
 
 Records and rings
 -----------------

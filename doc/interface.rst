@@ -219,7 +219,8 @@ Clocks and resets
 
 The sample domain holds the input registers, the two 64-sample packers, the
 48-bit tick counter, the write sides of the two sample FIFOs, the PPS input
-timestamp and the PPS output comparator. Everything else runs on ``clk``. Each
+timestamp and the PPS output comparator, and from release 1.1 the two gain
+output registers. Everything else runs on ``clk``. Each
 raw reset passes through a reset synchronizer, and every flop uses the
 synchronized reset of its own domain synchronously. A raw reset must
 therefore be held low, with both clocks running, for at least 16 cycles of
@@ -257,7 +258,8 @@ Time base
    * - word
      - 64 samples of one band (128 bits). Word w holds ticks 64w to 64w+63.
        Sample k of the word is at bits 2k (sign-I) and 2k+1 (sign-Q). A sign
-       bit of 0 means +1 and 1 means -1.
+       bit of 0 means +1 and 1 means -1. From release 1.1 a word is 256 bits
+       with the magnitudes in the high half (see `Sample format`_).
    * - block
      - 8 words, 512 samples. Block b holds ticks 512b to 512b+511. Block
        numbers are 39 bits.
@@ -286,7 +288,8 @@ Samples and the ring
 
 Each band's sign bits are registered on ``smp_clk``. The packer collects 64
 samples, tags the word with the tick of its first sample and pushes the
-176-bit entry into the band's asynchronous FIFO (eight entries). The core
+176-bit entry (304 bits from release 1.1) into the band's asynchronous FIFO
+(eight entries). The core
 side pops one entry from each band and writes the pair into the rings. A
 word pair arrives every 704 core cycles at the nominal clocks.
 
@@ -458,9 +461,11 @@ With sample values i and q of +1 or -1, the wiped sample is
 ``wi = i * cos + q * sin`` and ``wq = q * cos - i * sin``, so ``|wi|`` and
 ``|wq|`` are 7 or 17. Each tap adds ``wi * r`` to its I accumulator and
 ``wq * r`` to its Q accumulator, where r is the tap's replica value (+1 or
--1). Accumulators are 24-bit two's complement and never saturate, because a
-period lasts at most 409,200 samples (10,230 chips at 1.023 Mchip/s) and
-409,200 x 17 = 6,956,400 is below 2^23.
+-1). Accumulators are 24-bit two's complement and never saturate on one-bit
+samples, because a period lasts at most 409,200 samples (10,230 chips at
+1.023 Mchip/s) and 409,200 x 17 = 6,956,400 is below 2^23. Two-bit samples
+(release 1.1) are weighted and saturated as `Correlator arithmetic with
+two-bit samples`_ states.
 
 Dump
 ~~~~
@@ -781,7 +786,8 @@ answers, at most 64 cycles.
      - Interrupt status and enables
    * - 0x00200-0x002ff
      - sample_in
-     - Sample input status and sign balance
+     - Sample input status and sign balance; width and gain pages from
+       release 1.1
    * - 0x00300-0x003ff
      - dma
      - Ring registers, 0x40 per ring

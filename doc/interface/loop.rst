@@ -421,7 +421,8 @@ lock-off level. Each clearing of phase lock adds one to ``slips`` and pulses
 ``lock_lost_valid`` with the channel in the retire cycle.
 
 The C/N0 estimate uses the moments of the prompt power over 2^w complete
-integrations. With shift c from CN0_CFG:
+integrations. With shift c from CN0_CFG (one more on a two-bit band from
+release 1.1, see `Loop processor with two-bit samples`_):
 
 .. code-block:: text
 
@@ -610,7 +611,8 @@ ignored by a load.
      - ``hist[4 j + i]`` in word 24 + j, for i = 0 to 3
    * - 29 to 31
      -
-     - Zero
+     - Zero (release 1.1 puts ``wid`` and ``cn0_wait`` in bits 0 and 1 of
+       word 29)
 
 An image read (``lfg_loop_image_if``) returns the fields as they stand after
 the channel's last retired event. The sequencer asks only for a channel

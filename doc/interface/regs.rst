@@ -32,7 +32,7 @@ Global registers
      - RO
      - 0x4c464710
      - Bits 31:8 the block identifier 0x4c4647 ("LFG"), bits 7:4 the major
-       and bits 3:0 the minor version (1.0)
+       and bits 3:0 the minor version (1.0; release 1.1 reads 0x4c464711)
    * - 0x004
      - BUILD
      - RO
@@ -107,7 +107,9 @@ whose mask bit is set.
    * - 0x128 / 0x12c
      - ERROR_STATUS / ERROR_ENABLE
      - 0 time lost, 1 band 0 word lost, 2 band 1 word lost, 3 observable ring
-       AXI error, 4 snapshot ring AXI error, 5 acquisition ring AXI error
+       AXI error, 4 snapshot ring AXI error, 5 acquisition ring AXI error,
+       and from release 1.1 6 band 0 gain at a limit, 7 band 1 gain at a
+       limit
    * - 0x140-0x148
      - CHAN_PENDING0-2
      - Channel c pending at bit c mod 32 of word c / 32 (W1C)

@@ -123,6 +123,117 @@ the default target). On a one-bit band a period sums at most 409,200 x 17 =
 6,956,400, so saturation never acts and the sums are exactly those of the
 first release.
 
+The engine's products widen to 7 bits and its group sums to 10 bits, and the
+accumulate stage gains the saturation. The scheduler reads the 256-bit ring
+words into the burst and adds the block's ``two_bit`` to the descriptor, and
+the engine copies it into the dump event. Acquisition keeps using sign bits
+only: the ring writer's word tap carries the low half of each word, so
+snapshots and searches are those of the first release (on a two-bit band the
+snapshot loses about 1.4 dB against two-bit tracking). The sign-balance
+monitor counts sign bits as before.
+
+Loop processor with two-bit samples
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+On a two-bit band at the default target the prompt of a weak signal is about
+2.25 times its one-bit value and the noise power about 3.67 times. Every
+value downstream of the accumulators can therefore be larger than in the
+first release. The table gives the bound of each against its width; the
+one-bit column is that of the first release.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Value
+     - One-bit bound
+     - Two-bit bound
+     - Width and result
+   * - Product ``wi * r``, ``wq * r``
+     - 17
+     - 51
+     - 7 bits signed
+   * - Group sum of eight products
+     - 136
+     - 408
+     - 10 bits signed
+   * - Dump sum (one period, at most 409,200 samples)
+     - 6,956,400
+     - 20,869,200 before saturation, 8,388,607 after
+     - 24 bits, saturating
+   * - Coherent sum ``acc`` (at most 20 dumps)
+     - 139,128,000
+     - 167,772,160 (20 x 2^23)
+     - 32 bits, below 2^31. Both stay below 2^28, so the CORDIC input bound
+       of `Discriminators`_ holds unchanged.
+   * - Coherent sum over 20 ms of 1 ms periods
+     - 13,912,800
+     - 41,738,400
+     - 32 bits
+   * - Normalized ``v[k]`` and powers ``W_t``
+     - -2^14 to 2^14 - 1, below 2^29
+     - Same (e takes the larger sums)
+     - Unchanged
+   * - ``prompt_i``, ``prompt_q`` (records)
+     - ``sat_24``, about 982,000 for 20 ms at 55 dB-Hz
+     - ``sat_24``, about 2,210,000 for 20 ms at 55 dB-Hz
+     - 24 bits, saturating as before
+   * - C/N0 ``a``, ``b``, ``pw``, ``s2``, ``s4``, ``X``
+     - ``sat16``, at most 65,535, below 2^23, 2^39, 2^45
+     - Same, because of the shift rule below
+     - Unchanged
+   * - ``pli``, ``e_p``, ``e_f``, ``e_c``
+     - Angles and a ratio
+     - Same, they do not depend on scale
+     - Unchanged
+
+The C/N0 prompt shift follows the width. A complete dump uses
+``c_eff = c + two_bit`` in place of c, where c comes from CN0_CFG and
+``two_bit`` from the dump event:
+
+.. code-block:: text
+
+   a = sat16(acc'[P_I] >>> c_eff);  b = sat16(acc'[P_Q] >>> c_eff)
+
+The extra bit takes the prompt's growth of 2.25 (1.17 bits), so the rule of
+`Lock, slips and C/N0`_ for choosing c (c = 4 for a 1 ms prompt of 55 dB-Hz,
+one more for every doubling of the integration time) holds in both widths,
+and the noise in ``pw`` is 3.67 / 4 = 0.92 times its one-bit value. On a
+one-bit band ``c_eff`` is c and nothing changes.
+
+A width switch changes the scale of the moments, so the C/N0 window is
+restarted. Each channel's loop state gains two fields, ``wid`` (the width of
+the channel's last dump) and ``cn0_wait``. Every dump, partial or not, first
+runs
+
+.. code-block:: text
+
+   if two_bit != wid:  s2, s4, n = 0, 0, 0;  cn0_wait = 1
+   wid = two_bit
+
+and then the steps of the first release. A complete dump runs the C/N0 step
+only while ``cn0_wait`` is clear, and a boundary dump clears ``cn0_wait``
+after its own step. The new window therefore starts with the first
+integration that begins at or after the channel's first dump in the new
+width, and it never holds an integration with samples of both widths.
+``cn0`` and the signal-present flag keep their last values until the new
+window has its 2^w integrations. Phase lock and the slip count depend on
+``pli`` alone, which does not depend on scale, so a switch neither sets nor
+clears them. The transient of a gain step is not masked: a C/N0 window that
+spans one reports what it measured.
+
+For example, with 4-period integrations whose boundaries end periods 103,
+107 and so on, the first two-bit dump is the one of period 101. It clears
+the window. The dump of period 103 completes the integration of periods 100
+to 103, whose C/N0 step is skipped, and clears ``cn0_wait``, and the
+integration of periods 104 to 107 is the first of the new window.
+
+A plain loop init sets ``wid`` and ``cn0_wait`` to 0, which on a two-bit band
+costs nothing, because the first integration counted after a start begins at
+a boundary after its partial dump in any case. The loop state image carries
+``wid`` in bit 0 and ``cn0_wait`` in bit 1 of word 29, and a full init loads
+them, so a restore across a switch restarts the window at its first dump. On
+a one-bit band both are 0 and word 29 stays zero as in the first release.
+
 Gain loop
 ~~~~~~~~~
 
@@ -307,3 +418,206 @@ returns: the fraction of set magnitude bits over consecutive intervals of
 TARGET / 2^16 in every interval that starts 10 ms or more after the step,
 and the settling time reported is the start of the first interval from
 which every later one is within.
+
+Registers
+~~~~~~~~~
+
+Each band has a page of width and gain registers in the sample input window,
+band b at 0x240 + 0x40 b. The table gives band 0; band 1 is at the same
+offsets plus 0x40 (0x280 to 0x2bf). Offsets 0x21c-0x23f, 0x274-0x27f,
+0x2b4-0x2ff answer PSLVERR. A write is stamped in the cycle in which the
+unit takes it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Description
+   * - 0x240
+     - WIDTH
+     - RW
+     - 0
+     - Bit 0 two-bit mode. Stamped, see `Width mode`_ for the writes that
+       answer PSLVERR. Reads the last value written.
+   * - 0x244
+     - WIDTH_STATUS
+     - RO
+     - 0
+     - Bit 0 width in force, bit 1 a write is pending (stamped, not yet in
+       force), bit 2 a WIDTH write would now answer PSLVERR because fewer
+       than 799 blocks have completed since the last switch
+   * - 0x248
+     - WIDTH_STAMP_LO
+     - RO
+     - 0
+     - B_eff of the last accepted WIDTH write, bits 31:0
+   * - 0x24c
+     - WIDTH_STAMP_HI
+     - RO
+     - 0
+     - Bits 38:32 of that B_eff in 6:0
+   * - 0x250
+     - GAIN_CFG
+     - RW
+     - 0x55550560
+     - Bits 1:0 mode (0 manual, 1 automatic, 2 frozen, 3 answers PSLVERR),
+       bits 7:4 window N (0 to 9, the window is 2^N words; 10 to 15 answer
+       PSLVERR), bits 11:8 error shift S, bits 31:16 TARGET, the target
+       fraction in units of 2^-16. Stamped.
+   * - 0x254
+     - GAIN_LIMIT
+     - RW
+     - 0x0000ff00
+     - Bits 7:0 MIN, bits 15:8 MAX. A write that leaves MIN above MAX
+       answers PSLVERR. Stamped.
+   * - 0x258
+     - GAIN_MANUAL
+     - RW
+     - 0x80
+     - Bits 7:0 MANUAL, the word in manual mode. Stamped.
+   * - 0x25c
+     - GAIN_STATUS
+     - RO, W1C
+     - 0x80
+     - Bits 7:0 current word, bits 9:8 mode in force, bit 10 a gain write is
+       pending; sticky (W1C): bit 16 late word, bit 17 window ended at the
+       minimum, bit 18 window ended at the maximum. A write clears the
+       sticky bits written as one and ignores the rest.
+   * - 0x260
+     - GAIN_COUNT
+     - RO
+     - 0
+     - Bits 16:0 M of the last complete window, bits 31:24 windows completed
+       modulo 256, both changing together
+   * - 0x264
+     - GAIN_STAMP_LO
+     - RO
+     - 0
+     - B_eff of the last accepted GAIN_CFG, GAIN_LIMIT or GAIN_MANUAL
+       write, bits 31:0
+   * - 0x268
+     - GAIN_STAMP_HI
+     - RO
+     - 0
+     - Bits 38:32 of that B_eff in 6:0
+   * - 0x26c
+     - GAIN_TICK_LO
+     - RO
+     - 0
+     - t_a of the current word, bits 31:0. Reading it captures bits 47:32
+       for GAIN_TICK_HI.
+   * - 0x270
+     - GAIN_TICK_HI
+     - RO
+     - 0
+     - Bits 47:32 of t_a in 15:0, as captured by the last GAIN_TICK_LO read
+
+Unlisted bits read as zero and ignore writes. The checks of a stamped write
+use its value merged under the byte strobes. The stamped writes answer
+PSLVERR and change nothing while no block has completed since the core
+reset or the last time lost, and in the cycle of a time lost. In the
+interrupt block, ERROR_STATUS and ERROR_ENABLE gain bit 6 (band 0 gain at a
+limit) and bit 7 (band 1 gain at a limit), set with GAIN_STATUS bit 17 or 18
+of the band. The ID register reads 0x4c464711 (version 1.1).
+
+Resets
+~~~~~~
+
+The gain word goes to the sample domain through the handshake wrapper with
+its reset exchange, as on the PPS path. Neither side completes a transfer
+while the other is in reset, and both sides come back idle together, so an
+acknowledge left over from before a reset can never complete a new transfer.
+A word that the core could not hand over because the sample domain was in
+reset is dropped, and the resend below replaces it.
+
+A reset of the core alone returns every register of this section to its
+reset value: one-bit mode, manual mode with MANUAL = 128 and I = 32,896. The
+sample domain sees the core go down within three sample cycles and then
+drops a word still waiting for its tick. A word whose tick comes first goes
+to the port as usual. The port keeps its word through the reset. When the
+ring writer restarts on its first word w0 after the reset, the core sends
+word 128 with t_a = 64 (w0 + 2). The port therefore shows:
+
+.. list-table::
+   :header-rows: 1
+
+   * - From
+     - ``l1_gain``, ``l5_gain``
+   * - Before the reset
+     - The band's word as the loop set it
+   * - Three sample cycles after the core reset takes effect, until the edge
+       at which the tick counter becomes 64 (w0 + 2) - 1
+     - Unchanged (the last word that reached the port)
+   * - That edge on
+     - 128, until software sets the loop up again
+
+A reset of the sample domain alone sets both ports to 128 when it takes
+effect, drops a word waiting for its tick and restarts the tick counter from
+0. The core keeps its loop state, mode, configuration and integrator, and
+counts no word until the ring writer restarts. The core sees time lost on
+the first word of the new time base, the open windows are dropped and the
+ring writer restarts on w0 (normally word 0, the first word after the
+reset). The core then sends its current word with t_a = 64 (w0 + 2), that is
+tick 128 for w0 = 0, and windows restart at w0. The port therefore shows 128
+from the reset until the edge at which the tick counter becomes
+64 (w0 + 2) - 1, and the core's word from there. A time lost for any other
+reason (a word lost on either band) restarts the windows and resends the
+current word in the same way, while the port keeps its word.
+
+Every register of this section answers the first access after either reset
+normally.
+
+Concurrent requests
+~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests that meet
+     - Outcome
+   * - WIDTH write taken in the cycle that completes block k
+     - B_eff is k + 1. The new width applies from the next word the ring
+       writer writes, word 8 (k + 1).
+   * - WIDTH write and a commit, snapshot, restore or start stamp of a
+       channel on that band in the same cycle
+     - Both get the same B_eff, and each acts as it would alone. A snapshot
+       reads the state at the start of B_eff, before any sample of the new
+       width. A restore or start runs its first burst, at B_eff, in the new
+       width, and the C/N0 rule restarts the window at its first dump if the
+       image's ``wid`` differs. A commit lands on its target period, at or
+       after tick 512 B_eff. When the flip and the width change meet at one
+       dump, the width check runs first and the flip's window rule then
+       finds the window empty. The order inside the cycle is not visible.
+   * - WIDTH write while another WIDTH write of the band is pending
+     - Both are stamped with the same block (the first takes effect only
+       when that block begins), and the last value written applies
+   * - Gain register write taken while the ring writer writes the last word
+       of a window
+     - The window ends and updates under the old configuration. The write
+       applies at B_eff, the block after the one being filled. When the
+       window ended with the last word of block B_eff - 1, one word is sent,
+       with t_a = 512 B_eff + 64.
+   * - Writes of two or three gain registers while one block is filling
+     - They share B_eff, take effect together and send one word
+   * - GAIN_MANUAL written in frozen mode
+     - Stamped and stored. The word holds, and at B_eff the held word is sent
+       again with t_a = 512 B_eff + 64. MANUAL is used when the mode next
+       becomes manual.
+   * - GAIN_CFG write that changes only TARGET, N or S in automatic mode
+     - The open window is dropped at B_eff, windows restart at word 8 B_eff
+       and I carries on. The unchanged word is sent with t_a =
+       512 B_eff + 64.
+   * - WIDTH or gain register write in the cycle of a time lost
+     - PSLVERR, no effect
+   * - Write still pending at a time lost
+     - Takes effect at once, and the restart runs under it
+   * - Clearing write of GAIN_STATUS in the cycle a sticky bit sets
+     - The bit stays set
+   * - A word reaching the sample domain when its tick has passed
+     - Late: the port takes it on the next edge and GAIN_STATUS bit 16 sets
+   * - Core reset while a word waits for its tick in the sample domain
+     - The word is dropped unless its tick comes within the three sample
+       cycles before the sample domain sees the reset

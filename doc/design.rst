@@ -169,8 +169,61 @@ them. It also holds the six interrupt classes.
 Clocks, resets and RAMs
 -----------------------
 
-Only the sample FIFOs and two PPS handshakes cross between the domains. Each
-domain has its own reset synchronizer, and either can be reset alone; the
-interface specification states what each does. All RAMs go through one
+Only the sample FIFOs and two PPS handshakes cross between the domains, and
+from release 1.1 the gain-word handshake as well. Each domain has its own
+reset synchronizer, and either can be reset alone; the interface
+specification states what each does. All RAMs go through one
 single-port and one two-port wrapper, which map arrays over 4,096 bits onto
 the ASAP7 macros and keep a one-cycle read latency either way.
+
+Two-bit samples and gain control
+--------------------------------
+
+Release 1.1 adds two-bit samples and a gain control loop; the RTL of
+release 1.0 has neither. Each band gains magnitude inputs beside its signs
+and an 8-bit gain output, and the interface specification gives the
+arithmetic exactly.
+
+We capture both bits in every mode and widen the word to 256 bits, signs in
+the low half as before and magnitudes in the high half, so the FIFO entry
+grows to 304 bits and each ring to 1,280 x 256. The band's width decides
+only whether the ring writer keeps the magnitudes or writes zeros, which
+gives every consumer one format and leaves one-bit records exactly as they
+were. A width write is stamped with a block like a commit, and each ring
+slot remembers the width of its block, so a channel that runs far behind
+still sees the switch at the right block.
+
+The engines weight a sample by 3 when its magnitude is set. With the
+dithered wipe table a product then reaches 51, and a 10 ms period could sum
+to 20.9 million, well past the 24-bit accumulators. We keep the 24 bits and
+let the accumulators saturate once per group of eight samples, because no
+code of 4 ms or less can reach the limit and a 10 ms code reaches it only
+for an input about eight times stronger than a 55 dB-Hz satellite. The
+dumps stay 24-bit values, so every width in the loop processor holds as it
+was, and only the C/N0 prompt shift takes one more bit on a two-bit band. A
+width switch restarts each channel's C/N0 window at the first integration
+that starts after its first dump in the new width, and the last estimate is
+held meanwhile.
+
+The gain loop sits in the core beside the ring writer. It counts the
+magnitude bits over windows of 2^N words and integrates the error against a
+target fraction, and the top 8 bits of its integrator are the word. The
+interesting part is the crossing. If the sample domain took each word when
+it arrived, one commit that delayed the ring writer by a few cycles could
+move a gain change by one sample, change a sample near the threshold and
+alter every channel of the band. So each word carries its apply tick, one
+word after the end of the word at which it was decided, and the sample
+domain changes the port exactly then, the way the PPS output fires. The
+crossing needs about 8 ticks and the lead is 64. A word that does arrive
+late goes out at once and is reported.
+
+Both resets go through the handshake wrapper's reset exchange, so a stale
+acknowledge can never complete a transfer. After either reset, or any time
+lost, the core resends its current word stamped from the first word the
+ring writer writes. The port holds its word through a core reset and drops
+to mid-scale for a sample-domain reset.
+
+The default window of 64 words and error shift of 5 come from the test
+front end's law of 0.25 dB per step. They give a time constant of about
+0.9 ms and settle a 6 dB step to within 2 points of the target in about
+2.5 ms.

@@ -282,3 +282,133 @@ row whose test does not exist yet says so.
        reduced netlist routed with +202.1 ps of setup slack at WC and
        +7.5 ps of hold slack at BC. Every unit's own tests and the
        top-level tests against the model.
+
+Two-bit samples and gain control
+--------------------------------
+
+The plan's section on two-bit samples and gain control (release 1.1) was
+reviewed in the same way before design work, which gave DR-13 to DR-17, and
+writing its specification found the cases marked R4. The RTL of the feature
+is not built yet, so every test named below is planned and none has run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 10 30 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-13
+     - With the gain loop closed through the front end, a commit on one
+       channel shifts the prefetch schedule, the ring writer takes a word up
+       to 16 cycles later, the gain word reaches the port one sample later,
+       a sample near the threshold is quantized at the old gain and every
+       channel of the band dumps different sums. Isolation fails from timing
+       alone.
+     - High
+     - Each gain word carries its apply tick, one word after the end of the
+       word at which it was decided, and the sample domain changes the port
+       exactly at that tick. A late word applies at once and sets a status
+       bit.
+     - Planned: ``top_iso_two_bit`` in ``make isolation`` (both bands
+       two-bit, loop automatic, a commit on one channel, every record of
+       every other channel against the run without it), ``top_agc_load``
+       (the same scenario at light and at full engine load, gain words and
+       ticks identical and equal to the model's), and a checker assertion
+       that the port changes only on a stamped tick.
+   * - DR-14
+     - A gain configuration written mid-window restarts the window at word w
+       or w + 1 depending on a few core cycles, and every later window and
+       gain word differs from the model.
+     - Medium
+     - Writes of the gain registers are stamped with B_eff, take effect at
+       the first word of that block, restart the windows there and report
+       the block.
+     - Planned: ``top_agc_cfg_offsets`` (GAIN_CFG written at several cycle
+       offsets in one block, including the cycle the block completes and the
+       last word of a window, gain words, ticks and stamps against the
+       model).
+   * - DR-15
+     - A width switch while channels track changes the prompt amplitude by
+       2.2 and the noise power by 3.5, and a C/N0 window with 20 to 50% of
+       its dumps in the new width reports 27 to 33 dB-Hz for a 45 dB-Hz
+       signal.
+     - Medium
+     - Bursts carry their block's width, and each channel's C/N0 window
+       restarts at its first dump in the new width with the last estimate
+       held (made exact by R4-2 and R4-3). Phase lock and slips use the
+       phase-lock indicator only.
+     - Planned: ``top_width_switch`` (45 dB-Hz, one-bit to two-bit and back
+       800 blocks later, C/N0 and lock records against the model, phase lock
+       held, no slip), ``loop_cn0_restart`` in the loop processor's bench.
+   * - DR-16
+     - A core reset of four cycles while the sample side still holds the
+       acknowledge of the last gain word. The core raises a request, sees the
+       stale acknowledge, takes the transfer as done, and the port keeps the
+       old word while the status shows the reset word.
+     - Medium
+     - The gain-word handshake uses the wrapper's reset exchange, and the
+       core resends its current word, stamped, after a reset of either side
+       or any time lost.
+     - Planned: ``top_agc_reset_core`` and ``top_agc_reset_smp`` (each reset
+       alone, short and long, in mid-traffic with the loop automatic, the
+       port's word over time against the Resets table of the specification,
+       an APB access in the first cycle after each reset), and checker
+       assertions on the gain-word handshake.
+   * - DR-17
+     - Without a front end gain law the settling target cannot be derived,
+       and at 1 dB a step neighbouring words differ by 5.6 points of
+       magnitude fraction, so the 2-point band is met only by chance.
+     - Medium
+     - The bench front end's law is part of the target (0.25 dB a step, 128
+       nominal, 64 dB), and the specification derives the defaults from it:
+       N = 6 and S = 5, a time constant of 0.9 ms and 2.5 ms to settle by
+       calculation.
+     - Planned: ``make agc`` (``top_agc_step``, +6 dB and -6 dB steps at the
+       default settings, settling time and final fraction against the
+       target).
+   * - R4-1
+     - A 10,230-chip code at 1.023 Mchip/s (a 10 ms period, 409,200
+       samples) on a two-bit band. With the dithered wipe table of R3-1 a
+       product reaches 3 x (12 + 5) = 51, not the 12 the plan assumed, so a
+       period can sum to 20,869,200 against a 24-bit range of 8,388,607. The
+       sum wraps and the dump changes sign.
+     - Medium, wrong sums for inputs about eight times stronger than a
+       55 dB-Hz signal on codes longer than 4,112 chips at 1.023 Mchip/s
+     - The accumulators stay 24 bits, as the requirements set, and saturate
+       once per group of eight samples. No period of 164,482 samples or
+       fewer can reach the limit, and one-bit sums never do.
+     - Planned: ``engine_two_bit_sat`` in the engine's bench (a two-bit input
+       matched to the replica over a 10 ms period, sums against the model's
+       saturating rule).
+   * - R4-2
+     - One-bit to two-bit and back within one 10 ms code period. A single
+       generation bit is back at its old value at the channel's next dump, so
+       the C/N0 window is not restarted and mixes both widths.
+     - Medium
+     - A WIDTH write answers PSLVERR until 799 blocks have completed since
+       the last switch, so switches are at least 800 blocks apart, longer
+       than any code period, and every channel dumps in every width.
+     - Planned: ``sample_in_width`` (writes refused until the 799th block)
+       and ``top_width_switch``.
+   * - R4-3
+     - A 20 ms integration of 1 ms periods with the switch in period 5. The
+       window restarts at the dump of period 5, but the integration of
+       periods 0 to 19 completes at period 19 and enters the new window with
+       five one-bit periods in it.
+     - Medium
+     - The window restarts with the first integration that begins at or
+       after the first dump in the new width; the integration in progress
+       is skipped.
+     - Planned: ``loop_cn0_restart`` (switches at each period of a 20 ms
+       integration, moments against the model).
+   * - R4-4
+     - A 55 dB-Hz channel at 1 ms with the C/N0 shift c = 4 chosen for one
+       bit. After a switch to two-bit its prompt reaches 2^16.8, the shifted
+       power exceeds 2^24 and saturates, and the estimate reads low.
+     - Medium
+     - A two-bit dump uses c + 1, so one rule for c serves both widths.
+     - Planned: the C/N0 comparison of two-bit against one-bit on the same
+       signal at 45 and 55 dB-Hz, each within 0.5 dB of the float model.

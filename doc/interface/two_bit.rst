@@ -68,10 +68,9 @@ nothing but the stamp.
 A switch is a change of the width in force. Each ring slot keeps the width
 of the block written in it, and each burst carries the width of its block
 (``two_bit``), so an engine or loop processor sees the switch at the block
-where it happened, however far behind the channel runs. A switch is what the
-plan calls a new width generation: the generation bit toggles at every
-switch and starts at 0 with the one-bit reset value, so it always equals the
-width bit, and the design carries the width bit.
+where it happened, however far behind the channel runs. A width generation
+bit that toggled at every switch would always equal the width bit, since
+both are 0 after a core reset, so the bursts carry the width bit itself.
 
 A WIDTH write answers PSLVERR and has no effect when:
 
@@ -333,13 +332,14 @@ spare. Points are at least one word apart and a transfer takes about six
 sample cycles, so the handshake is always free when a word is decided.
 
 **Output register.** The sample domain holds one received word with its
-t_a. ``lN_gain`` takes the word on the ``smp_clk`` edge at which the tick
-counter becomes t_a - 1, so the port holds it during the sample period in
-which the front end forms sample t_a. A word is late when the tick counter
-already reads t_a - 1 or later (by the order of `Time base`_) at the edge
-that takes the word into the sample domain. The port then takes it on the
-next edge, and the acknowledge carries the late report back, which sets
-GAIN_STATUS bit 16. A word can only be late when the core falls more than
+t_a. The band's port (``l1_gain`` or ``l5_gain``) takes the word on the
+``smp_clk`` edge at which the tick counter becomes t_a - 1, so the port holds
+it during the sample period in which the front end forms sample t_a. Let the
+word enter the sample domain on the edge at which the counter becomes c. It
+is on time when c is before t_a - 1 (by the order of `Time base`_). It is
+late when c is t_a - 1 or later: the port then takes it on the next edge,
+and the acknowledge carries the late report back, which sets GAIN_STATUS bit
+16. A word can only be late when the core falls more than
 50 ticks behind the samples, for example when ``clk`` stops for a while. As
 the port takes words in order and t_a only grows, a word has always gone to
 the port before the next one arrives.
@@ -371,8 +371,8 @@ so T is 4,096 at the reference level, THR[128] = 4,096, THR[255] = 106 and
 THR[0] = 163,065 (never reached). The generator computes the table once and
 writes it beside the sample file, and the testbench and the model both read
 it, so they cannot differ by rounding. Sample t is quantized with the word
-that the port held in the sample period before the edge that captures it,
-that is with the word of the latest t_a at or before t. The generator sets
+that the port held in the sample period before the edge that captures it.
+With every word on time, that is the word of the latest t_a at or before t. The generator sets
 the noise to a standard deviation of 4,234 per component, which gives a
 magnitude fraction of one third at word 128. A level step of +6 or -6 dB
 multiplies every later x by 10^(6/20) or its inverse, rounded and limited to
@@ -402,10 +402,11 @@ therefore
 We take N = 6 and S = 5. A window is 64 words, 4,096 samples or 100.1 us,
 a is 0.111 and the time constant is 100.1 us / 0.111 = 0.90 ms. A +6 dB step
 moves the fraction from 33.3% to 62.8% and a -6 dB step to 5.4%, errors of
-about 29 points, and shrinking them to 2 points takes ln(29 / 2) = 2.7 time
-constants, 2.4 ms. Stepping the law above window by window from the settled
-word gives 2.5 ms for both steps (final words 104 and 151), a quarter of
-the 10 ms allowed. The count of a window has a standard deviation of 0.52
+29 and 28 points, and shrinking them to 2 points takes ln(29 / 2) = 2.7 time
+constants, 2.4 ms. Iterating the update on the expected fraction of the law
+above, window by window from the settled word and with the lead of one word,
+gives 2.5 ms for both steps (final words 104 and 151), a quarter of the
+10 ms allowed. The count of a window has a standard deviation of 0.52
 points, which moves the word by less than 0.03 dB, and the word steps of
 1.39 points leave the fraction within 0.7 points of the target on average.
 S of 1 or 0 gives a loop gain of 1.8 or more per window and rings or
@@ -414,7 +415,8 @@ diverges. The reset value of GAIN_CFG holds N = 6, S = 5 and TARGET = 0x5555
 
 The settling target is measured on the samples that the front end
 returns: the fraction of set magnitude bits over consecutive intervals of
-512 words (0.80 ms) from the word of the step on must be within 2 points of
+512 words (0.80 ms) from the step on (the tests place the step on a block
+boundary) must be within 2 points of
 TARGET / 2^16 in every interval that starts 10 ms or more after the step,
 and the settling time reported is the start of the first interval from
 which every later one is within.

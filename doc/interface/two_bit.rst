@@ -268,8 +268,8 @@ error shift, MIN and MAX the limits and MANUAL the manual word, all from
 GAIN_CFG, GAIN_LIMIT and GAIN_MANUAL. ``M << (9 - N)`` is the measured
 fraction in units of 2^-16, so e is the fraction error and the loop's gain
 per window does not depend on N. Because I is clamped, the integrator never
-winds up beyond a limit: at the minimum it holds at MIN * 256, and a window
-with positive error raises the word again at once. Every window end sets
+winds up beyond a limit: at the minimum it holds at MIN * 256, and the first
+window whose error has the other sign starts to raise it again. Every window end sets
 GAIN_COUNT to M and advances its sequence, in every mode. An automatic
 window end with ``at_min`` sets GAIN_STATUS bit 17, one with ``at_max`` bit
 18, and either sets the band's bit of ERROR_STATUS (6 for band 0, 7 for band
@@ -407,8 +407,10 @@ constants, 2.4 ms. Iterating the update on the expected fraction of the law
 above, window by window from the settled word and with the lead of one word,
 gives 2.5 ms for both steps (final words 104 and 151), a quarter of the
 10 ms allowed. The count of a window has a standard deviation of 0.52
-points, which moves the word by less than 0.03 dB, and the word steps of
-1.39 points leave the fraction within 0.7 points of the target on average.
+points, which moves the gain by less than 0.03 dB. One word step moves the
+fraction by 1.39 points, so the nearest word is within 0.7 points of the
+target, and the low bits of I make the word alternate between the two
+nearest words.
 S of 1 or 0 gives a loop gain of 1.8 or more per window and rings or
 diverges. The reset value of GAIN_CFG holds N = 6, S = 5 and TARGET = 0x5555
 (one third); the reset mode is manual.
@@ -550,9 +552,10 @@ word 128 with t_a = 64 (w0 + 2). The port therefore shows:
      - ``l1_gain``, ``l5_gain``
    * - Before the reset
      - The band's word as the loop set it
-   * - Three sample cycles after the core reset takes effect, until the edge
-       at which the tick counter becomes 64 (w0 + 2) - 1
-     - Unchanged (the last word that reached the port)
+   * - The reset, until the edge at which the tick counter becomes
+       64 (w0 + 2) - 1
+     - The word on the port when the reset came, or a word that was waiting
+       and whose tick came before the sample domain saw the reset
    * - That edge on
      - 128, until software sets the loop up again
 
@@ -594,8 +597,9 @@ Concurrent requests
        dump, the width check runs first and the flip's window rule then
        finds the window empty. The order inside the cycle is not visible.
    * - WIDTH write while another WIDTH write of the band is pending
-     - Both are stamped with the same block (the first takes effect only
-       when that block begins), and the last value written applies
+     - Both are stamped with the same block, because the first takes effect
+       only when the block before it completes, and the last value written
+       applies
    * - Gain register write taken while the ring writer writes the last word
        of a window
      - The window ends and updates under the old configuration. The write

@@ -109,6 +109,10 @@ State per channel
    * - ``last_car``, ``last_code``
      - 32, 32
      - Carrier and code words of the channel's last loop update or loop init
+   * - ``wid``, ``cn0_wait``
+     - 1, 1
+     - Width of the last dump and the C/N0 restart mark (release 1.1, see
+       `Loop processor with two-bit samples`_)
 
 A channel that was never initialized since reset reads as all zeros.
 

@@ -412,3 +412,80 @@ is not built yet, so every test named below is planned and none has run.
      - A two-bit dump uses c + 1, so one rule for c serves both widths.
      - Planned: the C/N0 comparison of two-bit against one-bit on the same
        signal at 45 and 55 dB-Hz, each within 0.5 dB of the float model.
+   * - R5-1
+     - A switch takes effect at block s, and a WIDTH write is taken in the
+       cycle that completes block s + 798. If that completion counts toward
+       the 799 blocks, the write is accepted with B_eff = s + 799 (the stamp
+       does not count it), so the new width lasts 799 blocks, 409,088
+       samples. A 10,230-chip channel at 1.023 Mchip/s that dumps 50 ticks
+       before block s dumps next in block s + 799, never in the middle
+       width, and its C/N0 window mixes widths as in R4-2. The RTL and the
+       model can also disagree on the cycle.
+     - Medium
+     - The specification text is fixed: the 799 blocks are counted as for
+       the stamp, so a completion in the cycle of the write does not count,
+       and the rule does not apply before the first switch after a core
+       reset (WIDTH_STATUS bit 2 resets to 0).
+     - Planned: ``sample_in_width`` (a write in the cycle that completes the
+       799th block is refused, one in the next cycle is accepted with
+       B_eff = s + 800, a write soon after reset is accepted) and
+       ``top_width_switch`` with a 10 ms channel whose dumps straddle the
+       shortest legal interval.
+   * - R5-2
+     - A channel on a band switched from two-bit back to one-bit is
+       snapshotted between its first one-bit dump and its next boundary
+       dump. Word 29 of the image holds ``cn0_wait`` = 1 (and after a
+       restore from a two-bit image, ``wid`` = 1 until the first dump),
+       while the specification said both are 0 on a one-bit band, so a
+       snapshot record check expects zero.
+     - Low
+     - The specification text is fixed to say which one-bit channels keep
+       word 29 at zero and when it is not.
+     - Planned: ``loop_cn0_restart`` reads the image after a switch back to
+       one-bit before the boundary dump and after a restore of a two-bit
+       image.
+   * - R5-3
+     - ``clk`` is held for five word times with N = 0 in automatic mode.
+       When it runs again the ring writer writes the five queued word pairs
+       a few cycles apart and five gain words are decided within a few tens
+       of core cycles, while one transfer takes about six sample cycles (66
+       core cycles). The specification said the handshake is always free
+       when a word is decided and gave no rule for the words behind, so the
+       port, GAIN_TICK and the late bit could not be predicted.
+     - Low
+     - The specification text is fixed: a word decided while the previous
+       one crosses waits in one send register, and a later word replaces
+       it. Such words are late in any case.
+     - Planned: ``top_agc_late`` (core clock held, then released, port
+       words, GAIN_TICK and GAIN_STATUS bit 16 against this rule).
+   * - R5-4
+     - The settling derivation gave final words 104 and 151. Iterating the
+       update on the law's expected fraction, and a run with Gaussian noise,
+       both settle the -6 dB step at 152 (the word is 151 only near 2.5 ms),
+       as 6 dB is exactly 24 words. A test that checks the final word fails.
+     - Low
+     - The specification text is fixed to give the settled words 104 and
+       152.
+     - Planned: ``top_agc_step`` checks the final word against the model.
+   * - R5-5
+     - The sample input section says every other offset in 0x200-0x2ff
+       answers PSLVERR "except the width and gain pages at 0x240-0x2b3",
+       which reads as if 0x274-0x27f were mapped, while the two-bit section
+       has them answer PSLVERR.
+     - Low
+     - Not fixed here: the sample input section should name the ranges
+       0x240-0x273 and 0x280-0x2b3.
+     - Planned: ``top_regs_smoke`` on a release 1.1 build sweeps 0x200-0x2ff
+       and expects PSLVERR at 0x21c-0x23f, 0x274-0x27f and 0x2b4-0x2ff.
+   * - R5-6
+     - An engine bench written from the engine section's event field table
+       and a scheduler bench written from the descriptor table have no
+       ``two_bit`` field, and the samples are 256-bit words only in the
+       two-bit section, so both benches check release 1.1 against a
+       release 1.0 format.
+     - Low
+     - Not fixed here: the descriptor table and the event field table should
+       each gain a release 1.1 note for ``two_bit`` pointing to the two-bit
+       section.
+     - Planned: ``engine_two_bit_sat`` and the scheduler's descriptor checks
+       compare ``two_bit`` with the model.

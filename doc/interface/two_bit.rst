@@ -76,10 +76,13 @@ A WIDTH write answers PSLVERR and has no effect when:
 
 * no block has completed since the core reset or the last time lost, or
   time lost happens in the same cycle;
-* fewer than 799 blocks have completed since the last switch took effect.
-  The next switch is then at least 800 blocks (409,600 samples) after the
-  last one, longer than the longest code period (409,200 samples), so every
-  tracking channel dumps at least once in every width and sees every switch.
+* fewer than 799 blocks have completed since the last switch took effect,
+  counted as for the stamp, so a block that completes in the cycle the
+  write is taken does not count yet. The next switch is then at least 800
+  blocks (409,600 samples) after the last one, longer than the longest code
+  period (409,200 samples), so every tracking channel dumps at least once in
+  every width and sees every switch. Until the first switch after a core
+  reset this rule does not apply.
 
 A write still pending when time is lost takes effect at once, so the ring
 restarts in the width last written.
@@ -230,8 +233,12 @@ A plain loop init sets ``wid`` and ``cn0_wait`` to 0, which on a two-bit band
 costs nothing, because the first integration counted after a start begins at
 a boundary after its partial dump in any case. The loop state image carries
 ``wid`` in bit 0 and ``cn0_wait`` in bit 1 of word 29, and a full init loads
-them, so a restore across a switch restarts the window at its first dump. On
-a one-bit band both are 0 and word 29 stays zero as in the first release.
+them, so a restore across a switch restarts the window at its first dump. A
+channel whose band has been one-bit since its loop init, and that was not
+restored from an image taken in two-bit mode, keeps both at 0, so its word 29
+stays zero as in the first release. After a switch back to one-bit,
+``cn0_wait`` stays 1 until the channel's next boundary dump, and after a
+restore ``wid`` holds the image's value until the first dump.
 
 Gain loop
 ~~~~~~~~~
@@ -329,7 +336,12 @@ under 20 core cycles (two ticks), and the handshake's request synchronizer
 three sample cycles, so the word is in the sample domain within about 8
 ticks and the lead leaves more than 50 ticks (about 600 core cycles) to
 spare. Points are at least one word apart and a transfer takes about six
-sample cycles, so the handshake is always free when a word is decided.
+sample cycles, so in normal operation the handshake is free when a word is
+decided. When the core has fallen behind the samples (after ``clk`` stopped
+for a while, the ring writer writes the queued words a few cycles apart), a
+word can be decided while the previous one is still crossing. It then waits
+in one send register, and a later word replaces a waiting one, which is
+never sent. Such words are late in any case.
 
 **Output register.** The sample domain holds one received word with its
 t_a. The band's port (``l1_gain`` or ``l5_gain``) takes the word on the
@@ -405,9 +417,10 @@ moves the fraction from 33.3% to 62.8% and a -6 dB step to 5.4%, errors of
 29 and 28 points, and shrinking them to 2 points takes ln(29 / 2) = 2.7 time
 constants, 2.4 ms. Iterating the update on the expected fraction of the law
 above, window by window from the settled word and with the lead of one word,
-gives 2.5 ms for both steps (final words 104 and 151), a quarter of the
-10 ms allowed. The count of a window has a standard deviation of 0.52
-points, which moves the gain by less than 0.03 dB. One word step moves the
+gives 2.5 ms for both steps, a quarter of the 10 ms allowed. The words then
+settle at 104 and 152, 24 words (6 dB) from 128. The count of a window has a
+standard deviation of 0.52 points, which moves the gain by less than
+0.03 dB. One word step moves the
 fraction by 1.39 points, so the nearest word is within 0.7 points of the
 target, and the low bits of I make the word alternate between the two
 nearest words.

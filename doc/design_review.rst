@@ -288,7 +288,8 @@ Two-bit samples and gain control
 
 The plan's section on two-bit samples and gain control (release 1.1) was
 reviewed in the same way before design work, which gave DR-13 to DR-17, and
-writing its specification found the cases marked R4. The RTL of the feature
+writing its specification found the cases marked R4. A review of the
+specification by a reader who had no part in it found the cases marked R5. The RTL of the feature
 is not built yet, so every test named below is planned and none has run.
 
 .. list-table::
@@ -473,8 +474,8 @@ is not built yet, so every test named below is planned and none has run.
        which reads as if 0x274-0x27f were mapped, while the two-bit section
        has them answer PSLVERR.
      - Low
-     - Not fixed here: the sample input section should name the ranges
-       0x240-0x273 and 0x280-0x2b3.
+     - The sample input section names the ranges 0x240-0x273 and
+       0x280-0x2b3.
      - Planned: ``top_regs_smoke`` on a release 1.1 build sweeps 0x200-0x2ff
        and expects PSLVERR at 0x21c-0x23f, 0x274-0x27f and 0x2b4-0x2ff.
    * - R5-6
@@ -484,8 +485,8 @@ is not built yet, so every test named below is planned and none has run.
        two-bit section, so both benches check release 1.1 against a
        release 1.0 format.
      - Low
-     - Not fixed here: the descriptor table and the event field table should
-       each gain a release 1.1 note for ``two_bit`` pointing to the two-bit
-       section.
+     - The descriptor table and the event field table each carry a release
+       1.1 note for ``two_bit``, and the descriptor's note points to the
+       two-bit section for the 256-bit words.
      - Planned: ``engine_two_bit_sat`` and the scheduler's descriptor checks
        compare ``two_bit`` with the model.

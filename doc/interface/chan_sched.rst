@@ -63,6 +63,9 @@ The descriptor merges the three parts of the context:
      - Source
    * - ``chan``, ``bank``, ``block``
      - Control fields. ``bank`` is the channel's active bank at issue.
+       Release 1.1 adds ``two_bit``, the width of the block in its ring
+       slot, and reads the ring's 256-bit words (see `Two-bit samples and
+       gain control`_).
    * - ``st``
      - Engine-state RAM, as written by the last write-back or context write
    * - ``words``

@@ -123,7 +123,8 @@ exactly the sums the first burst wrote back.
        descriptor's partial flag, ``sums`` = the ten sums of the ending
        period (index 2 x tap + 0 for I, + 1 for Q, taps very early to very
        late), ``sw`` = 1 when the window is switched, ``rate`` = the
-       descriptor's ``sw_rate`` then and ``RATE_SAME`` otherwise
+       descriptor's ``sw_rate`` then and ``RATE_SAME`` otherwise. Release
+       1.1 adds ``two_bit``, the descriptor's width bit
      - ``epoch`` = the descriptor's next epoch index, carrier cycles and
        phase at sample L, prompt period, chip and fraction at L, carrier and
        code words of the burst (``sw_code_fw`` for a new sample of a burst

@@ -93,5 +93,5 @@ before such a write may be left out of both windows.
 
 The four counts of a window change together. Software that needs a
 consistent set reads BAL_SEQ before and after them. Any other offset in
-0x200-0x2ff answers PSLVERR, except the width and gain pages at 0x240-0x2b3
-that release 1.1 adds (see `Two-bit samples and gain control`_).
+0x200-0x2ff answers PSLVERR, except the width and gain pages at 0x240-0x273
+and 0x280-0x2b3 that release 1.1 adds (see `Two-bit samples and gain control`_).

@@ -370,7 +370,10 @@ the testbench and the model both apply:
 
 The generator writes each band's components as signed 16-bit integers x,
 signal plus noise at the 0 dB reference level, before gain and
-quantization. We apply the gain as a change of the threshold, which is the
+quantization, in one file per band (``band<b>_levels.hex``, one 32-bit word
+per sample with I in bits 31:16 and Q in bits 15:0). It rounds each value
+towards minus infinity, so the sign of x is exactly the sign bit of the
+one-bit file made from the same seed. We apply the gain as a change of the threshold, which is the
 same law in integers: for port word G,
 
 .. code-block:: text
@@ -381,7 +384,7 @@ same law in integers: for port word G,
 
 so T is 4,096 at the reference level, THR[128] = 4,096, THR[255] = 106 and
 THR[0] = 163,065 (never reached). The generator computes the table once and
-writes it beside the sample file, and the testbench and the model both read
+writes it beside the sample file (``gain_threshold.hex``, 256 entries), and the testbench and the model both read
 it, so they cannot differ by rounding. Sample t is quantized with the word
 that the port held in the sample period before the edge that captures it.
 With every word on time, that is the word of the latest t_a at or before t. The generator sets
@@ -389,7 +392,9 @@ the noise to a standard deviation of 4,234 per component, which gives a
 magnitude fraction of one third at word 128. A level step of +6 or -6 dB
 multiplies every later x by 10^(6/20) or its inverse, rounded and limited to
 the 16-bit range (a limit at +6 dB acts at 3.9 standard deviations and
-changes no bit).
+changes no bit). Note that a larger downward step can round a small negative
+value to 0 and so flip its sign bit against the one-bit file, which a step
+of 6 dB never does.
 
 Default window and shift
 ~~~~~~~~~~~~~~~~~~~~~~~~

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""One-bit complex sample streams for both bands, with the truth about every satellite."""
+"""Complex sample streams for both bands, one-bit and before quantization, with the truth about every satellite."""
 
 import argparse
 import json
@@ -81,10 +81,14 @@ def component_signal(component, satellite, ticks, ram, rng, bits_count):
     return replica
 
 
-def generate(satellites, ram, samples, seed):
+LEVEL_SCALE = 1024
+LEVEL_LIMIT = 32767
+
+
+def band_totals(satellites, ram, samples, seed):
+    """Signal plus noise of each band in turn, with unit noise variance per component at the input level."""
     rng = np.random.default_rng(seed + 1000)
     ticks = np.arange(samples, dtype=np.float64)
-    streams = []
     for band in range(2):
         noise = rng.standard_normal(samples) + 1j * rng.standard_normal(samples)
         signal = np.zeros(samples, dtype=np.complex128)
@@ -98,11 +102,67 @@ def generate(satellites, ram, samples, seed):
                 replica = component_signal(component, satellite, ticks, ram, rng, 64)
                 rotation = 1j if component["quadrature"] else 1.0
                 signal += amplitude * math.sqrt(component["share"]) * rotation * replica * carrier
-        total = signal + noise
+        yield signal + noise
+
+
+def generate(satellites, ram, samples, seed):
+    """Sign bits (1 for a negative value) of I and Q per band."""
+    streams = []
+    for total in band_totals(satellites, ram, samples, seed):
         sign_i = (total.real < 0).astype(np.uint8)
         sign_q = (total.imag < 0).astype(np.uint8)
         streams.append((sign_i, sign_q))
     return streams
+
+
+def level_profile(samples, steps, band):
+    """Input level factor at each tick from steps of (tick, dB, band or None for both), which add up."""
+    level_db = np.zeros(samples)
+    for tick, step_db, step_band in steps:
+        if step_band is None or step_band == band:
+            level_db[int(tick):] += step_db
+    return 10 ** (level_db / 20)
+
+
+def to_levels(values):
+    """Integer sample values at LEVEL_SCALE counts per unit noise deviation.
+
+    We round down, so a value is negative exactly when the one-bit generator gives it sign 1."""
+    scaled = np.floor(values * LEVEL_SCALE)
+    return np.clip(scaled, -LEVEL_LIMIT - 1, LEVEL_LIMIT).astype(np.int16)
+
+
+def generate_streams(satellites, ram, samples, seed, steps=()):
+    """Sign bits as generate() gives them and the int16 I and Q values before quantization, per band.
+
+    Both come from one draw of noise and data bits, and the level steps leave the signs alone, so the signs of
+    the values are the sign bits. The data bits must not have been drawn yet, because a second draw of the
+    same scenario would take a different noise for band 1."""
+    if any("data_bits" in component for satellite in satellites for component in satellite["components"]):
+        raise ValueError("scenario already generated; make it again from its seed")
+    signs = []
+    levels = []
+    for band, total in enumerate(band_totals(satellites, ram, samples, seed)):
+        signs.append(((total.real < 0).astype(np.uint8), (total.imag < 0).astype(np.uint8)))
+        level = level_profile(samples, steps, band)
+        levels.append((to_levels(total.real * level), to_levels(total.imag * level)))
+    return signs, levels
+
+
+def level_words(values_i, values_q):
+    """One 32-bit word per sample, I in bits 31:16 and Q in bits 15:0, two's complement."""
+    high = values_i.astype(np.int64) & 0xFFFF
+    low = values_q.astype(np.int64) & 0xFFFF
+    return (high << 16) | low
+
+
+def parse_step(text):
+    """TICK:DB or TICK:DB:BAND."""
+    parts = text.split(":")
+    if len(parts) not in (2, 3):
+        raise argparse.ArgumentTypeError(f"step {text!r} is not TICK:DB or TICK:DB:BAND")
+    band = int(parts[2]) if len(parts) == 3 else None
+    return int(parts[0]), float(parts[1]), band
 
 
 def nco_start(satellite, component_index, tick):
@@ -152,17 +212,27 @@ def main(argv=None):
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--ms", type=float, default=4.0, help="length in milliseconds, rounded up to blocks")
     parser.add_argument("--out", type=Path, default=Path("."))
+    parser.add_argument("--levels", action="store_true",
+                        help="also write band<b>_levels.hex, the values before quantization")
+    parser.add_argument("--step", type=parse_step, action="append", default=[],
+                        help="input level step TICK:DB[:BAND] for the values before quantization")
     args = parser.parse_args(argv)
 
     rng = np.random.default_rng(args.seed)
     satellites, ram = default_scenario(rng)
     samples = int(math.ceil(args.ms * 1e-3 * SAMPLE_RATE / SAMPLES_PER_BLOCK)) * SAMPLES_PER_BLOCK
-    streams = generate(satellites, ram, samples, args.seed)
+    streams, levels = generate_streams(satellites, ram, samples, args.seed, args.step)
     args.out.mkdir(parents=True, exist_ok=True)
     for band, (sign_i, sign_q) in enumerate(streams):
         words = pack_words(sign_i, sign_q)
         (args.out / f"band{band}.hex").write_text("".join(f"{word:032x}\n" for word in words))
     record = {"seed": args.seed, "sample_rate": SAMPLE_RATE, "samples": samples, "satellites": truth(satellites, ram)}
+    if args.levels or args.step:
+        for band, (values_i, values_q) in enumerate(levels):
+            words = level_words(values_i, values_q)
+            (args.out / f"band{band}_levels.hex").write_text("".join(f"{word:08x}\n" for word in words))
+        record["level_scale"] = LEVEL_SCALE
+        record["level_steps"] = [{"tick": tick, "db": step_db, "band": band} for tick, step_db, band in args.step]
     (args.out / "truth.json").write_text(json.dumps(record, indent=1) + "\n")
     return 0
 

@@ -82,6 +82,8 @@ class Burst:
     window: object
     samples: tuple
     sw: BurstSwitch = None
+    # Magnitude bits in the sign words' bit order, or None for a one-bit block (all magnitudes zero)
+    magnitudes: tuple = None
 
 
 @dataclass(frozen=True)
@@ -170,14 +172,28 @@ def wipe_index(carrier, ticks):
     return ((phase + wipe_dither(ticks)) & MASK32) >> 29
 
 
+def word_bits(words):
+    raw = np.frombuffer(b"".join(word.to_bytes(16, "little") for word in words), dtype=np.uint8)
+    return np.unpackbits(raw, bitorder="little").astype(np.int64)
+
+
+def sample_values(words, magnitudes=None):
+    """I and Q values of the samples: the sign gives -1 or +1, and a set magnitude bit weighs the sample 3."""
+    bits = word_bits(words)
+    i_values = 1 - 2 * bits[0::2]
+    q_values = 1 - 2 * bits[1::2]
+    if magnitudes is not None:
+        weights = 1 + 2 * word_bits(magnitudes)
+        i_values = i_values * weights[0::2]
+        q_values = q_values * weights[1::2]
+    return i_values, q_values
+
+
 def tap_sums(burst, split):
     """Sums of the ten products over the samples before the split and from it on (all before for -1)."""
     state = burst.state
     samples = np.arange(SAMPLES_PER_BLOCK, dtype=np.uint64)
-    raw = np.frombuffer(b"".join(word.to_bytes(16, "little") for word in burst.samples), dtype=np.uint8)
-    bits = np.unpackbits(raw, bitorder="little").astype(np.int64)
-    i_values = 1 - 2 * bits[0::2]
-    q_values = 1 - 2 * bits[1::2]
+    i_values, q_values = sample_values(burst.samples, burst.magnitudes)
 
     carrier = np.uint64(state.carrier) + samples * np.uint64(sign_extend_64(burst.car_fw))
     index = wipe_index(carrier, samples)

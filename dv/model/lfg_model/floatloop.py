@@ -4,7 +4,8 @@ The correlator sums of each code period come from the true carrier and code phas
 engine's NCOs, which run on the loop's own words at sample resolution and take a new word from the block after
 the dump that produced it. Noise is Gaussian and correlated across the five taps as the code autocorrelation
 says. One-bit sampling is a loss of 2/pi in C/N0, and the sums are scaled like the engine's (a wiped one-bit
-sample has a noise variance of 169 per component).
+sample has a noise variance of 169 per component). Two-bit sampling weighs a sample 3 when its magnitude is set,
+and its loss follows from the fraction of samples with the magnitude set.
 """
 
 import math
@@ -28,6 +29,62 @@ SUM_LIMIT = (1 << 23) - 1
 def effective_cn0(cn0_dbhz, one_bit=True):
     """C/N0 as a ratio (Hz), less the one-bit quantization loss when asked."""
     return 10 ** (cn0_dbhz / 10) * (ONE_BIT_LOSS if one_bit else 1.0)
+
+
+# Two-bit samples
+MAGNITUDE_WEIGHT = 3
+MAGNITUDE_TARGET = 1 / 3
+
+
+def normal_density(x):
+    return math.exp(-0.5 * x * x) / math.sqrt(2 * math.pi)
+
+
+def magnitude_fraction(threshold):
+    """Fraction of Gaussian samples with |x| at or above a threshold in units of the noise deviation."""
+    return math.erfc(threshold / math.sqrt(2))
+
+
+def threshold_for_fraction(fraction):
+    """Threshold (in noise deviations) at which the given fraction of samples has the magnitude bit set."""
+    low, high = 0.0, 10.0
+    for _ in range(100):
+        middle = 0.5 * (low + high)
+        if magnitude_fraction(middle) > fraction:
+            low = middle
+        else:
+            high = middle
+    return 0.5 * (low + high)
+
+
+def two_bit_gains(threshold, weight=MAGNITUDE_WEIGHT):
+    """Signal gain E[x q(x)] and noise deviation sqrt(E[q^2]) of the sign-magnitude quantizer on unit noise.
+
+    q is +-1 below the threshold and +-weight at or above it. For a weak signal the output holds the input
+    signal times the gain (Bussgang), so the C/N0 after quantization is C/N0 times gain^2 / E[q^2]."""
+    gain = 2 * (normal_density(0.0) + (weight - 1) * normal_density(threshold))
+    power = 1 + (weight * weight - 1) * magnitude_fraction(threshold)
+    return gain, math.sqrt(power)
+
+
+def two_bit_loss(fraction=MAGNITUDE_TARGET, weight=MAGNITUDE_WEIGHT):
+    """C/N0 factor of two-bit quantization when the given fraction of samples has the magnitude set."""
+    gain, deviation = two_bit_gains(threshold_for_fraction(fraction), weight)
+    return (gain / deviation) ** 2
+
+
+def quantization_loss(width, fraction=MAGNITUDE_TARGET):
+    """C/N0 factor of one-bit (width 1) or two-bit (width 2) sampling."""
+    if width == 1:
+        return ONE_BIT_LOSS
+    if width == 2:
+        return two_bit_loss(fraction)
+    raise ValueError(f"width {width}")
+
+
+def expected_cn0_dbhz(cn0_dbhz, width, fraction=MAGNITUDE_TARGET):
+    """C/N0 that an estimator on the engine's sums should report for a signal in the given sample width."""
+    return cn0_dbhz + 10 * math.log10(quantization_loss(width, fraction))
 
 
 def thermal_jitter(bandwidth, integration, cn0_dbhz, one_bit=True):
@@ -71,6 +128,8 @@ class Signal:
     components: dict = field(default_factory=lambda: {0: Component(1.0, 20), 1: Component(0.0, 0)})
     bit_start: int = 0
     seed: int = 0
+    width: int = 1
+    fraction: float = MAGNITUDE_TARGET
 
     def __post_init__(self):
         self.rng = np.random.default_rng(self.seed)
@@ -204,9 +263,17 @@ class Tracker:
 
     def sums(self, taps, component, samples):
         part = self.signal.components[component]
-        amplitude = samples * SAMPLE_NOISE * math.sqrt(2 * effective_cn0(self.signal.cn0_dbhz) / SAMPLE_RATE)
+        if self.signal.width == 1:
+            amplitude = samples * SAMPLE_NOISE * math.sqrt(2 * effective_cn0(self.signal.cn0_dbhz) / SAMPLE_RATE)
+            deviation = SAMPLE_NOISE
+        else:
+            # A wiped two-bit sample carries the input amplitude times the quantizer gain, in noise of the
+            # quantizer's own deviation, both on the wipe's scale of 13
+            gain, spread = two_bit_gains(threshold_for_fraction(self.signal.fraction))
+            amplitude = samples * SAMPLE_NOISE * gain * math.sqrt(2 * 10 ** (self.signal.cn0_dbhz / 10) / SAMPLE_RATE)
+            deviation = SAMPLE_NOISE * spread
         amplitude *= math.sqrt(part.share) * self.signal.bit(component, self.period)
-        noise = math.sqrt(samples) * SAMPLE_NOISE * (self.noise_shape @ self.noise_rng.standard_normal((5, 2)))
+        noise = math.sqrt(samples) * deviation * (self.noise_shape @ self.noise_rng.standard_normal((5, 2)))
         values = []
         for tap in range(5):
             value = amplitude * taps[tap] + complex(noise[tap, 0], noise[tap, 1])

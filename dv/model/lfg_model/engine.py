@@ -13,6 +13,8 @@ ACC_MASK = (1 << ACC_W) - 1
 SAMPLES_PER_BLOCK = 512
 WORDS_PER_BLOCK = 8
 SAMPLES_PER_WORD = 64
+SIGN_BITS = 2 * SAMPLES_PER_WORD
+SIGN_MASK = (1 << SIGN_BITS) - 1
 NUM_TAPS = 5
 NUM_SUMS = 2 * NUM_TAPS
 CODE_WORD_MAX = 0x4400_0000
@@ -82,8 +84,6 @@ class Burst:
     window: object
     samples: tuple
     sw: BurstSwitch = None
-    # Magnitude bits in the sign words' bit order, or None for a one-bit block (all magnitudes zero)
-    magnitudes: tuple = None
 
 
 @dataclass(frozen=True)
@@ -177,13 +177,15 @@ def word_bits(words):
     return np.unpackbits(raw, bitorder="little").astype(np.int64)
 
 
-def sample_values(words, magnitudes=None):
-    """I and Q values of the samples: the sign gives -1 or +1, and a set magnitude bit weighs the sample 3."""
-    bits = word_bits(words)
+def sample_values(words):
+    """I and Q values of the samples of sample words: the sign gives -1 or +1, and a set magnitude bit weighs
+    the sample 3. Bits 127:0 of a word hold the signs and bits 255:128 the magnitudes in the same order, so a
+    one-bit word is a two-bit word with every magnitude zero."""
+    bits = word_bits([word & SIGN_MASK for word in words])
     i_values = 1 - 2 * bits[0::2]
     q_values = 1 - 2 * bits[1::2]
-    if magnitudes is not None:
-        weights = 1 + 2 * word_bits(magnitudes)
+    if any(word >> SIGN_BITS for word in words):
+        weights = 1 + 2 * word_bits([word >> SIGN_BITS for word in words])
         i_values = i_values * weights[0::2]
         q_values = q_values * weights[1::2]
     return i_values, q_values
@@ -193,7 +195,7 @@ def tap_sums(burst, split):
     """Sums of the ten products over the samples before the split and from it on (all before for -1)."""
     state = burst.state
     samples = np.arange(SAMPLES_PER_BLOCK, dtype=np.uint64)
-    i_values, q_values = sample_values(burst.samples, burst.magnitudes)
+    i_values, q_values = sample_values(burst.samples)
 
     carrier = np.uint64(state.carrier) + samples * np.uint64(sign_extend_64(burst.car_fw))
     index = wipe_index(carrier, samples)

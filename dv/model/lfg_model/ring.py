@@ -13,6 +13,8 @@ WORDS_PER_BLOCK = 8
 SAMPLES_PER_BLOCK = SAMPLES_PER_WORD * WORDS_PER_BLOCK
 RING_BLOCKS = 160
 RING_WORDS = RING_BLOCKS * WORDS_PER_BLOCK
+SIGN_BITS = 2 * SAMPLES_PER_WORD
+SIGN_MASK = (1 << SIGN_BITS) - 1
 
 
 def tick_before(first, second):
@@ -44,6 +46,28 @@ def pack_words(sign_i, sign_q):
     pairs[1::2] = sign_q
     packed = np.packbits(pairs.reshape(-1, 2 * SAMPLES_PER_WORD), axis=1, bitorder="little")
     return [int.from_bytes(row.tobytes(), "little") for row in packed]
+
+
+def pack_two_bit_words(sign_i, mag_i, sign_q, mag_q):
+    """Two-bit words of a whole stream: the sign word in bits 127:0 and the magnitudes in bits 255:128."""
+    signs = pack_words(sign_i, sign_q)
+    magnitudes = pack_words(mag_i, mag_q)
+    return [sign | (magnitude << SIGN_BITS) for sign, magnitude in zip(signs, magnitudes)]
+
+
+def ring_words(words, width_changes, first_word=0, width=1):
+    """Words as the ring writer stores them: magnitudes forced to zero in every block of a one-bit band.
+
+    width_changes holds (B_eff, width) in block order, each in force from the first word of block B_eff, and
+    width is the band's width before the first of them."""
+    stored = []
+    changes = sorted(width_changes)
+    for index, word in enumerate(words):
+        block = (first_word + index) // WORDS_PER_BLOCK
+        while changes and changes[0][0] <= block:
+            width = changes.pop(0)[1]
+        stored.append(word if width == 2 else word & SIGN_MASK)
+    return stored
 
 
 def unpack_word(word):

@@ -12,7 +12,7 @@ from lfg_model.floatloop import (ONE_BIT_LOSS, Component, Signal, Tracker, expec
                                  quantization_loss, threshold_for_fraction, two_bit_gains, two_bit_loss)
 from lfg_model.frontend import (GAIN_NOMINAL, GAIN_TABLE, LEVEL_SCALE, THRESHOLD, front_end, gain_db, quantize,
                                 word_per_sample)
-from lfg_model.ring import pack_words, unpack_word
+from lfg_model.ring import pack_two_bit_words, pack_words, ring_words, unpack_word
 
 # SHA-256 of the one-bit files of seed 4 over 0.5 ms, as the first release's generator wrote them
 RELEASE_DIGESTS = {
@@ -140,7 +140,7 @@ def weighted_scalar_sums(burst):
     sums = [0] * 10
     for n in range(512):
         word = burst.samples[n // 64]
-        weights = burst.magnitudes[n // 64] if burst.magnitudes else 0
+        weights = word >> 128
         bit = 2 * (n % 64)
         i = (-1 if (word >> bit) & 1 else 1) * (3 if (weights >> bit) & 1 else 1)
         q = (-1 if (word >> (bit + 1)) & 1 else 1) * (3 if (weights >> (bit + 1)) & 1 else 1)
@@ -166,14 +166,15 @@ def quiet_burst(rng, magnitudes):
     state = start_state(base, 0x1234_5678, int(rng.integers(0, 1 << 62)), partial=False)
     window = generator.window(base, chips_advanced(state.code_frac, code_fw))
     words = tuple(int.from_bytes(rng.bytes(16), "little") for _ in range(8))
-    return Burst(0, 0, 77, state, int(rng.integers(0, 1 << 32)), code_fw, 16384, False, False, 0, window, words,
-                 magnitudes=magnitudes)
+    if magnitudes is not None:
+        words = tuple(word | (magnitude << 128) for word, magnitude in zip(words, magnitudes))
+    return Burst(0, 0, 77, state, int(rng.integers(0, 1 << 32)), code_fw, 16384, False, False, 0, window, words)
 
 
 def test_sample_values_weights():
     signs = (0b0110,) + (0,) * 7
     magnitudes = (0b1100,) + (0,) * 7
-    i_values, q_values = sample_values(signs, magnitudes)
+    i_values, q_values = sample_values([sign | (magnitude << 128) for sign, magnitude in zip(signs, magnitudes)])
     assert (i_values[0], q_values[0], i_values[1], q_values[1]) == (1, -1, -3, 3)
     assert set(np.abs(i_values[2:])) == {1}
 
@@ -192,8 +193,10 @@ def test_engine_one_bit_unchanged_and_all_set_triples():
     rng = np.random.default_rng(13)
     burst = quiet_burst(rng, None)
     plain = run_burst(burst).writeback.state.acc
-    zero = run_burst(Burst(**{**burst.__dict__, "magnitudes": (0,) * 8})).writeback.state.acc
-    full = run_burst(Burst(**{**burst.__dict__, "magnitudes": ((1 << 128) - 1,) * 8})).writeback.state.acc
+    full_words = tuple(word | (((1 << 128) - 1) << 128) for word in burst.samples)
+    full = run_burst(Burst(**{**burst.__dict__, "samples": full_words})).writeback.state.acc
+    assert [word & ((1 << 128) - 1) for word in full_words] == list(burst.samples)
+    zero = run_burst(Burst(**{**burst.__dict__, "samples": tuple(ring_words(full_words, [(0, 1)]))})).writeback.state.acc
     assert plain == zero
     signed_plain = [value - (1 << 24) if value >> 23 else value for value in plain]
     assert [value - (1 << 24) if value >> 23 else value for value in full] == [3 * value for value in signed_plain]
@@ -267,3 +270,17 @@ def test_float_tracker_two_bit_prompt_snr():
         noise = 2 * (13 * spread) ** 2 * 40920
         snr = (np.mean(np.abs(values) ** 2) - noise) / noise
         assert abs(10 * math.log10(snr / 1e-3) - expected_cn0_dbhz(45.0, width)) < 0.5
+
+
+def test_ring_writer_width_mode():
+    rng = np.random.default_rng(4)
+    bits = [rng.integers(0, 2, 64 * 32).astype(np.uint8) for _ in range(4)]
+    words = pack_two_bit_words(*bits)
+    assert [word & ((1 << 128) - 1) for word in words] == pack_words(bits[0], bits[2])
+    assert [word >> 128 for word in words] == pack_words(bits[1], bits[3])
+    # Stream from block 10; two-bit from block 11, one-bit again from block 13
+    stored = ring_words(words, [(13, 1), (11, 2)], first_word=80)
+    for index, word in enumerate(stored):
+        block = 10 + index // 8
+        assert word == (words[index] if block in (11, 12) else words[index] & ((1 << 128) - 1))
+    assert ring_words(words, [], width=2) == words

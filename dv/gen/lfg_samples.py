@@ -11,7 +11,7 @@ import numpy as np
 
 sys.path.insert(0, str(Path(__file__).resolve().parent.parent / "model"))
 
-from lfg_model import codes  # noqa: E402
+from lfg_model import codes, frontend  # noqa: E402
 from lfg_model.code import CodeGenerator, CodeRam, SOURCE_MEMORY  # noqa: E402
 from lfg_model.ring import pack_words, SAMPLES_PER_BLOCK  # noqa: E402
 
@@ -81,7 +81,7 @@ def component_signal(component, satellite, ticks, ram, rng, bits_count):
     return replica
 
 
-LEVEL_SCALE = 1024
+LEVEL_SCALE = frontend.LEVEL_SCALE
 LEVEL_LIMIT = 32767
 
 
@@ -125,19 +125,25 @@ def level_profile(samples, steps, band):
 
 
 def to_levels(values):
-    """Integer sample values at LEVEL_SCALE counts per unit noise deviation.
+    """Integer sample values at the reference level, LEVEL_SCALE counts per unit noise deviation.
 
     We round down, so a value is negative exactly when the one-bit generator gives it sign 1."""
     scaled = np.floor(values * LEVEL_SCALE)
     return np.clip(scaled, -LEVEL_LIMIT - 1, LEVEL_LIMIT).astype(np.int16)
 
 
+def apply_level(levels, factor):
+    """Values after a level change, rounded and limited to 16 bits; a factor of 1 leaves them alone."""
+    stepped = np.rint(levels.astype(np.float64) * factor)
+    return np.clip(stepped, -LEVEL_LIMIT - 1, LEVEL_LIMIT).astype(np.int16)
+
+
 def generate_streams(satellites, ram, samples, seed, steps=()):
     """Sign bits as generate() gives them and the int16 I and Q values before quantization, per band.
 
-    Both come from one draw of noise and data bits, and the level steps leave the signs alone, so the signs of
-    the values are the sign bits. The data bits must not have been drawn yet, because a second draw of the
-    same scenario would take a different noise for band 1."""
+    Both come from one draw of noise and data bits. The signs of the values are the sign bits, also after steps
+    of up to 6 dB down, which never round a nonzero value to zero. The data bits must not have been drawn yet,
+    because a second draw of the same scenario would take a different noise for band 1."""
     if any("data_bits" in component for satellite in satellites for component in satellite["components"]):
         raise ValueError("scenario already generated; make it again from its seed")
     signs = []
@@ -145,7 +151,7 @@ def generate_streams(satellites, ram, samples, seed, steps=()):
     for band, total in enumerate(band_totals(satellites, ram, samples, seed)):
         signs.append(((total.real < 0).astype(np.uint8), (total.imag < 0).astype(np.uint8)))
         level = level_profile(samples, steps, band)
-        levels.append((to_levels(total.real * level), to_levels(total.imag * level)))
+        levels.append((apply_level(to_levels(total.real), level), apply_level(to_levels(total.imag), level)))
     return signs, levels
 
 
@@ -213,7 +219,8 @@ def main(argv=None):
     parser.add_argument("--ms", type=float, default=4.0, help="length in milliseconds, rounded up to blocks")
     parser.add_argument("--out", type=Path, default=Path("."))
     parser.add_argument("--levels", action="store_true",
-                        help="also write band<b>_levels.hex, the values before quantization")
+                        help="also write band<b>_levels.hex, the values before quantization, and "
+                             "gain_threshold.hex, the front end's threshold for each gain word")
     parser.add_argument("--step", type=parse_step, action="append", default=[],
                         help="input level step TICK:DB[:BAND] for the values before quantization")
     args = parser.parse_args(argv)
@@ -231,6 +238,8 @@ def main(argv=None):
         for band, (values_i, values_q) in enumerate(levels):
             words = level_words(values_i, values_q)
             (args.out / f"band{band}_levels.hex").write_text("".join(f"{word:08x}\n" for word in words))
+        table = frontend.threshold_table()
+        (args.out / "gain_threshold.hex").write_text("".join(f"{value:05x}\n" for value in table))
         record["level_scale"] = LEVEL_SCALE
         record["level_steps"] = [{"tick": tick, "db": step_db, "band": band} for tick, step_db, band in args.step]
     (args.out / "truth.json").write_text(json.dumps(record, indent=1) + "\n")

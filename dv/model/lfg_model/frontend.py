@@ -1,56 +1,62 @@
 """Testbench front end: the gain law and the two-bit quantizer on sample values before quantization."""
 
+import math
+from pathlib import Path
+
 import numpy as np
 
 GAIN_W = 8
 GAIN_WORDS = 1 << GAIN_W
 GAIN_NOMINAL = 128
 GAIN_STEP_DB = 0.25
-GAIN_FRACTION_BITS = 16
 
-# Input values carry 1024 counts per unit noise deviation, and the threshold sits at that deviation at the
-# nominal word, so a unit-variance input sets about 32% of the magnitudes at word 128.
-LEVEL_SCALE = 1024
-THRESHOLD = 1024
+# The threshold at the reference level, and the noise deviation that puts a third of the magnitudes above it
+THRESHOLD = 4096
+LEVEL_SCALE = 4234
 
 
 def gain_db(word):
     return (int(word) - GAIN_NOMINAL) * GAIN_STEP_DB
 
 
-def gain_table():
-    """Amplitude gain of each word in Q16, round(2^16 10^(gain_db / 20)).
-
-    No entry lies within 3 x 10^-4 of a rounding tie, so any double-precision evaluation gives the same table."""
-    return tuple(int(round(2 ** GAIN_FRACTION_BITS * 10 ** (gain_db(word) / 20))) for word in range(GAIN_WORDS))
+def threshold_table():
+    """THR[G] = ceil(4096 10^((128 - G) / 80)): the gain applied as a change of the threshold."""
+    return tuple(math.ceil(THRESHOLD * 10 ** ((GAIN_NOMINAL - word) / 80)) for word in range(GAIN_WORDS))
 
 
-GAIN_TABLE = gain_table()
+THRESHOLD_TABLE = threshold_table()
 
 
-def quantize(values, words):
+def load_threshold_table(path):
+    """The table as the generator writes it beside the sample files, one hex entry per line from word 0."""
+    table = tuple(int(line, 16) for line in Path(path).read_text().split())
+    if len(table) != GAIN_WORDS:
+        raise ValueError(f"{path}: {len(table)} entries, not {GAIN_WORDS}")
+    return table
+
+
+def quantize(values, words, table=THRESHOLD_TABLE):
     """Sign and magnitude bits of int values (any shape) at the gain words given per value.
 
-    The sign is 1 for a negative value. The magnitude is 1 when |value| G[word] >= THRESHOLD 2^16, where G is
-    the Q16 gain table, so the gain scales the value and not the threshold and the sign never changes."""
+    The sign is 1 for a negative value and the magnitude 1 when |value| >= THR[word]."""
     values = np.asarray(values, dtype=np.int64)
-    gains = np.asarray(GAIN_TABLE, dtype=np.int64)[np.asarray(words, dtype=np.int64)]
+    thresholds = np.asarray(table, dtype=np.int64)[np.asarray(words, dtype=np.int64)]
     sign = (values < 0).astype(np.uint8)
-    magnitude = (np.abs(values) * gains >= THRESHOLD << GAIN_FRACTION_BITS).astype(np.uint8)
+    magnitude = (np.abs(values) >= thresholds).astype(np.uint8)
     return sign, magnitude
 
 
-def front_end(values_i, values_q, words):
+def front_end(values_i, values_q, words, table=THRESHOLD_TABLE):
     """(sign_i, mag_i, sign_q, mag_q) of a run of samples, with the gain word in force at each sample."""
-    sign_i, mag_i = quantize(values_i, words)
-    sign_q, mag_q = quantize(values_q, words)
+    sign_i, mag_i = quantize(values_i, words, table)
+    sign_q, mag_q = quantize(values_q, words, table)
     return sign_i, mag_i, sign_q, mag_q
 
 
 def word_per_sample(changes, first_tick, count, initial):
-    """Gain word at each tick of [first_tick, first_tick + count) from (tick, word) changes in tick order.
+    """Gain word at each tick of [first_tick, first_tick + count) from (apply tick, word) pairs in order.
 
-    A word applies from its tick on, and a change before first_tick sets the word the run starts with."""
+    A word governs samples from its apply tick on, and one applied before first_tick sets the first word."""
     words = np.full(count, initial, dtype=np.int64)
     for tick, word in changes:
         start = tick - first_tick

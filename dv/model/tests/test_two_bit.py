@@ -1,5 +1,7 @@
+import decimal
 import hashlib
 import math
+from decimal import Decimal
 
 import numpy as np
 import pytest
@@ -10,8 +12,8 @@ from lfg_model.code import CodeGenerator
 from lfg_model.engine import Burst, chips_advanced, run_burst, sample_values, start_state
 from lfg_model.floatloop import (ONE_BIT_LOSS, Component, Signal, Tracker, expected_cn0_dbhz, magnitude_fraction,
                                  quantization_loss, threshold_for_fraction, two_bit_gains, two_bit_loss)
-from lfg_model.frontend import (GAIN_NOMINAL, GAIN_TABLE, LEVEL_SCALE, THRESHOLD, front_end, gain_db, quantize,
-                                word_per_sample)
+from lfg_model.frontend import (GAIN_NOMINAL, LEVEL_SCALE, THRESHOLD, THRESHOLD_TABLE, front_end, gain_db,
+                                load_threshold_table, quantize, word_per_sample)
 from lfg_model.ring import pack_two_bit_words, pack_words, ring_words, unpack_word
 
 # SHA-256 of the one-bit files of seed 4 over 0.5 ms, as the first release's generator wrote them
@@ -79,7 +81,10 @@ def test_level_scale_and_steps():
         before = flat[band][0][step:].astype(float)
         ratio = np.sqrt(np.mean(after ** 2) / np.mean(before ** 2))
         expected = 10 ** (6 / 20) if band == 0 else 1.0
-        assert abs(ratio - expected) < 1e-3
+        assert abs(ratio - expected) < 1e-4
+        factor = 10 ** (6 / 20) if band == 0 else 1.0
+        rounded = np.clip(np.rint(flat[band][0][step:] * factor), -32768, 32767)
+        assert np.array_equal(stepped[band][0][step:], rounded)
 
 
 def test_step_option_parsing():
@@ -88,23 +93,34 @@ def test_step_option_parsing():
 
 
 # Front-end gain law and quantizer
-def test_gain_law_in_decibels():
+def exact_threshold(word):
+    """4096 10^((128 - word) / 80) to 40 digits."""
+    with decimal.localcontext() as context:
+        context.prec = 40
+        return Decimal(4096) * (Decimal(10).ln() * Decimal(128 - word) / 80).exp()
+
+
+def test_threshold_table_against_exact_values():
     assert gain_db(0) == -32.0 and gain_db(GAIN_NOMINAL) == 0.0 and gain_db(255) == 31.75
-    assert GAIN_TABLE[GAIN_NOMINAL] == 1 << 16
-    assert GAIN_TABLE[GAIN_NOMINAL + 80] == 10 << 16
-    assert GAIN_TABLE[GAIN_NOMINAL - 80] == 6554
-    assert GAIN_TABLE[GAIN_NOMINAL + 24] == round(65536 * 10 ** 0.3)
-    assert all(second > first for first, second in zip(GAIN_TABLE, GAIN_TABLE[1:]))
+    assert (THRESHOLD_TABLE[128], THRESHOLD_TABLE[255], THRESHOLD_TABLE[0]) == (4096, 106, 163065)
+    assert THRESHOLD_TABLE[48] == 40960 and THRESHOLD_TABLE[208] == 410
     for word in range(256):
-        exact = 65536 * 10 ** ((word - 128) / 80)
-        assert abs(exact - GAIN_TABLE[word]) <= 0.5
-        assert abs(exact % 1 - 0.5) > 1e-4
+        exact = exact_threshold(word)
+        assert THRESHOLD_TABLE[word] - 1 < exact <= THRESHOLD_TABLE[word]
+    assert all(second < first for first, second in zip(THRESHOLD_TABLE, THRESHOLD_TABLE[1:]))
 
 
-@pytest.mark.parametrize("word", [0, 1, 64, 127, 128, 129, 152, 200, 255])
+def test_threshold_file_is_the_table(tmp_path):
+    assert lfg_samples.main(["--seed", "1", "--ms", "0.02", "--levels", "--out", str(tmp_path)]) == 0
+    assert load_threshold_table(tmp_path / "gain_threshold.hex") == THRESHOLD_TABLE
+    (tmp_path / "short.hex").write_text("1000\n")
+    with pytest.raises(ValueError):
+        load_threshold_table(tmp_path / "short.hex")
+
+
+@pytest.mark.parametrize("word", [0, 1, 56, 127, 128, 129, 152, 200, 255])
 def test_quantizer_threshold_edges(word):
-    # Smallest magnitude with the bit set, worked out from the table entry alone
-    edge = -(-(THRESHOLD << 16) // GAIN_TABLE[word])
+    edge = int(math.ceil(exact_threshold(word)))
     values = np.array([edge - 1, edge, -(edge - 1), -edge, 0, -1, 32767, -32768])
     sign, magnitude = quantize(values, np.full(len(values), word))
     assert list(sign) == [0, 0, 1, 1, 0, 1, 0, 1]
@@ -113,21 +129,24 @@ def test_quantizer_threshold_edges(word):
 
 def test_quantizer_fraction_follows_gain():
     rng = np.random.default_rng(5)
-    values = np.floor(rng.standard_normal(400_000) * LEVEL_SCALE).astype(np.int64)
+    values = lfg_samples.to_levels(rng.standard_normal(400_000))
     for word in (GAIN_NOMINAL, GAIN_NOMINAL + 24, GAIN_NOMINAL - 24):
         _, magnitude = quantize(values, np.full(len(values), word))
         threshold = THRESHOLD / LEVEL_SCALE / 10 ** (gain_db(word) / 20)
         assert abs(magnitude.mean() - magnitude_fraction(threshold)) < 0.003
+    _, magnitude = quantize(values, np.full(len(values), GAIN_NOMINAL))
+    assert abs(magnitude.mean() - 1 / 3) < 0.003
 
 
 def test_front_end_word_per_sample():
     words = word_per_sample([(90, 140), (130, 100), (300, 7)], 100, 64, 128)
     assert list(words[:30]) == [140] * 30 and list(words[30:]) == [100] * 34
-    values = np.array([-2000, 2000, 500, -500] * 16)
+    values = np.array([-4000, 4000, 2000, -2000] * 16)
     sign_i, mag_i, sign_q, mag_q = front_end(values, -values, words)
     assert list(sign_i[:4]) == [1, 0, 0, 1] and list(sign_q[:4]) == [0, 1, 1, 0]
-    # 2000 at +3 dB is well above the threshold and at -7 dB just below it
-    assert list(mag_i[:4]) == [1, 1, 0, 0] and list(mag_i[32:36]) == [0, 0, 0, 0]
+    # The threshold is 3,262 at word 140 (+3 dB) and 9,158 at word 100 (-7 dB)
+    assert list(mag_i[:4]) == [1, 1, 0, 0] and list(mag_q[:4]) == [1, 1, 0, 0]
+    assert list(mag_i[32:36]) == [0, 0, 0, 0]
 
 
 # Engine weighting

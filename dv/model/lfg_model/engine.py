@@ -10,6 +10,10 @@ MASK32 = (1 << 32) - 1
 MASK64 = (1 << 64) - 1
 ACC_W = 24
 ACC_MASK = (1 << ACC_W) - 1
+ACC_MAX = (1 << (ACC_W - 1)) - 1
+ACC_MIN = -(1 << (ACC_W - 1))
+GROUP = 8
+GROUPS = 64
 SAMPLES_PER_BLOCK = 512
 WORDS_PER_BLOCK = 8
 SAMPLES_PER_WORD = 64
@@ -84,6 +88,7 @@ class Burst:
     window: object
     samples: tuple
     sw: BurstSwitch = None
+    two_bit: int = 0
 
 
 @dataclass(frozen=True)
@@ -96,6 +101,7 @@ class DumpEvent:
     kind: int = DUMP
     switch: bool = False
     rate: int = RATE_SAME
+    two_bit: int = 0
 
 
 @dataclass(frozen=True)
@@ -221,13 +227,14 @@ def run_burst(burst):
     partial = state.partial
     switch_dump = switch_dump_sample(burst, split) >= 0
     rate = burst.sw.rate if switch_dump else RATE_SAME
+    totals = tuple(saturating_sum(signed(state.acc[k], ACC_W), before[k]) & ACC_MASK for k in range(NUM_SUMS))
     if split >= 0:
-        totals = tuple((state.acc[k] + before[k]) & ACC_MASK for k in range(NUM_SUMS))
-        dump = DumpEvent(burst.chan, burst.bank, state.code.period, state.partial, totals, DUMP, switch_dump, rate)
+        dump = DumpEvent(burst.chan, burst.bank, state.code.period, state.partial, totals, DUMP, switch_dump, rate,
+                         burst.two_bit)
         new_acc = tuple(value & ACC_MASK for value in after)
         partial = False
     else:
-        new_acc = tuple((state.acc[k] + before[k]) & ACC_MASK for k in range(NUM_SUMS))
+        new_acc = totals
 
     latch = None
     if burst.latch:
@@ -297,7 +304,8 @@ def sample_positions(burst, split):
 
 
 def replica_sums(burst, split, wiped_i, wiped_q):
-    """Tap products of the wiped samples, split at the dump sample.
+    """Tap products of the wiped samples, split at the dump sample: the group sums of eight samples before the
+    split, and the sums from the split on.
 
     Tap spacing and BOC follow the bank of each sample's period. Taps that reach across chip 0 of the target
     period from the other side take the two boundary chips of the window."""
@@ -311,8 +319,8 @@ def replica_sums(burst, split, wiped_i, wiped_q):
         new_period = (prompt >> 32) >= window.wrap_off
         spacing = np.where(new_period, burst.sw.spacing, spacing)
         boc = np.where(new_period, int(burst.sw.boc), boc)
-    first = slice(0, split if split >= 0 else SAMPLES_PER_BLOCK)
     rest = slice(split if split >= 0 else SAMPLES_PER_BLOCK, SAMPLES_PER_BLOCK)
+    before_mask = np.arange(SAMPLES_PER_BLOCK) < (split if split >= 0 else SAMPLES_PER_BLOCK)
     before = []
     after = []
     for step in TAP_STEPS:
@@ -325,9 +333,19 @@ def replica_sums(burst, split, wiped_i, wiped_q):
         chip = chip ^ (boc & ((position >> 31) & 1))
         replica = 1 - 2 * chip
         for product in (wiped_i * replica, wiped_q * replica):
-            before.append(int(product[first].sum()))
+            before.append(np.where(before_mask, product, 0).reshape(GROUPS, GROUP).sum(axis=1))
             after.append(int(product[rest].sum()))
     return before, after
+
+
+def saturating_sum(start, groups):
+    """acc = sat24(acc + s_g) over the group sums from a signed start value."""
+    if abs(start) + int(np.abs(groups).sum()) <= ACC_MAX:
+        return start + int(groups.sum())
+    acc = start
+    for value in groups:
+        acc = min(max(acc + int(value), ACC_MIN), ACC_MAX)
+    return acc
 
 
 def start_state(base, code_frac=0, carrier=0, next_epoch=0, partial=True):

@@ -9,7 +9,7 @@ import pytest
 import lfg_samples
 from lfg_model import codes
 from lfg_model.code import CodeGenerator
-from lfg_model.engine import Burst, chips_advanced, run_burst, sample_values, start_state
+from lfg_model.engine import DUMP, Burst, EngineState, chips_advanced, run_burst, sample_values, start_state
 from lfg_model.floatloop import (ONE_BIT_LOSS, Component, Signal, Tracker, expected_cn0_dbhz, magnitude_fraction,
                                  quantization_loss, threshold_for_fraction, two_bit_gains, two_bit_loss)
 from lfg_model.frontend import (GAIN_NOMINAL, LEVEL_SCALE, THRESHOLD, THRESHOLD_TABLE, front_end, gain_db,
@@ -150,13 +150,16 @@ def test_front_end_word_per_sample():
 
 
 # Engine weighting
-def weighted_scalar_sums(burst):
-    """Sample-by-sample correlator sums with the two-bit weights, for a burst that does not dump."""
+def weighted_scalar_sums(burst, split=-1, start=(0,) * 10):
+    """Sample-by-sample correlator sums with the two-bit weights and saturation in groups of eight samples:
+    (sums at the dump or at the end of the burst, sums from the dump sample on)."""
     state = burst.state
     cos_table = (12, 5, -5, -12, -12, -5, 5, 12)
     sin_table = (5, 12, 12, 5, -5, -12, -12, -5)
     step = burst.car_fw - (1 << 32) if burst.car_fw >> 31 else burst.car_fw
-    sums = [0] * 10
+    acc = list(start)
+    group = [0] * 10
+    after = [0] * 10
     for n in range(512):
         word = burst.samples[n // 64]
         weights = word >> 128
@@ -172,17 +175,24 @@ def weighted_scalar_sums(burst):
         for tap, k in enumerate((2, 1, 0, -1, -2)):
             position = prompt + k * burst.spacing * 65536
             replica = -1 if (burst.window.chips >> (position >> 32)) & 1 else 1
-            sums[2 * tap] += wiped_i * replica
-            sums[2 * tap + 1] += wiped_q * replica
-    return sums
+            target = after if 0 <= split <= n else group
+            target[2 * tap] += wiped_i * replica
+            target[2 * tap + 1] += wiped_q * replica
+        if n % 8 == 7:
+            acc = [min(max(value + add, -(1 << 23)), (1 << 23) - 1) for value, add in zip(acc, group)]
+            group = [0] * 10
+    return acc, after
 
 
-def quiet_burst(rng, magnitudes):
-    """A burst on a long code far from any period start, so it never dumps."""
+def quiet_burst(rng, magnitudes, chip=100, acc=None):
+    """A burst on a 1,023-chip code that starts at the given chip, far from the period end by default."""
     generator = CodeGenerator(codes.gold_config(rng))
-    base = generator.state_at(0, 100, 0)
+    base = generator.state_at(0, chip, 0)
     code_fw = 0x0666_6666
     state = start_state(base, 0x1234_5678, int(rng.integers(0, 1 << 62)), partial=False)
+    if acc is not None:
+        state = EngineState(state.car_cycles, state.car_phase, state.code_frac, base,
+                            tuple(value & 0xFFFFFF for value in acc), state.next_epoch, state.partial)
     window = generator.window(base, chips_advanced(state.code_frac, code_fw))
     words = tuple(int.from_bytes(rng.bytes(16), "little") for _ in range(8))
     if magnitudes is not None:
@@ -205,7 +215,7 @@ def test_engine_weights_against_scalar_form():
     result = run_burst(burst)
     assert not result.events
     acc = [value - (1 << 24) if value >> 23 else value for value in result.writeback.state.acc]
-    assert acc == weighted_scalar_sums(burst)
+    assert acc == weighted_scalar_sums(burst)[0]
 
 
 def test_engine_one_bit_unchanged_and_all_set_triples():
@@ -219,6 +229,41 @@ def test_engine_one_bit_unchanged_and_all_set_triples():
     assert plain == zero
     signed_plain = [value - (1 << 24) if value >> 23 else value for value in plain]
     assert [value - (1 << 24) if value >> 23 else value for value in full] == [3 * value for value in signed_plain]
+
+
+def all_weighted(burst, sign_bits=None):
+    """The burst with every magnitude set, and the signs replaced when given."""
+    words = burst.samples if sign_bits is None else sign_bits
+    return Burst(**{**burst.__dict__, "samples": tuple(word | (((1 << 128) - 1) << 128) for word in words),
+                    "two_bit": 1})
+
+
+@pytest.mark.parametrize("start", [(1 << 23) - 200, -(1 << 23) + 200])
+def test_accumulators_saturate_in_groups(start):
+    rng = np.random.default_rng(14)
+    burst = all_weighted(quiet_burst(rng, None, acc=[start] * 10))
+    result = run_burst(burst)
+    acc = [value - (1 << 24) if value >> 23 else value for value in result.writeback.state.acc]
+    expected, _ = weighted_scalar_sums(burst, -1, [start] * 10)
+    assert acc == expected
+    # Saturation must have changed some sums, or the case would not test it
+    plain, _ = weighted_scalar_sums(burst, -1, [0] * 10)
+    assert any(value != start + change for value, change in zip(acc, plain))
+
+
+def test_saturation_before_a_dump():
+    rng = np.random.default_rng(15)
+    start = [(1 << 23) - 200] * 5 + [-(1 << 23) + 200] * 5
+    # Chip 1010 with 0.025 chips a sample reaches the period end inside the burst
+    burst = all_weighted(quiet_burst(rng, None, chip=1010, acc=start))
+    result = run_burst(burst)
+    dumps = [event for event in result.events if event.kind == DUMP]
+    assert len(dumps) == 1 and dumps[0].two_bit == 1 and result.dump_sample > 0
+    expected, after = weighted_scalar_sums(burst, result.dump_sample, start)
+    assert [value - (1 << 24) if value >> 23 else value for value in dumps[0].sums] == expected
+    assert [value - (1 << 24) if value >> 23 else value for value in result.writeback.state.acc] == after
+    plain, _ = weighted_scalar_sums(burst, result.dump_sample, [0] * 10)
+    assert any(value != begin + change for value, begin, change in zip(expected, start, plain))
 
 
 # Quantization loss

@@ -305,6 +305,8 @@ class LoopState:
     cn0: int = 0
     last_car: int = 0
     last_code: int = 0
+    wid: int = 0
+    cn0_wait: bool = False
 
 
 @dataclass
@@ -416,6 +418,14 @@ class LoopProcessor:
         sums = [signed(value, 24) for value in event.sums]
         period = event.period
 
+        # A width switch restarts the C/N0 window, which then waits for the next integration boundary
+        two_bit = getattr(event, "two_bit", 0)
+        if two_bit != state.wid:
+            self.hits[f"width switch to {'two' if two_bit else 'one'}-bit"] += 1
+            state.s2, state.s4, state.n = 0, 0, 0
+            state.cn0_wait = True
+        state.wid = two_bit
+
         # A bank change clears the FLL history for the whole integration that follows, not only for this dump.
         bank_changed = event.bank != state.last_bank
         if bank_changed and state.prev_ok:
@@ -447,6 +457,8 @@ class LoopProcessor:
             outcome = self.close_integration(chan, state, config, new_acc)
         elif boundary:
             state.prev_ok = False
+        if boundary:
+            state.cn0_wait = False
 
         if event.switch and event.rate != RATE_SAME:
             outcome = self.rate_switch(chan, state, event.rate, outcome)
@@ -573,13 +585,17 @@ class LoopProcessor:
             outcome.lock_lost = True
             self.hits["lock lost"] += 1
 
-        self.cn0_update(state, config, acc)
+        if state.cn0_wait:
+            self.hits["C/N0 step skipped after a width switch"] += 1
+        else:
+            self.cn0_update(state, config, acc)
         outcome.errors = {"e_p": e_p, "e_f": e_f, "e_c": e_c, "shift": shift, "power": power}
         return outcome
 
     def cn0_update(self, state, config, acc):
-        a = sat(acc[P_I] >> config.cn0_shift, 16)
-        b = sat(acc[P_Q] >> config.cn0_shift, 16)
+        shift = config.cn0_shift + state.wid
+        a = sat(acc[P_I] >> shift, 16)
+        b = sat(acc[P_Q] >> shift, 16)
         pw = min((a * a + b * b) >> 8, 65535)
         state.s2 += pw
         state.s4 += pw * pw

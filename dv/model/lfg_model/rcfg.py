@@ -9,7 +9,7 @@ from .code import (RATE_SAME, WINDOW_LEAD, BankSwitch, CodeGenerator, convert_co
 from .engine import DUMP, NUM_SUMS, Burst, BurstSwitch, EngineState, chips_advanced, dump_sample, run_burst
 from .loop import SOURCE_BIT_SYNC
 from .meas import StateImage, observable, propagate
-from .ring import BLOCK_MASK, TICK_MASK, block_before, block_words
+from .ring import BLOCK_MASK, TICK_MASK, block_before
 
 WINDOW_ADVANCE_MASK = 0xFF
 
@@ -298,8 +298,9 @@ class CommitRun:
             latch = (tick >> 9) == (block & BLOCK_MASK)
             if block_before(tick >> 9, block & BLOCK_MASK):
                 raise ValueError(f"channel {self.chan} missed epoch {state.next_epoch} at tick {tick}")
-            samples = block_words(chain.band_words[plan.band], block - chain.first_block)
-            burst = self.burst(block, state, car_fw, code_fw, latch, tick & 511 if latch else 0, samples)
+            samples, two_bit = chain.block_samples(plan.band, block)
+            burst = replace(self.burst(block, state, car_fw, code_fw, latch, tick & 511 if latch else 0, samples),
+                            two_bit=two_bit)
             outcome = run_burst(burst)
             state = outcome.writeback.state
             if outcome.writeback.sw_dump:

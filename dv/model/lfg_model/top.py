@@ -11,7 +11,7 @@ from .engine import Burst, EngineState, NUM_SUMS, DUMP, run_burst, chips_advance
 from .loop import LoopConfig, LoopProcessor, gain_register
 from .meas import EpochGrid, StateImage, propagate, observable, epoch_unit
 from .rcfg import CAUSE_STOP, CommitRun
-from .ring import BLOCK_MASK, TICK_MASK, block_before, block_words, tick_before
+from .ring import BLOCK_MASK, SIGN_MASK, TICK_MASK, block_before, block_words, tick_before
 
 SAMPLE_RATE = 40.92e6
 WINDOW_ADVANCE_MASK = 0xFF
@@ -59,11 +59,13 @@ class ChannelRun:
 class Chain:
     """Tracks every planned channel through its blocks; channels never interact, so each runs alone."""
 
-    def __init__(self, band_words, ram, grid, plans, first_block=0):
+    def __init__(self, band_words, ram, grid, plans, first_block=0, widths=None):
         # Block numbers run on past 2^39 here and are reduced where they meet ticks. The sample files start
         # at block first_block, which is not zero when the tick counter starts elsewhere.
         self.first_block = first_block
         self.band_words = band_words
+        # Width switches per band as (B_eff, width); a band is one-bit until its first switch
+        self.widths = widths or {}
         self.ram = ram
         self.grid = grid
         self.plans = plans
@@ -103,9 +105,9 @@ class Chain:
                 raise ValueError(f"channel {plan.chan} missed epoch {state.next_epoch} at tick {tick}")
             advance = chips_advanced(state.code_frac, code_fw) & WINDOW_ADVANCE_MASK
             window = generator.window(state.code, advance)
-            samples = block_words(self.band_words[plan.band], block - self.first_block)
+            samples, two_bit = self.block_samples(plan.band, block)
             burst = Burst(plan.chan, plan.bank, block & BLOCK_MASK, state, car_fw, code_fw, plan.spacing,
-                          plan.boc, latch, tick & 511 if latch else 0, window, samples)
+                          plan.boc, latch, tick & 511 if latch else 0, window, samples, two_bit=two_bit)
             outcome = run_burst(burst)
             state = outcome.writeback.state
             for event in outcome.events:
@@ -124,6 +126,21 @@ class Chain:
                                       f"{event.code_period} {event.chip} {event.code_frac:x}")
             result.last_block = block
         return result
+
+    def width_at(self, band, block):
+        width = 1
+        for first, value in sorted(self.widths.get(band, ())):
+            if first <= block:
+                width = value
+        return width
+
+    def block_samples(self, band, block):
+        """The eight ring words of a block and its two_bit flag; a one-bit block has its magnitudes cleared."""
+        words = block_words(self.band_words[band], block - self.first_block)
+        two_bit = int(self.width_at(band, block) == 2)
+        if not two_bit:
+            words = tuple(word & SIGN_MASK for word in words)
+        return words, two_bit
 
     def at_block(self, plan, block, state, car_fw, code_fw):
         """Context and loop words at the start of a block, where a subclass places its requests."""

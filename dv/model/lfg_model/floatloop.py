@@ -26,8 +26,11 @@ MASK32 = (1 << 32) - 1
 SUM_LIMIT = (1 << 23) - 1
 
 
-def effective_cn0(cn0_dbhz, one_bit=True):
-    """C/N0 as a ratio (Hz), less the one-bit quantization loss when asked."""
+def effective_cn0(cn0_dbhz, one_bit=True, width=None):
+    """C/N0 as a ratio (Hz), less the one-bit quantization loss when asked, or the loss of the given sample
+    width (1 or 2) at the default magnitude target."""
+    if width is not None:
+        return 10 ** (cn0_dbhz / 10) * quantization_loss(width)
     return 10 ** (cn0_dbhz / 10) * (ONE_BIT_LOSS if one_bit else 1.0)
 
 
@@ -87,9 +90,9 @@ def expected_cn0_dbhz(cn0_dbhz, width, fraction=MAGNITUDE_TARGET):
     return cn0_dbhz + 10 * math.log10(quantization_loss(width, fraction))
 
 
-def thermal_jitter(bandwidth, integration, cn0_dbhz, one_bit=True):
+def thermal_jitter(bandwidth, integration, cn0_dbhz, one_bit=True, width=None):
     """Thermal-noise PLL jitter in cycles, with the Costas squaring term."""
-    cn0 = effective_cn0(cn0_dbhz, one_bit)
+    cn0 = effective_cn0(cn0_dbhz, one_bit, width)
     return math.sqrt(bandwidth / cn0 * (1 + 1 / (2 * integration * cn0))) / (2 * math.pi)
 
 

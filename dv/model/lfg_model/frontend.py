@@ -63,3 +63,11 @@ def word_per_sample(changes, first_tick, count, initial):
         if start < count:
             words[max(start, 0):] = word
     return words
+
+
+def load_levels(path):
+    """I and Q values of a band from the generator's level file, one 32-bit hex word per sample."""
+    words = np.array([int(line, 16) for line in Path(path).read_text().split()], dtype=np.int64)
+    values_i = ((words >> 16) ^ 0x8000) - 0x8000
+    values_q = ((words & 0xFFFF) ^ 0x8000) - 0x8000
+    return values_i, values_q

@@ -1,6 +1,6 @@
 """Gain loop of one band, and the loop closed through the testbench front end on values before quantization."""
 
-from dataclasses import dataclass, field, replace
+from dataclasses import dataclass, field
 
 import numpy as np
 

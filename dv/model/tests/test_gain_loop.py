@@ -4,7 +4,7 @@ import numpy as np
 import pytest
 
 import lfg_samples
-from lfg_model.frontend import THRESHOLD_TABLE
+from lfg_model.frontend import THRESHOLD_TABLE, load_levels, load_threshold_table
 from lfg_model.gain import (GAIN_CFG_RESET, MODE_AUTO, MODE_FROZEN, MODE_MANUAL, GainConfig, GainLoop, Write,
                             interval_fractions, run_closed_loop, settling, window_error)
 
@@ -225,3 +225,17 @@ def test_threshold_table_used_by_the_run():
     plain = run_closed_loop(*values, GainLoop())
     doubled = run_closed_loop(*values, GainLoop(), table=table)
     assert plain.mag_i.sum() > 2 * doubled.mag_i.sum()
+
+
+def test_closed_loop_words_from_the_generator_files(tmp_path):
+    assert lfg_samples.main(["--seed", "2", "--ms", "1", "--levels", "--step", "10240:-6", "--out",
+                             str(tmp_path)]) == 0
+    table = load_threshold_table(tmp_path / "gain_threshold.hex")
+    for band in range(2):
+        values = load_levels(tmp_path / f"band{band}_levels.hex")
+        run = run_closed_loop(*values, GainLoop(GainConfig(mode=MODE_AUTO)), table=table)
+        one_bit = [int(line, 16) for line in (tmp_path / f"band{band}.hex").read_text().split()]
+        words = run.sample_words()
+        assert [word & ((1 << 128) - 1) for word in words] == one_bit
+        assert sum(bin(word >> 128).count("1") for word in words) == int(run.mag_i.sum() + run.mag_q.sum())
+        assert run.sent[-1].word > 128

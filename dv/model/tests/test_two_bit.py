@@ -11,7 +11,8 @@ from lfg_model import codes
 from lfg_model.code import CodeGenerator
 from lfg_model.engine import DUMP, Burst, EngineState, chips_advanced, run_burst, sample_values, start_state
 from lfg_model.floatloop import (ONE_BIT_LOSS, Component, Signal, Tracker, expected_cn0_dbhz, magnitude_fraction,
-                                 quantization_loss, threshold_for_fraction, two_bit_gains, two_bit_loss)
+                                 quantization_loss, thermal_jitter, threshold_for_fraction, two_bit_gains,
+                                 two_bit_loss)
 from lfg_model.frontend import (GAIN_NOMINAL, LEVEL_SCALE, THRESHOLD, THRESHOLD_TABLE, front_end, gain_db,
                                 load_threshold_table, quantize, word_per_sample)
 from lfg_model.ring import pack_two_bit_words, pack_words, ring_words, unpack_word
@@ -348,3 +349,13 @@ def test_ring_writer_width_mode():
         block = 10 + index // 8
         assert word == (words[index] if block in (11, 12) else words[index] & ((1 << 128) - 1))
     assert ring_words(words, [], width=2) == words
+
+
+def test_thermal_jitter_per_width():
+    one_bit = thermal_jitter(10.0, 1e-3, 45.0)
+    assert thermal_jitter(10.0, 1e-3, 45.0, width=1) == pytest.approx(one_bit, rel=1e-12)
+    two_bit = thermal_jitter(10.0, 1e-3, 45.0, width=2)
+    # Closed form with C/N0 = 10^4.5 times the two-bit loss
+    cn0 = 10 ** 4.5 * two_bit_loss()
+    assert two_bit == pytest.approx(math.sqrt(10 / cn0 * (1 + 1 / (2e-3 * cn0))) / (2 * math.pi), rel=1e-12)
+    assert two_bit < one_bit

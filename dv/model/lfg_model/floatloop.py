@@ -290,7 +290,7 @@ class Tracker:
         taps, error, code_error, car_end, code_end, pieces = self.correlate(end)
         values = self.sums(taps, component, end - self.sample)
         events = [DumpEvent(self.chan, bank, self.period & MASK32, self.partial,
-                            tuple(value & MASK24 for value in values))]
+                            tuple(value & MASK24 for value in values), two_bit=int(self.signal.width == 2))]
         last_car_fw, last_code_fw = pieces[-1][2], pieces[-1][3]
         if latch:
             position = code_end - ((self.period + 1) * self.signal.code_length << 32)

@@ -10,11 +10,12 @@ import lfg_samples
 from lfg_model import codes
 from lfg_model.code import CodeGenerator
 from lfg_model.engine import DUMP, Burst, EngineState, chips_advanced, run_burst, sample_values, start_state
-from lfg_model.floatloop import (ONE_BIT_LOSS, Component, Signal, Tracker, expected_cn0_dbhz, magnitude_fraction,
-                                 quantization_loss, thermal_jitter, threshold_for_fraction, two_bit_gains,
-                                 two_bit_loss)
+from lfg_model.floatloop import (ONE_BIT_LOSS, Component, Signal, Tracker, cell_changes, expected_cn0_dbhz,
+                                 magnitude_fraction, quantization_loss, thermal_jitter, threshold_for_fraction,
+                                 tracking_error, two_bit_gains, two_bit_loss)
 from lfg_model.frontend import (GAIN_NOMINAL, LEVEL_SCALE, THRESHOLD, THRESHOLD_TABLE, front_end, gain_db,
                                 load_threshold_table, quantize, word_per_sample)
+from lfg_model.loop import COMPONENT_PILOT, LoopConfig, LoopProcessor, gain_register
 from lfg_model.ring import pack_two_bit_words, pack_words, ring_words, unpack_word
 
 # SHA-256 of the one-bit files of seed 4 over 0.5 ms, as the first release's generator wrote them
@@ -359,3 +360,60 @@ def test_thermal_jitter_per_width():
     cn0 = 10 ** 4.5 * two_bit_loss()
     assert two_bit == pytest.approx(math.sqrt(10 / cn0 * (1 + 1 / (2e-3 * cn0))) / (2 * math.pi), rel=1e-12)
     assert two_bit < one_bit
+
+
+class Update:
+    update = None
+
+
+def float_cn0_estimates(width, cn0=45.0, windows=6, seed=21):
+    """C/N0 estimates of the bit-exact loop processor on the float model's sums, NCOs held on the truth."""
+    loop = LoopProcessor(1)
+    # c = 4 for a 1 ms prompt, the rule of the specification, with the width's extra bit in the loop
+    loop.banks[0][0] = LoopConfig(component=COMPONENT_PILOT, int_code=0, bit_code=0, cn0_shift=4, cn0_window=7)
+    signal = Signal(cn0_dbhz=cn0, doppler=700.0, seed=seed, components={0: Component(0.0, 0), 1: Component(1.0, 0)},
+                    width=width)
+    tracker = Tracker(signal, 0, start_sample=4000)
+    loop.init(0, *tracker.start_words())
+    estimates = []
+
+    def submit(events):
+        loop.event(events[0])
+        if loop.states[0].n == 0 and not events[0].partial:
+            estimates.append(loop.states[0].cn0 / 256)
+        return [Update()]
+    for _ in range(1 + 128 * windows):
+        tracker.step(0, COMPONENT_PILOT, submit)
+    return estimates
+
+
+def test_cn0_estimate_per_width_against_the_float_figure():
+    results = {}
+    for width in (1, 2):
+        estimates = float_cn0_estimates(width)
+        assert len(estimates) == 6
+        results[width] = float(np.mean(estimates))
+        assert abs(results[width] - expected_cn0_dbhz(45.0, width)) < 0.5
+    assert abs(results[2] - results[1] - 1.41) < 0.5
+
+
+def test_closed_loop_two_bit_jitter():
+    loop = LoopProcessor(1)
+    w = 10 / 0.53
+    u = 2 ** 24 / 40.92e6
+    config = LoopConfig(order=2, component=COMPONENT_PILOT, int_code=0, bit_code=0,
+                        pll_k1=gain_register(1.414 * w * u), pll_k2=gain_register(w * w * 1e-3 * u),
+                        dll_k1=gain_register(1.414 * (1 / 0.53) * 0.375 * u * 2),
+                        dll_k2=gain_register((1 / 0.53) ** 2 * 1e-3 * 0.375 * u * 2),
+                        aid=gain_register(2 ** 8 / 1540), cn0_shift=4)
+    loop.banks[0] = [config, config]
+    signal = Signal(cn0_dbhz=45.0, doppler=-900.0, seed=12, components={0: Component(0.0, 0), 1: Component(1.0, 0)},
+                    width=2)
+    tracker = Tracker(signal, 0, frequency_error=3.0, phase_error=0.1, start_sample=4000)
+    loop.init(0, *tracker.start_words())
+    for _ in range(1200):
+        tracker.step(0, COMPONENT_PILOT, lambda events: [loop.event(event) for event in events])
+    rms, slips = tracking_error(tracker.truths, 400, 800, 1.0)
+    assert slips == 0 and cell_changes(tracker.truths, 400, 1.0) == 0
+    assert rms < 1.3 * thermal_jitter(10.0, 1e-3, 45.0, width=2)
+    assert loop.states[0].phase_lock and loop.states[0].wid == 1

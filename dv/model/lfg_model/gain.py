@@ -146,10 +146,18 @@ class GainLoop:
         self.start = first_word
         self.count = 0
 
-    def restart(self, first_word):
-        """Ring writer restart after a core reset or a time lost: windows from first_word, word resent."""
+    def restart(self, first_word, pending=None):
+        """Ring writer restart after a core reset or a time lost: windows from first_word, word resent.
+
+        A configuration still pending at a time lost takes effect first."""
+        if pending is not None:
+            self.take_effect(pending, first_word)
         self.start = first_word
         self.count = 0
+
+    def core_reset(self):
+        """Every register back to its reset value: manual mode, word 128."""
+        self.__init__()
 
     def take(self, number, magnitudes, write=None):
         """One word written to the ring, with its count of set magnitude bits and a write taking effect at the
@@ -189,12 +197,13 @@ class GainRun:
 
 
 def run_closed_loop(values_i, values_q, loop=None, first_word=0, writes=(), port_word=RESET_WORD, restart=True,
-                    table=THRESHOLD_TABLE):
+                    table=THRESHOLD_TABLE, pending=None):
     """A band's loop run word by word on values before quantization, from word number first_word.
 
     The run begins where the ring writer starts (after a reset or a time lost), which resends the loop's word
     when restart is set. The front end quantizes sample t with the word of the latest apply tick at or before t,
-    and port_word before the first. Writes are Write records, at most one per block."""
+    and port_word before the first. Writes are Write records, at most one per block, and pending is a
+    configuration still pending at the time lost that the run restarts from."""
     loop = GainLoop() if loop is None else loop
     samples = len(values_i) - len(values_i) % SAMPLES_PER_WORD
     by_block = {item.block: item for item in writes}
@@ -202,22 +211,22 @@ def run_closed_loop(values_i, values_q, loop=None, first_word=0, writes=(), port
         raise ValueError("one Write per block: merge writes that share a B_eff")
     words = np.empty(samples, dtype=np.int64)
     bits = [np.empty(samples, dtype=np.uint8) for _ in range(4)]
-    pending = []
+    in_flight = []
     windows = []
     sent = []
     current = port_word
     if restart:
-        loop.restart(first_word)
+        loop.restart(first_word, pending)
     for index in range(samples // SAMPLES_PER_WORD):
         number = first_word + index
         tick = number * SAMPLES_PER_WORD
         span = slice(index * SAMPLES_PER_WORD, (index + 1) * SAMPLES_PER_WORD)
         words[span] = current
-        for apply_tick, word in pending:
+        for apply_tick, word in in_flight:
             if apply_tick < tick + SAMPLES_PER_WORD:
                 words[span][max(apply_tick - tick, 0):] = word
                 current = word
-        pending = [item for item in pending if item[0] >= tick + SAMPLES_PER_WORD]
+        in_flight = [item for item in in_flight if item[0] >= tick + SAMPLES_PER_WORD]
 
         quantized = front_end(values_i[span], values_q[span], words[span], table)
         for target, value in zip(bits, quantized):
@@ -237,7 +246,7 @@ def run_closed_loop(values_i, values_q, loop=None, first_word=0, writes=(), port
             windows.append(window)
         if word_sent is not None:
             sent.append(word_sent)
-            pending.append((word_sent.apply_tick, word_sent.word))
+            in_flight.append((word_sent.apply_tick, word_sent.word))
     return GainRun(first_word, *bits, words, windows, sent)
 
 

@@ -239,3 +239,44 @@ def test_closed_loop_words_from_the_generator_files(tmp_path):
         assert [word & ((1 << 128) - 1) for word in words] == one_bit
         assert sum(bin(word >> 128).count("1") for word in words) == int(run.mag_i.sum() + run.mag_q.sum())
         assert run.sent[-1].word > 128
+
+
+def settled_loop(values):
+    loop = GainLoop(GainConfig(mode=MODE_AUTO, minimum=20))
+    run_closed_loop(*values, loop)
+    loop.sticky_maximum = True
+    return loop
+
+
+def test_core_reset_port_values():
+    # The port keeps the old word through the reset and takes 128 at 64 (w0 + 2)
+    values = noise(64 * 8 * 300, 7, [(0, -6.0)])
+    loop = settled_loop(values)
+    old_word = loop.word
+    assert old_word > 140
+    loop.core_reset()
+    assert (loop.word, loop.integrator, loop.config, loop.sticky_maximum) == (128, 32896, GainConfig(), False)
+    w0 = 8 * 100
+    run = run_closed_loop(*noise(64 * 8 * 4, 8, [(0, -6.0)]), loop, first_word=w0, port_word=old_word)
+    assert [(item.word, item.apply_tick) for item in run.sent] == [(128, 64 * (w0 + 2))]
+    assert set(run.words[:128]) == {old_word} and set(run.words[128:]) == {128}
+
+
+def test_sample_domain_reset_port_values():
+    # The port reads 128 from the reset, the core's word from 64 (w0 + 2) = 128, and the loop carries on
+    values = noise(64 * 8 * 300, 9, [(0, 6.0)])
+    loop = settled_loop(values)
+    word = loop.word
+    assert word < 115
+    run = run_closed_loop(*noise(64 * 8 * 40, 10, [(0, 6.0)]), loop, first_word=0, port_word=128)
+    assert run.sent[0].word == word and run.sent[0].apply_tick == 128
+    assert set(run.words[:128]) == {128} and run.words[128] == word
+    assert abs(run.windows[-1].word - word) <= 2 and loop.sticky_maximum
+
+
+def test_write_pending_at_time_lost_applies_at_the_restart():
+    loop = settled_loop(noise(64 * 8 * 40, 11))
+    run = run_closed_loop(*noise(64 * 8 * 4, 12), loop, first_word=8 * 50,
+                          pending=GainConfig(mode=MODE_MANUAL, manual=60))
+    assert [(item.word, item.apply_tick) for item in run.sent] == [(60, 64 * (8 * 50 + 2))]
+    assert run.words[-1] == 60 and all(window.word == 60 for window in run.windows)

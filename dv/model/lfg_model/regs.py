@@ -40,6 +40,26 @@ BAL_I_L5 = 0x210
 BAL_Q_L5 = 0x214
 WORD_LOST = 0x218
 
+# Width and gain page of each band, 0x40 apart from 0x240 (release 1.1)
+BAND_PAGE_BASE = 0x240
+BAND_PAGE_STRIDE = 0x40
+BAND_PAGE_REGS = {
+    "WIDTH": 0x00,
+    "WIDTH_STATUS": 0x04,
+    "WIDTH_STAMP_LO": 0x08,
+    "WIDTH_STAMP_HI": 0x0C,
+    "GAIN_CFG": 0x10,
+    "GAIN_LIMIT": 0x14,
+    "GAIN_MANUAL": 0x18,
+    "GAIN_STATUS": 0x1C,
+    "GAIN_COUNT": 0x20,
+    "GAIN_STAMP_LO": 0x24,
+    "GAIN_STAMP_HI": 0x28,
+    "GAIN_TICK_LO": 0x2C,
+    "GAIN_TICK_HI": 0x30,
+}
+GAIN_LIMIT_ERROR_BITS = (6, 7)
+
 # DMA rings, 0x40 apart
 RING_BASE = 0x300
 RING_STRIDE = 0x40
@@ -274,6 +294,10 @@ def ring(index, name):
 
 def code_ram(apb_word):
     return CODE_RAM_BASE + 4 * apb_word
+
+
+def band_page(band, name):
+    return BAND_PAGE_BASE + BAND_PAGE_STRIDE * band + BAND_PAGE_REGS[name]
 
 
 def sched_cfg(band, engine, mode):

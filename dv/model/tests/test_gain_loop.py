@@ -4,6 +4,7 @@ import numpy as np
 import pytest
 
 import lfg_samples
+from lfg_model import regs
 from lfg_model.frontend import THRESHOLD_TABLE, load_levels, load_threshold_table
 from lfg_model.gain import (GAIN_CFG_RESET, MODE_AUTO, MODE_FROZEN, MODE_MANUAL, GainConfig, GainLoop, Write,
                             interval_fractions, run_closed_loop, settling, window_error)
@@ -280,3 +281,9 @@ def test_write_pending_at_time_lost_applies_at_the_restart():
                           pending=GainConfig(mode=MODE_MANUAL, manual=60))
     assert [(item.word, item.apply_tick) for item in run.sent] == [(60, 64 * (8 * 50 + 2))]
     assert run.words[-1] == 60 and all(window.word == 60 for window in run.windows)
+
+
+def test_band_page_offsets():
+    assert regs.band_page(0, "WIDTH") == 0x240 and regs.band_page(0, "GAIN_CFG") == 0x250
+    assert regs.band_page(0, "GAIN_TICK_HI") == 0x270 and regs.band_page(1, "GAIN_STATUS") == 0x29C
+    assert regs.band_page(1, "WIDTH") == 0x280

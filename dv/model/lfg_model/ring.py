@@ -119,3 +119,43 @@ def block_words(words, block, first_word=0):
     if start < 0 or start + WORDS_PER_BLOCK > len(words):
         raise IndexError(f"block {block} is outside the stream")
     return tuple(words[start:start + WORDS_PER_BLOCK])
+
+
+SWITCH_SPACING_BLOCKS = 799
+
+
+@dataclass
+class WidthControl:
+    """WIDTH writes of one band by the blocks completed when each is taken; switches come out as (B_eff, width).
+
+    completed is the last block the ring writer completed before the cycle of the write, or None when none has
+    completed since the core reset or the last time lost."""
+
+    width: int = 0
+    pending: tuple = None
+    last_switch: int = None
+    switches: list = None
+
+    def __post_init__(self):
+        self.switches = []
+
+    def settle(self, completed):
+        """Puts a pending write in force once block B_eff - 1 has completed."""
+        if self.pending is not None and completed is not None and completed >= self.pending[0] - 1:
+            block, value = self.pending
+            self.pending = None
+            if value != self.width:
+                self.width = value
+                self.last_switch = block
+                self.switches.append((block, 2 if value else 1))
+
+    def write(self, completed, two_bit):
+        """Returns B_eff, or None for a write that answers PSLVERR."""
+        self.settle(completed)
+        if completed is None:
+            return None
+        if self.last_switch is not None and completed - (self.last_switch - 1) < SWITCH_SPACING_BLOCKS:
+            return None
+        block = completed + 2
+        self.pending = (block, 1 if two_bit else 0)
+        return block

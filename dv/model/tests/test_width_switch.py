@@ -5,7 +5,7 @@ from lfg_model.code import CodeRam
 from lfg_model.engine import DumpEvent
 from lfg_model.loop import LoopConfig, LoopProcessor
 from lfg_model.meas import EpochGrid
-from lfg_model.ring import pack_two_bit_words, pack_words
+from lfg_model.ring import WidthControl, pack_two_bit_words, pack_words
 from lfg_model.snapshot import pack_loop, unpack_loop
 from lfg_model.top import Chain
 
@@ -140,3 +140,21 @@ def test_chain_clears_magnitudes_of_one_bit_blocks():
         else:
             assert two_bit == 0 and words == plain
         assert switched.block_samples(1, block) == one_bit.block_samples(1, block)
+
+
+def test_width_writes_stamps_and_spacing():
+    control = WidthControl()
+    assert control.write(None, 1) is None
+    # Two writes while block 11 fills share B_eff 12, and the last value applies
+    assert control.write(10, 0) == 12 and control.write(10, 1) == 12
+    control.settle(11)
+    assert control.switches == [(12, 2)]
+    # 799 blocks must complete after block 11, where the switch took effect: 809 is the 798th, 810 the 799th
+    assert control.write(809, 0) is None
+    assert control.write(810, 0) == 812
+    control.settle(811)
+    assert control.switches == [(12, 2), (812, 1)]
+    # A write that leaves the width alone gets a stamp and switches nothing
+    assert control.write(2000, 0) == 2002
+    control.settle(2001)
+    assert control.switches == [(12, 2), (812, 1)] and control.last_switch == 812

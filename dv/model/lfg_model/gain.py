@@ -5,7 +5,7 @@ from dataclasses import dataclass, field
 import numpy as np
 
 from .frontend import THRESHOLD_TABLE, front_end
-from .ring import SAMPLES_PER_WORD, WORDS_PER_BLOCK
+from .ring import SAMPLES_PER_WORD, WORDS_PER_BLOCK, pack_two_bit_words
 
 MODE_MANUAL = 0
 MODE_AUTO = 1
@@ -14,9 +14,7 @@ MODE_FROZEN = 2
 RESET_WORD = 128
 WORD_SHIFT = 8
 HALF_STEP = 1 << (WORD_SHIFT - 1)
-FRACTION_BITS = 16
 WINDOW_MAX = 9
-BITS_PER_WORD = 2 * SAMPLES_PER_WORD
 ERROR_W = 17
 UPDATE_W = 18
 
@@ -192,7 +190,6 @@ class GainRun:
 
     def sample_words(self):
         """Two-bit sample words (signs in bits 127:0, magnitudes above) as captured, before the ring writer."""
-        from .ring import pack_two_bit_words
         return pack_two_bit_words(self.sign_i, self.mag_i, self.sign_q, self.mag_q)
 
 

@@ -10,9 +10,15 @@ MASK32 = (1 << 32) - 1
 MASK64 = (1 << 64) - 1
 ACC_W = 24
 ACC_MASK = (1 << ACC_W) - 1
+ACC_MAX = (1 << (ACC_W - 1)) - 1
+ACC_MIN = -(1 << (ACC_W - 1))
+GROUP = 8
+GROUPS = 64
 SAMPLES_PER_BLOCK = 512
 WORDS_PER_BLOCK = 8
 SAMPLES_PER_WORD = 64
+SIGN_BITS = 2 * SAMPLES_PER_WORD
+SIGN_MASK = (1 << SIGN_BITS) - 1
 NUM_TAPS = 5
 NUM_SUMS = 2 * NUM_TAPS
 CODE_WORD_MAX = 0x4400_0000
@@ -82,6 +88,7 @@ class Burst:
     window: object
     samples: tuple
     sw: BurstSwitch = None
+    two_bit: int = 0
 
 
 @dataclass(frozen=True)
@@ -94,6 +101,7 @@ class DumpEvent:
     kind: int = DUMP
     switch: bool = False
     rate: int = RATE_SAME
+    two_bit: int = 0
 
 
 @dataclass(frozen=True)
@@ -170,14 +178,30 @@ def wipe_index(carrier, ticks):
     return ((phase + wipe_dither(ticks)) & MASK32) >> 29
 
 
+def word_bits(words):
+    raw = np.frombuffer(b"".join(word.to_bytes(16, "little") for word in words), dtype=np.uint8)
+    return np.unpackbits(raw, bitorder="little").astype(np.int64)
+
+
+def sample_values(words):
+    """I and Q values of the samples of sample words: the sign gives -1 or +1, and a set magnitude bit weighs
+    the sample 3. Bits 127:0 of a word hold the signs and bits 255:128 the magnitudes in the same order, so a
+    one-bit word is a two-bit word with every magnitude zero."""
+    bits = word_bits([word & SIGN_MASK for word in words])
+    i_values = 1 - 2 * bits[0::2]
+    q_values = 1 - 2 * bits[1::2]
+    if any(word >> SIGN_BITS for word in words):
+        weights = 1 + 2 * word_bits([word >> SIGN_BITS for word in words])
+        i_values = i_values * weights[0::2]
+        q_values = q_values * weights[1::2]
+    return i_values, q_values
+
+
 def tap_sums(burst, split):
     """Sums of the ten products over the samples before the split and from it on (all before for -1)."""
     state = burst.state
     samples = np.arange(SAMPLES_PER_BLOCK, dtype=np.uint64)
-    raw = np.frombuffer(b"".join(word.to_bytes(16, "little") for word in burst.samples), dtype=np.uint8)
-    bits = np.unpackbits(raw, bitorder="little").astype(np.int64)
-    i_values = 1 - 2 * bits[0::2]
-    q_values = 1 - 2 * bits[1::2]
+    i_values, q_values = sample_values(burst.samples)
 
     carrier = np.uint64(state.carrier) + samples * np.uint64(sign_extend_64(burst.car_fw))
     index = wipe_index(carrier, samples)
@@ -203,13 +227,14 @@ def run_burst(burst):
     partial = state.partial
     switch_dump = switch_dump_sample(burst, split) >= 0
     rate = burst.sw.rate if switch_dump else RATE_SAME
+    totals = tuple(saturating_sum(signed(state.acc[k], ACC_W), before[k]) & ACC_MASK for k in range(NUM_SUMS))
     if split >= 0:
-        totals = tuple((state.acc[k] + before[k]) & ACC_MASK for k in range(NUM_SUMS))
-        dump = DumpEvent(burst.chan, burst.bank, state.code.period, state.partial, totals, DUMP, switch_dump, rate)
+        dump = DumpEvent(burst.chan, burst.bank, state.code.period, state.partial, totals, DUMP, switch_dump, rate,
+                         burst.two_bit)
         new_acc = tuple(value & ACC_MASK for value in after)
         partial = False
     else:
-        new_acc = tuple((state.acc[k] + before[k]) & ACC_MASK for k in range(NUM_SUMS))
+        new_acc = totals
 
     latch = None
     if burst.latch:
@@ -279,7 +304,8 @@ def sample_positions(burst, split):
 
 
 def replica_sums(burst, split, wiped_i, wiped_q):
-    """Tap products of the wiped samples, split at the dump sample.
+    """Tap products of the wiped samples, split at the dump sample: the group sums of eight samples before the
+    split, and the sums from the split on.
 
     Tap spacing and BOC follow the bank of each sample's period. Taps that reach across chip 0 of the target
     period from the other side take the two boundary chips of the window."""
@@ -293,8 +319,8 @@ def replica_sums(burst, split, wiped_i, wiped_q):
         new_period = (prompt >> 32) >= window.wrap_off
         spacing = np.where(new_period, burst.sw.spacing, spacing)
         boc = np.where(new_period, int(burst.sw.boc), boc)
-    first = slice(0, split if split >= 0 else SAMPLES_PER_BLOCK)
     rest = slice(split if split >= 0 else SAMPLES_PER_BLOCK, SAMPLES_PER_BLOCK)
+    before_mask = np.arange(SAMPLES_PER_BLOCK) < (split if split >= 0 else SAMPLES_PER_BLOCK)
     before = []
     after = []
     for step in TAP_STEPS:
@@ -307,9 +333,19 @@ def replica_sums(burst, split, wiped_i, wiped_q):
         chip = chip ^ (boc & ((position >> 31) & 1))
         replica = 1 - 2 * chip
         for product in (wiped_i * replica, wiped_q * replica):
-            before.append(int(product[first].sum()))
+            before.append(np.where(before_mask, product, 0).reshape(GROUPS, GROUP).sum(axis=1))
             after.append(int(product[rest].sum()))
     return before, after
+
+
+def saturating_sum(start, groups):
+    """acc = sat24(acc + s_g) over the group sums from a signed start value."""
+    if abs(start) + int(np.abs(groups).sum()) <= ACC_MAX:
+        return start + int(groups.sum())
+    acc = start
+    for value in groups:
+        acc = min(max(acc + int(value), ACC_MIN), ACC_MAX)
+    return acc
 
 
 def start_state(base, code_frac=0, carrier=0, next_epoch=0, partial=True):

@@ -13,6 +13,8 @@ WORDS_PER_BLOCK = 8
 SAMPLES_PER_BLOCK = SAMPLES_PER_WORD * WORDS_PER_BLOCK
 RING_BLOCKS = 160
 RING_WORDS = RING_BLOCKS * WORDS_PER_BLOCK
+SIGN_BITS = 2 * SAMPLES_PER_WORD
+SIGN_MASK = (1 << SIGN_BITS) - 1
 
 
 def tick_before(first, second):
@@ -44,6 +46,28 @@ def pack_words(sign_i, sign_q):
     pairs[1::2] = sign_q
     packed = np.packbits(pairs.reshape(-1, 2 * SAMPLES_PER_WORD), axis=1, bitorder="little")
     return [int.from_bytes(row.tobytes(), "little") for row in packed]
+
+
+def pack_two_bit_words(sign_i, mag_i, sign_q, mag_q):
+    """Two-bit words of a whole stream: the sign word in bits 127:0 and the magnitudes in bits 255:128."""
+    signs = pack_words(sign_i, sign_q)
+    magnitudes = pack_words(mag_i, mag_q)
+    return [sign | (magnitude << SIGN_BITS) for sign, magnitude in zip(signs, magnitudes)]
+
+
+def ring_words(words, width_changes, first_word=0, width=1):
+    """Words as the ring writer stores them: magnitudes forced to zero in every block of a one-bit band.
+
+    width_changes holds (B_eff, width) in block order, each in force from the first word of block B_eff, and
+    width is the band's width before the first of them."""
+    stored = []
+    changes = sorted(width_changes)
+    for index, word in enumerate(words):
+        block = (first_word + index) // WORDS_PER_BLOCK
+        while changes and changes[0][0] <= block:
+            width = changes.pop(0)[1]
+        stored.append(word if width == 2 else word & SIGN_MASK)
+    return stored
 
 
 def unpack_word(word):
@@ -95,3 +119,43 @@ def block_words(words, block, first_word=0):
     if start < 0 or start + WORDS_PER_BLOCK > len(words):
         raise IndexError(f"block {block} is outside the stream")
     return tuple(words[start:start + WORDS_PER_BLOCK])
+
+
+SWITCH_SPACING_BLOCKS = 799
+
+
+@dataclass
+class WidthControl:
+    """WIDTH writes of one band by the blocks completed when each is taken; switches come out as (B_eff, width).
+
+    completed is the last block the ring writer completed before the cycle of the write, or None when none has
+    completed since the core reset or the last time lost."""
+
+    width: int = 0
+    pending: tuple = None
+    last_switch: int = None
+    switches: list = None
+
+    def __post_init__(self):
+        self.switches = []
+
+    def settle(self, completed):
+        """Puts a pending write in force once block B_eff - 1 has completed."""
+        if self.pending is not None and completed is not None and completed >= self.pending[0] - 1:
+            block, value = self.pending
+            self.pending = None
+            if value != self.width:
+                self.width = value
+                self.last_switch = block
+                self.switches.append((block, 2 if value else 1))
+
+    def write(self, completed, two_bit):
+        """Returns B_eff, or None for a write that answers PSLVERR."""
+        self.settle(completed)
+        if completed is None:
+            return None
+        if self.last_switch is not None and completed - (self.last_switch - 1) < SWITCH_SPACING_BLOCKS:
+            return None
+        block = completed + 2
+        self.pending = (block, 1 if two_bit else 0)
+        return block

@@ -20,7 +20,8 @@ UNITS = {
     "sample_in": ("sample_in_stream", {}),
     "code_gen": ("code_gen_window", {"lfg_code_gen_seek.sv": "code_gen_seek",
                                      "lfg_code_gen_powers.sv": "code_gen_seek",
-                                     "lfg_code_gen_regs.sv": "code_gen_regs"}),
+                                     "lfg_code_gen_regs.sv": "code_gen_regs",
+                                     "lfg_code_gen_fill.sv": "code_gen_fill"}),
     "corr_engine": ("corr_engine_smoke", {}),
     "chan_sched": ("chan_sched_basic", {"lfg_chan_sched_regs.sv": "chan_sched_regs"}),
     "loop_proc": ("loop_proc_basic", {}),
@@ -33,16 +34,20 @@ UNITS = {
     "reconfig": ("chan_sched_commit", {"lfg_reconfig_regs.sv": "chan_sched_rcfg_regs"}),
 }
 
-# Tests for lines drawn with --since, which hold the bank switch, commits, snapshots and restores
+# Tests for lines drawn with --since, which hold the bank switch, commits, snapshots and restores,
+# and the re-pipelined lines of the DMA and the register block
 SINCE_TESTS = {
     "chan_sched": ("chan_sched_commit", {"lfg_chan_sched_regs.sv": "chan_sched_rcfg_regs"}),
-    "code_gen": ("code_gen_switch", {"lfg_code_gen_regs.sv": "code_gen_regs"}),
+    "code_gen": ("code_gen_switch", {"lfg_code_gen_regs.sv": "code_gen_regs",
+                                     "lfg_code_gen_fill.sv": "code_gen_fill"}),
     "corr_engine": ("engine_model_switch", {}),
     "loop_proc": ("loop_bank_flip", {"lfg_loop_filter.sv": "loop_rate_change",
                                      "lfg_loop_status.sv": "loop_guard"}),
     "meas": ("meas_rollback", {"lfg_meas_queue.sv": "meas_queue"}),
     "reconfig": ("chan_sched_guard_snap_fail", {"lfg_reconfig_regs.sv": "chan_sched_rcfg_regs"}),
     "acq": ("acq_handover", {}),
+    "dma": ("dma_random", {}),
+    "regs": ("regs_sweep", {"lfg_regs_global.sv": "regs_globals"}),
 }
 
 HEADER = """\
@@ -64,7 +69,7 @@ HEADER = """\
 # history of the row.
 # A later draw adds rows with --extra and is kept on a "# draw:" line. With --since
 # it draws only from lines added or changed after the given commit, and names the
-# tests that exercise those lines.
+# tests that exercise those lines. With --files it draws only from the named files.
 """
 
 SKIP_START = re.compile(
@@ -430,18 +435,25 @@ def main():
     parser.add_argument("--list", action="store_true", help="print pool sizes and shares only")
     parser.add_argument("--since", metavar="COMMIT",
                         help="draw only from lines added or changed after COMMIT, with the tests of SINCE_TESTS")
+    parser.add_argument("--files", nargs="+", default=[], metavar="FILE",
+                        help="draw only from these RTL files, for a path that no earlier draw reached")
     parser.add_argument("--reanchor", action="store_true",
                         help="move each row whose line shifted to the one line that now holds its text")
     args = parser.parse_args()
     if args.reanchor:
         return reanchor()
 
+    listed = {entry for unit in UNITS for entry in (REPO / "rtl" / unit / f"{unit}.f").read_text().split()}
+    for entry in args.files:
+        if entry not in listed:
+            sys.exit(f"draw: {entry} is in no unit's file list")
+
     pools = {}
     for unit in UNITS:
         pools[unit] = {"control": [], "datapath": []}
         for entry in (REPO / "rtl" / unit / f"{unit}.f").read_text().split():
             path = REPO / entry
-            if path.parent.name != unit:
+            if path.parent.name != unit or (args.files and entry not in args.files):
                 continue
             fresh = changed_lines(entry, args.since) if args.since else None
             for number, line, line_class, options in candidates(path, unit):

@@ -257,7 +257,8 @@ with a single beat that has ``data_last`` and ``err``.
 The fill path has a window generator of its own, which steps the code 152
 chips a request, and it sends each window's 19 beats while the next window is
 made. A 1,023-chip code takes about 200 cycles and a 10,230-chip code about
-2,000. The path does not wait for the seek generator, so a fill takes the same
+2,000. The first beat comes within 64 cycles of acceptance, and no two beats of
+a fill are more than 64 cycles apart. The path does not wait for the seek generator, so a fill takes the same
 time while a seek runs.
 
 Resets and ordering

@@ -20,8 +20,18 @@ module lfg_acq_checker
     input logic reg_ack,
 
     // Fill
-    input logic fill_req_valid,
-    input logic fill_req_ready,
+    input logic                    fill_req_valid,
+    input logic                    fill_req_ready,
+    input logic                    fill_beat_valid,
+    input logic                    fill_beat_last,
+    input logic                    fill_beat_err,
+    input logic                    fill_start,
+    input logic                    filling,
+    input logic                    fill_done,
+    input logic                    fill_failed,
+    input logic [       ChipW-1:0] code_length,
+    input logic                    code_write,
+    input logic [CodeBufAddrW-1:0] code_write_addr,
 
     // Handover
     input logic                        ho_req,
@@ -91,6 +101,77 @@ module lfg_acq_checker
   a_fill_held :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
     fill_req_valid && !fill_req_ready |=> fill_req_valid);
+
+  // Code buffer fill: one fill at a time, words written only inside a taken
+  // fill, from word 0 in order, and done after the last beat with one word
+  // per eight chips of the length
+  localparam int unsigned FillChips = 8;
+  localparam int unsigned FillWordsW = CodeBufAddrW + 1;
+
+  logic                  fill_taken_q;
+  logic [FillWordsW-1:0] fill_words_q;
+  logic                  fill_end;
+
+  assign fill_end = fill_taken_q && fill_beat_valid && fill_beat_last;
+
+  always_ff @(posedge clk) begin
+    if (rst_n !== 1'b1) begin
+      fill_taken_q <= 1'b0;
+      fill_words_q <= '0;
+    end else begin
+      if (fill_req_valid && fill_req_ready) begin
+        fill_taken_q <= 1'b1;
+        fill_words_q <= '0;
+      end else if (fill_end) begin
+        fill_taken_q <= 1'b0;
+      end
+      if (code_write) begin
+        fill_words_q <= fill_words_q + 1'b1;
+      end
+    end
+  end
+
+  a_fill_start_idle :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) fill_start |-> !filling && !fill_taken_q);
+
+  a_fill_request_started :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) fill_req_valid && !$past(
+      fill_req_valid
+  ) |-> $past(
+      fill_start
+  ));
+
+  a_code_write_taken :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+    code_write |-> fill_taken_q && fill_beat_valid && !fill_beat_err);
+
+  a_code_write_order :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+    code_write |-> (FillWordsW'(code_write_addr) == fill_words_q) &&
+      (fill_words_q < FillWordsW'(CodeBufWords)));
+
+  a_fill_beat_written :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+    fill_taken_q && fill_beat_valid && !fill_beat_err |-> code_write);
+
+  a_fill_done_after_last :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) fill_done |-> $past(
+      fill_end && !fill_beat_err
+  ));
+
+  a_fill_done_words :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+    fill_done |-> fill_words_q == FillWordsW'((32'(code_length) + FillChips - 1) >> $clog2(
+      FillChips
+  )));
+
+  a_fill_failed_refused :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) fill_failed |-> $past(
+      fill_end && fill_beat_err
+  ) && !fill_done);
+
+  c_code_fill_done :
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1) fill_done);
 
   // Handover: request and image held until ack, then one done per request
   a_handover_held :

@@ -26,6 +26,23 @@ bind lfg_code_gen lfg_code_gen_checker u_checker (
     .code_req(code_req),
     .code_gnt(code_gnt),
     .code_ram_ready(code_ram_ready),
+    .fill_req_valid(fill.req_valid),
+    .fill_req_ready(fill.req_ready),
+    .fill_chan(fill.chan),
+    .fill_active(fill.active),
+    .fill_data_valid(fill.data_valid),
+    .fill_data(fill.data),
+    .fill_data_last(fill.data_last),
+    .fill_length(fill.length),
+    .fill_err(fill.err),
+    .bank_active(bank.active),
+    .fill_cfg_addr(cfg_addr[CFG_FILL]),
+    .cfg_rd_data(cfg_rd_data),
+    .fill_window_req_valid(fill_chip.req_valid),
+    .fill_window_req_ready(fill_chip.req_ready),
+    .fill_window_req(fill_chip.req),
+    .fill_window_rsp_valid(fill_chip.rsp_valid),
+    .fill_window_rsp(fill_chip.rsp),
     .sec_flip({
       u_window1.sec_bit0_q ^ u_window1.sec_bit1_q, u_window0.sec_bit0_q ^ u_window0.sec_bit1_q
     })

@@ -30,6 +30,27 @@ module lfg_code_gen_checker
     input logic         [         2:0] code_gnt,
     input logic                        code_ram_ready,
 
+    // Acquisition fill port
+    input logic                        fill_req_valid,
+    input logic                        fill_req_ready,
+    input logic      [      ChanW-1:0] fill_chan,
+    input logic                        fill_active,
+    input logic                        fill_data_valid,
+    input logic      [            7:0] fill_data,
+    input logic                        fill_data_last,
+    input logic      [      ChipW-1:0] fill_length,
+    input logic                        fill_err,
+    input logic      [NumChannels-1:0] bank_active,
+    input logic      [   CfgAddrW-1:0] fill_cfg_addr,
+    input code_cfg_t                   cfg_rd_data,
+
+    // Fill path's own window generator
+    input logic         fill_window_req_valid,
+    input logic         fill_window_req_ready,
+    input chip_req_t    fill_window_req,
+    input logic         fill_window_rsp_valid,
+    input chip_window_t fill_window_rsp,
+
     // Cover points only: the secondary bit flips at the window's wrap
     input logic [1:0] sec_flip
 );
@@ -41,6 +62,10 @@ module lfg_code_gen_checker
   localparam int unsigned AckLimit = 64;
   localparam int unsigned SeekLimit = 2400;
   localparam int unsigned CountW = 32;
+  localparam int unsigned FillChips = 8;
+  localparam int unsigned FillStride = WindowChips - GroupChips;
+  localparam int unsigned FillGapLimit = 64;
+  localparam int unsigned CfgFill = 4;
 
   logic      [CountW-1:0] accepted0_q;
   logic      [CountW-1:0] answered0_q;
@@ -212,6 +237,202 @@ module lfg_code_gen_checker
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1) (code_gnt & ~code_req) == '0);
   a_code_grant_ready :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1) (code_gnt != '0) |-> code_ram_ready);
+
+  // Acquisition fill: one fill at a time, beats only inside a taken fill, the
+  // beat count and the zero tail from the length on the last beat
+  logic                     fill_open_q;
+  logic                     fill_refuse_q;
+  logic        [ ChanW-1:0] fill_chan_q;
+  logic        [CountW-1:0] fill_beats_q;
+  logic        [CountW-1:0] fill_gap_q;
+  logic                     fill_accept;
+  logic                     fill_end;
+  logic                     fill_window_open_q;
+  logic                     fill_window_chained_q;
+  logic        [CountW-1:0] fill_window_age_q;
+  code_state_t              fill_window_next_q;
+  logic                     fill_window_accept;
+  logic                     reset_seen_q;
+  logic                     fill_bank_q;
+  logic                     fill_cfg_read_q;
+  code_cfg_t                fill_cfg_q;
+
+  assign fill_accept = fill_req_valid && fill_req_ready;
+  assign fill_end = fill_data_valid && fill_data_last;
+  assign fill_window_accept = fill_window_req_valid && fill_window_req_ready;
+
+  function automatic logic [CountW-1:0] fill_beats(input logic [ChipW-1:0] length);
+    return (CountW'(length) + CountW'(FillChips - 1)) >> $clog2(FillChips);
+  endfunction
+
+  function automatic logic [FillChips-1:0] fill_tail_mask(input logic [ChipW-1:0] length,
+                                                          input logic [CountW-1:0] beat);
+    logic [CountW-1:0] left;
+    left = CountW'(length) - beat * CountW'(FillChips);
+    for (int position = 0; position < FillChips; position++) begin
+      fill_tail_mask[position] = CountW'(position) < left;
+    end
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (rst_n !== 1'b1) begin
+      fill_open_q           <= 1'b0;
+      fill_beats_q          <= '0;
+      fill_gap_q            <= '0;
+      fill_window_open_q    <= 1'b0;
+      fill_window_chained_q <= 1'b0;
+      fill_window_age_q     <= '0;
+    end else begin
+      fill_gap_q <= fill_gap_q + 1'b1;
+      if (fill_accept) begin
+        fill_open_q           <= 1'b1;
+        fill_beats_q          <= '0;
+        fill_gap_q            <= '0;
+        fill_window_chained_q <= 1'b0;
+      end else if (fill_data_valid) begin
+        fill_beats_q <= fill_beats_q + 1'b1;
+        fill_gap_q   <= '0;
+        if (fill_data_last) begin
+          fill_open_q <= 1'b0;
+        end
+      end
+      if (fill_window_accept) begin
+        fill_window_open_q <= 1'b1;
+        fill_window_age_q  <= '0;
+      end else if (fill_window_rsp_valid) begin
+        fill_window_open_q    <= 1'b0;
+        fill_window_chained_q <= 1'b1;
+      end else begin
+        fill_window_age_q <= fill_window_age_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    reset_seen_q    <= (rst_n === 1'b0);
+    fill_cfg_read_q <= cfg_gnt[CfgFill];
+    if (fill_accept) begin
+      fill_chan_q <= fill_chan;
+      fill_refuse_q <= (fill_chan >= ChanW'(NumChannels));
+      fill_bank_q   <= (fill_chan < ChanW'(NumChannels)) &&
+          (bank_active[fill_chan[ChanIdxW-1:0]] == fill_active);
+    end
+    if (fill_cfg_read_q) begin
+      fill_cfg_q <= cfg_rd_data;
+    end
+    if (fill_window_rsp_valid) begin
+      fill_window_next_q <= fill_window_rsp.next;
+    end
+  end
+
+  // Fill request
+  a_fill_req_held :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      fill_req_valid && !fill_req_ready |=> fill_req_valid && $stable(
+      {fill_chan, fill_active}
+  ));
+  a_fill_ready_idle :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      fill_req_ready |-> !fill_open_q && !fill_data_valid);
+  a_fill_one_open :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) fill_accept |-> !fill_open_q);
+
+  // Fill beats
+  a_fill_beat_taken :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) fill_data_valid |-> fill_open_q);
+  a_fill_refused_once :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      fill_data_valid && fill_refuse_q |-> fill_err && fill_data_last && (fill_beats_q == '0));
+  a_fill_err_refused :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      fill_data_valid && fill_err |-> fill_refuse_q);
+  a_fill_beat_count :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      fill_end && !fill_err |-> (fill_length != '0) &&
+      (fill_beats_q + 1'b1 == fill_beats(
+      fill_length
+  )));
+  a_fill_tail_zero :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      fill_end && !fill_err |-> (fill_data & ~fill_tail_mask(
+      fill_length, fill_beats_q
+  )) == '0);
+  a_fill_bank_read :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      cfg_gnt[CfgFill] |-> fill_open_q && !fill_refuse_q &&
+      (fill_cfg_addr == {fill_chan_q[ChanIdxW-1:0], fill_bank_q}));
+  a_fill_length :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      fill_end && !fill_err |-> fill_length == fill_cfg_q.code_len);
+  a_fill_progress :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) fill_open_q |-> fill_gap_q < FillGapLimit);
+
+  // Fill window requests: held until taken, one open, chained from chip 0 of
+  // period 0 by the previous response's next state, 152 chips a step. Chip 0
+  // holds the seeds, or zero registers for a memory code as a seek answers.
+  a_fill_window_held :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      fill_window_req_valid && !fill_window_req_ready |=> fill_window_req_valid && $stable(
+      fill_window_req
+  ));
+  a_fill_window_in_fill :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      fill_window_req_valid |-> fill_open_q && !fill_refuse_q);
+  a_fill_window_one_open :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      fill_window_accept |-> !fill_window_open_q);
+  a_fill_window_response :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      fill_window_rsp_valid |-> fill_window_open_q);
+  a_fill_window_bound :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      fill_window_open_q |-> fill_window_age_q < ResponseLimit);
+  a_fill_window_step :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      fill_window_accept |-> (fill_window_req.advance == WinOffW'(FillStride)) &&
+      !fill_window_req.sw.valid && (fill_window_req.chan == fill_chan_q));
+  a_fill_window_first :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      fill_window_accept && !fill_window_chained_q |-> (fill_window_req.base.period == '0) &&
+      (fill_window_req.base.chip == '0) && (fill_window_req.base.count_a == '0) &&
+      (fill_window_req.base.count_b == '0) &&
+      (fill_window_req.base.lfsr_a == (fill_cfg_q.memory ? '0 : fill_cfg_q.lfsr_a.seed)) &&
+      (fill_window_req.base.lfsr_b == (fill_cfg_q.memory ? '0 : fill_cfg_q.lfsr_b.seed)));
+  a_fill_window_chain :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      fill_window_accept && fill_window_chained_q |-> fill_window_req.base == fill_window_next_q);
+
+  // Fill across reset. No request is taken from the first reset cycle on. The
+  // beat registers clear at the first reset edge, so a beat may still show in
+  // that cycle, where the acquisition unit shares the reset and drops it.
+  a_fill_ready_in_reset :
+  assert property (@(posedge clk) (rst_n === 1'b0) |-> !fill_req_ready);
+  a_fill_quiet_in_reset :
+  assert property (@(posedge clk) reset_seen_q && (rst_n === 1'b0) |-> !fill_data_valid);
+  a_fill_ready_after_reset :
+  assert property (@(posedge clk) (rst_n === 1'b1) && $past(
+      rst_n === 1'b1
+  ) && $past(
+      rst_n === 1'b0, 2
+  ) |-> fill_req_ready);
+
+  c_fill_done :
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1) fill_end && !fill_err);
+  c_fill_short_tail :
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      fill_end && !fill_err && (fill_length[2:0] != '0));
+  c_fill_refused :
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1) fill_end && fill_err);
+  c_fill_during_seek :
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1) fill_data_valid && seek_open_q);
+  c_fill_reset_open :
+  cover property (@(posedge clk) (rst_n === 1'b0) && fill_open_q);
+  c_fill_after_reset :
+  cover property (@(posedge clk) (rst_n === 1'b1) && $past(
+      rst_n === 1'b1
+  ) && $past(
+      rst_n === 1'b0, 2
+  ) && fill_accept);
 
   // Cover points. The wrap sample is where the prompt, WindowLead chips past
   // the base, first reaches the wrap offset, as the engine places its dump.

@@ -1016,6 +1016,18 @@ module lfg_tb_dma;
       fail($sformatf("first access after reset read 0x%0h err %0b", value, err));
     end
 
+    // Every ring register reads its reset value of zero
+    for (int ring = 0; ring < NumRings; ring++) begin
+      for (int offset = RegBaseLo; offset <= RegFill; offset += 4) begin
+        reg_access(1'b0, ring_reg(ring, offset), '0, 4'h0, value, err);
+        if (err !== 1'b0 || value !== 32'h0) begin
+          fail($sformatf(
+               "ring %0d register 0x%02h read 0x%0h err %0b after reset", ring, offset, value, err
+               ));
+        end
+      end
+    end
+
     // Counters restart from zero with the reset
     for (int ring = 0; ring < NumRings; ring++) begin
       offer_drops[ring] = 0;

@@ -559,6 +559,19 @@ whose lines only moved were re-anchored. The new abort of a commit whose
 guard snapshot failed got its own row (m59), drawn with ``--since`` from
 the lines of that change.
 
+The lines that the timing work rewrote had no draw of their own, and no
+draw had reached the code generator's fill path. A draw with ``--since``
+from the commit before the timing work took one row from each of the nine
+units it changed, five control and four datapath (m66 to m74), and a draw
+limited with ``--files`` to the fill unit took one control and one datapath
+row (m75 and m76). Two survived the tests they were drawn with. The
+scheduler's busy counter fault (m68) is killed by ``chan_sched_regs``, and a
+DMA apply flag that leaves reset set (m69) by ``dma_reset`` once that test
+reads every ring register after its reset in mid-traffic. m76 changes the
+register state of the fill's first window for a memory code, which the
+window generator ignores, so the beats stay right and only the code
+generator checker's assertion on that window's start state catches it.
+
 Some faults survived every test because the line they changed did nothing.
 A borrow clear was always overwritten before the borrow was read, the lag
 lookup's default was never reached by a caller's channel, the engine's end
@@ -699,6 +712,15 @@ hits summed over the suite.
      - Scheduler
      - A channel halts as overrun. The halt clears the lag in the cycle the
        lag reaches the limit, so the point watches the halt's cause
+   * - ``c_fill_done``, ``c_fill_short_tail``, ``c_fill_refused``,
+       ``c_fill_during_seek``, ``c_fill_reset_open``, ``c_fill_after_reset``
+     - Code generator
+     - A fill ends, ends on a code length that is not a multiple of eight,
+       or is refused, a beat goes out while a seek runs, a reset comes while
+       a fill is open, and a fill is accepted in the second cycle after reset
+   * - ``c_code_fill_done``
+     - Acquisition
+     - The code buffer fill of a search completes
    * - ``c_pslverr``, ``c_irq_epoch``, ``c_irq_snapshot``, ``c_irq_acq``,
        ``c_irq_channel``, ``c_irq_time``, ``c_irq_error``
      - Registers

@@ -26,8 +26,8 @@ module lfg_code_gen_checker
     input logic         [         6:0] cfg_gnt,
     input logic                        cfg_wr_en,
     input logic         [CfgAddrW-1:0] cfg_wr_addr,
-    input logic         [         2:0] code_req,
-    input logic         [         2:0] code_gnt,
+    input logic         [         3:0] code_req,
+    input logic         [         3:0] code_gnt,
     input logic                        code_ram_ready,
 
     // Acquisition fill port

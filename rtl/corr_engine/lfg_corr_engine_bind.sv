@@ -25,5 +25,19 @@ bind lfg_corr_engine lfg_corr_engine_checker #(
     .group_switched (slot_q[u_front.s4_tag_q].switched),
     .group_armed    (const_q[u_front.s4_tag_q].dump_armed),
     .group_new      (u_front.s4_new_q),
-    .group_dump_side(u_front.dump_side4)
+    .group_dump_side(u_front.dump_side4),
+    .lane_lo        (u_front.lane_lo1),
+    .lane_hi        (u_front.lane_hi1),
+    .step_lo        (u_front.code_step_q),
+    .step_hi        (u_front.step_hi_q),
+    .tap_valid      (u_front.s3_valid_q),
+    .tap_code       (u_front.s3_code_q),
+    .tap_hi         (u_front.tap_hi3),
+    .tap_carry      (u_front.tap_carry3),
+    .tap_half       (u_front.half3),
+    .chip_prompt    (u_front.s4_prompt_q),
+    .chip_tap_hi    (u_front.s4_tap_hi_q),
+    .chip_tap_carry (u_front.s4_tap_carry_q),
+    .chip_half      (u_front.s4_half_q),
+    .replica        (u_front.replica4)
 );

@@ -5,6 +5,7 @@
 // and at which sample. Events are matched to their burst by channel.
 module lfg_corr_engine_checker
   import lfg_pkg::*;
+  import lfg_corr_pkg::*;
 #(
     parameter int unsigned EngineId = 0
 ) (
@@ -31,7 +32,25 @@ module lfg_corr_engine_checker
     input logic                    group_switched,
     input logic                    group_armed,
     input logic        [      7:0] group_new,
-    input logic        [      7:0] group_dump_side
+    input logic        [      7:0] group_dump_side,
+
+    // Code word, spacing and replica of the samples of the running burst:
+    // lane offsets and group step in stage 1, tap fractions in stage 3,
+    // tap chips and replicas in stage 4
+    input logic [SamplesPerCycle-1:0][ CodeFracW-1:0]              lane_lo,
+    input logic [SamplesPerCycle-1:0][      MulHiW:0]              lane_hi,
+    input logic [      CodeFracW-1:0]                              step_lo,
+    input logic [         MulHiW-1:0]                              step_hi,
+    input logic                                                    tap_valid,
+    input logic [SamplesPerCycle-1:0][ CodeFracW-1:0]              tap_code,
+    input logic [SamplesPerCycle-1:0][NumOffsets-1:0][PosIntW-1:0] tap_hi,
+    input logic [SamplesPerCycle-1:0][NumOffsets-1:0]              tap_carry,
+    input logic [SamplesPerCycle-1:0][   NumTaps-1:0]              tap_half,
+    input logic [SamplesPerCycle-1:0][   PosIntW-1:0]              chip_prompt,
+    input logic [SamplesPerCycle-1:0][NumOffsets-1:0][PosIntW-1:0] chip_tap_hi,
+    input logic [SamplesPerCycle-1:0][NumOffsets-1:0]              chip_tap_carry,
+    input logic [SamplesPerCycle-1:0][   NumTaps-1:0]              chip_half,
+    input logic [SamplesPerCycle-1:0][   NumTaps-1:0]              replica
 );
 
   localparam int unsigned Depth = 2;
@@ -105,6 +124,18 @@ module lfg_corr_engine_checker
   logic [       Depth-1:0]                     seen_dump_q;
   logic [       Depth-1:0]                     seen_latch_q;
   logic [       Depth-1:0]                     switched_q;
+  logic [       Depth-1:0][  SampleInBlockW:0] switch_at_q;
+  logic [       Depth-1:0]                     rate_q;
+  logic [       Depth-1:0][         FreqW-1:0] word_q;
+  logic [       Depth-1:0][         FreqW-1:0] sw_word_q;
+  logic [       Depth-1:0][      SpacingW-1:0] spacing_q;
+  logic [       Depth-1:0][      SpacingW-1:0] sw_spacing_q;
+  logic [       Depth-1:0]                     boc_q;
+  logic [       Depth-1:0]                     sw_boc_q;
+  logic [       Depth-1:0][   WindowChips-1:0] chips_q;
+  logic [       Depth-1:0][       WinOffW-1:0] wrap_off_q;
+  logic [       Depth-1:0]                     old_next_q;
+  logic [       Depth-1:0]                     new_prev_q;
   logic [       Depth-1:0][          AgeW-1:0] age_q;
   logic                                        head_q;
   logic                                        tail_q;
@@ -170,6 +201,20 @@ module lfg_corr_engine_checker
         dump_at_q[tail_q] <= incoming_dump;
         want_latch_q[tail_q] <= desc.latch;
         switched_q[tail_q] <= desc.window.switched;
+        switch_at_q[tail_q] <= desc.window.switched ? desc.window.sw_sample :
+            (SampleInBlockW + 1)'(SamplesPerBlock);
+        rate_q[tail_q] <= desc.window.switched && (desc.sw_rate != RATE_SAME)
+            && !desc.window.sw_sample[SampleInBlockW];
+        word_q[tail_q] <= desc.words.code_fw;
+        sw_word_q[tail_q] <= desc.sw_code_fw;
+        spacing_q[tail_q] <= desc.spacing;
+        sw_spacing_q[tail_q] <= desc.sw_spacing;
+        boc_q[tail_q] <= desc.boc;
+        sw_boc_q[tail_q] <= desc.sw_boc;
+        chips_q[tail_q] <= desc.window.chips;
+        wrap_off_q[tail_q] <= desc.window.wrap_off;
+        old_next_q[tail_q] <= desc.window.old_next;
+        new_prev_q[tail_q] <= desc.window.new_prev;
         latch_at_q[tail_q] <= desc.latch_off;
         seen_dump_q[tail_q] <= 1'b0;
         seen_latch_q[tail_q] <= 1'b0;
@@ -365,6 +410,181 @@ module lfg_corr_engine_checker
       run |-> run_car_fw == slot_car_fw && run_code_fw == slot_code_fw)
   else $error("engine %0d: burst word copies differ from the running slot", EngineId);
 
+  // Configuration of every sample. We follow the running burst from its
+  // first group through the stages, and work out from its descriptor the
+  // code word, spacing, BOC flag and boundary chips of each sample's bank.
+  localparam int unsigned Lanes = SamplesPerCycle;
+  localparam int unsigned PosW = PosIntW + CodeFracW;
+  localparam int unsigned MultipleW = MulHiW + CodeFracW;
+  localparam int unsigned ViewStages = 4;
+  localparam int unsigned TapStage = 3;
+  localparam int unsigned ChipStage = 4;
+
+  logic [ViewStages:1]             view_valid;
+  logic [ViewStages:1]             view_entry;
+  logic [ViewStages:1][GroupW-1:0] view_group;
+  logic [ViewStages:2]             view_valid_q;
+  logic [ViewStages:2]             view_entry_q;
+  logic [ViewStages:2][GroupW-1:0] view_group_q;
+  logic                            run_entry_q;
+  logic [  GroupW-1:0]             run_group_q;
+
+  always_comb begin
+    view_valid[1] = busy;
+    view_entry[1] = busy_q ? run_entry_q : ((used_q[head_q] && !started_q[head_q]) ? head_q : second);
+    view_group[1] = busy_q ? run_group_q : '0;
+    for (int stage = 2; stage <= ViewStages; stage++) begin
+      view_valid[stage] = view_valid_q[stage];
+      view_entry[stage] = view_entry_q[stage];
+      view_group[stage] = view_group_q[stage];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst_n !== 1'b1) begin
+      view_valid_q <= '0;
+    end else begin
+      view_valid_q <= view_valid[ViewStages-1:1];
+    end
+    view_entry_q <= view_entry[ViewStages-1:1];
+    view_group_q <= view_group[ViewStages-1:1];
+    run_entry_q  <= view_entry[1];
+    run_group_q  <= view_group[1] + GroupW'(1);
+  end
+
+  function automatic logic sample_new(input logic entry, input logic [GroupW-1:0] group,
+                                      input logic [LaneW-1:0] lane);
+    return switched_q[entry] && ({1'b0, group, lane} >= switch_at_q[entry]);
+  endfunction
+
+  // Lane offsets and group step: the step from sample m to m + 1 is the
+  // second code word once m has reached the switch sample of a burst that
+  // makes the switch dump of a chip-rate change
+  logic [Lanes:0][MultipleW:0] offset_expect;
+  logic                        rate_run;
+
+  always_comb begin
+    logic [MultipleW:0] total;
+    rate_run = rate_q[view_entry[1]] && want_dump_q[view_entry[1]];
+    total = '0;
+    offset_expect[0] = '0;
+    for (int lane = 1; lane <= Lanes; lane++) begin
+      total += (MultipleW + 1)'(
+          (rate_run && ({1'b0, view_group[1], LaneW'(lane - 1)} >= switch_at_q[view_entry[1]])) ?
+          sw_word_q[view_entry[1]] : word_q[view_entry[1]]);
+      offset_expect[lane] = total;
+    end
+  end
+
+  logic [Lanes-1:0][MultipleW:0] lane_offset;
+
+  always_comb begin
+    for (int lane = 0; lane < Lanes; lane++) begin
+      lane_offset[lane] = {lane_hi[lane], lane_lo[lane]};
+    end
+  end
+
+  a_sample_code_word :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      view_valid[1] |-> (lane_offset == offset_expect[Lanes-1:0])
+          && ({step_hi, step_lo} == MultipleW'(offset_expect[Lanes])))
+  else
+    $error(
+        "engine %0d: a sample of group %0d steps at the other bank's code word",
+        EngineId,
+        $sampled(
+            view_group[1]
+        )
+    );
+
+  // Tap offsets k x d x 2^16 for k = +2, +1, -1, -2, with d the spacing of
+  // the sample's bank, added to its code fraction
+  logic [Lanes-1:0][NumOffsets-1:0][PosW-1:0] tap_offset;
+  logic [Lanes-1:0][NumOffsets-1:0][CodeFracW:0] tap_sum;
+  logic [Lanes-1:0] tap_ok;
+
+  always_comb begin
+    for (int lane = 0; lane < Lanes; lane++) begin
+      logic signed [PosW-1:0] unit;
+      logic [SpacingW-1:0] spacing;
+      spacing = sample_new(view_entry[TapStage], view_group[TapStage], LaneW'(lane)) ?
+          sw_spacing_q[view_entry[TapStage]] : spacing_q[view_entry[TapStage]];
+      unit = $signed(PosW'({spacing, 16'b0}));
+      tap_offset[lane][OffVeryEarly] = unit + unit;
+      tap_offset[lane][OffEarly] = unit;
+      tap_offset[lane][OffLate] = -unit;
+      tap_offset[lane][OffVeryLate] = -(unit + unit);
+      tap_ok[lane] = tap_half[lane][TAP_P] == tap_code[lane][CodeFracW-1];
+      for (int off = 0; off < NumOffsets; off++) begin
+        tap_sum[lane][off] = {1'b0, tap_code[lane]} + {1'b0, tap_offset[lane][off][CodeFracW-1:0]};
+        tap_ok[lane] &= (tap_hi[lane][off] == tap_offset[lane][off][PosW-1:CodeFracW])
+            && (tap_carry[lane][off] == tap_sum[lane][off][CodeFracW])
+            && (tap_half[lane][(off < int'(TAP_P)) ? off : off + 1]
+                == tap_sum[lane][off][CodeFracW-1]);
+      end
+    end
+  end
+
+  a_sample_spacing :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) tap_valid |-> tap_ok == '1)
+  else
+    $error(
+        "engine %0d: a tap of group %0d takes the other bank's spacing",
+        EngineId,
+        $sampled(
+            view_group[TapStage]
+        )
+    );
+
+  // Chip of each tap from the window, the boundary chips at the switch and
+  // the BOC flag of the sample's bank
+  logic [Lanes-1:0][NumTaps-1:0] replica_expect;
+
+  always_comb begin
+    logic entry;
+    entry = view_entry[ChipStage];
+    for (int lane = 0; lane < Lanes; lane++) begin
+      logic is_new;
+      is_new = sample_new(entry, view_group[ChipStage], LaneW'(lane));
+      for (int tap = 0; tap < NumTaps; tap++) begin
+        logic [PosIntW-1:0] index;
+        logic chip;
+        index = chip_prompt[lane];
+        if (tap != int'(TAP_P)) begin
+          index += chip_tap_hi[lane][(tap < int'(TAP_P)) ? tap : tap - 1]
+              + PosIntW'(chip_tap_carry[lane][(tap < int'(TAP_P)) ? tap : tap - 1]);
+        end
+        chip = (index < PosIntW'(WindowChips)) ? chips_q[entry][index] : 1'b0;
+        if (switched_q[entry] && !is_new && (tap < int'(TAP_P)) && (index == wrap_off_q[entry])) begin
+          chip = old_next_q[entry];
+        end
+        if (switched_q[entry] && is_new && (tap > int'(TAP_P))
+            && (index == wrap_off_q[entry] - 1'b1)) begin
+          chip = new_prev_q[entry];
+        end
+        replica_expect[lane][tap] = chip
+            ^ ((is_new ? sw_boc_q[entry] : boc_q[entry]) & chip_half[lane][tap]);
+      end
+    end
+  end
+
+  a_sample_replica :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      group_valid |-> replica == replica_expect)
+  else
+    $error(
+        "engine %0d: a replica chip of group %0d takes the other bank's BOC flag or chip",
+        EngineId,
+        $sampled(
+            view_group[ChipStage]
+        )
+    );
+
+  a_sample_view :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      view_valid[TapStage] == tap_valid && view_valid[ChipStage] == group_valid)
+  else $error("engine %0d: groups in the stages differ from the running burst's", EngineId);
+
   // Cover points
   c_period_end_mid_group :
   cover property (@(posedge clk) disable iff (rst_n !== 1'b1)
@@ -372,5 +592,15 @@ module lfg_corr_engine_checker
   c_switch_mid_group :
   cover property (@(posedge clk) disable iff (rst_n !== 1'b1)
       group_valid && group_switched && (group_new != '0) && !group_new[0]);
+  c_rate_switch_mid_group :
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      view_valid[1] && rate_run && (view_group[1] == switch_at_q[view_entry[1]][SampleInBlockW-1:LaneW])
+          && (switch_at_q[view_entry[1]][LaneW-1:0] != '0)
+          && (word_q[view_entry[1]] != sw_word_q[view_entry[1]]));
+  c_spacing_boc_switch_mid_group :
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      group_valid && group_switched && (group_new != '0) && !group_new[0]
+          && (spacing_q[view_entry[ChipStage]] != sw_spacing_q[view_entry[ChipStage]])
+          && (boc_q[view_entry[ChipStage]] != sw_boc_q[view_entry[ChipStage]]));
 
 endmodule

@@ -659,6 +659,11 @@ hits summed over the suite.
      - Code generator, engine
      - The same without the group position, a period end inside a group,
        and a bank switch inside a group
+   * - ``c_rate_switch_mid_group``, ``c_spacing_boc_switch_mid_group``
+     - Engine
+     - A chip-rate change whose switch sample lies inside a group, and a
+       bank switch inside a group that changes both the spacing and the BOC
+       flag
    * - ``c_change_bandwidth``, ``c_change_order_1`` to ``_3``,
        ``c_change_integ_1ms`` to ``_20ms``, ``c_change_component``,
        ``c_change_several_loop``
@@ -962,20 +967,25 @@ what the specification allows. ``make formal`` runs every ``.sby`` file
 there, two at a time (``FORMAL_JOBS``), and fails unless every task of every
 file passes. The run times in the table come from one ``make formal`` on a
 shared machine with a load average of 55 to 95 on 8 cores, which slowed
-every run several times over (``corr_switch.sby`` took 9 min against 40 s on
+every run several times over (``corr_prompt.sby`` took 9 min against 40 s on
 a quiet machine). In that run the cover task of ``chan_sched_commit.sby``
 hit its 20-minute time-out with one cover reached, and passed in 17.8 min
 when run again alone. The DMA proof, then set to 40 steps, had
 passed 38 steps after 13.5 min when we stopped it. It is now bounded at 38,
 so the whole target has not yet been run to its end at these settings.
+The rows of ``corr_switch.sby`` and ``corr_setup.sby`` come from runs of sby
+on those files alone at a load average of about 45, and ``make formal`` runs
+the three tasks of ``corr_switch.sby`` at once. ``corr_prompt.sby`` passed
+in 5.2 min in the same conditions.
 
 An unbounded proof is complete and holds for runs of any length. Ours are
 k-induction proofs, in which every property and invariant is assumed for k
 steps in a row and proved for the step after. A bounded proof holds only
 for runs up to the depth given, counted in steps from the first cycle. The
-ring writer, the service bound, the epoch latch and stream, and the
-scheduler half of the bank switch are complete. The sample FIFO, the DMA and
-the engine half of the bank switch are bounded.
+ring writer, the service bound, the epoch latch and stream, the scheduler
+half of the bank switch, and the engine's choice of each sample's
+configuration with the constants it chooses from are complete. The sample
+FIFO, the DMA and the engine's prompt walk are bounded.
 
 .. list-table::
    :header-rows: 1
@@ -1028,10 +1038,32 @@ the engine half of the bank switch are bounded.
      - Pass
      - 3.6 min
    * - ``corr_switch.sby``
-     - Correlator engine across a bank switch. Every sample's prompt is
-       P(n), it takes the new bank exactly when it lies in the target
-       period or later, and the switch dump sums exactly the samples before
-       the period start
+     - Correlator engine with its arithmetic cut out, over whole bursts
+       back to back. Every sample takes the code word, spacing, BOC flag
+       and boundary chips of its own bank from its own burst's slot, the
+       dump sums exactly the samples on the old side of the prompt's
+       compare with the period start, and the events carry the bank and
+       code word of their sample
+     - smtbmc bitwuzla, k-induction
+     - Unbounded: task ``select`` k = 2, tasks ``taps`` and ``replica``
+       k = 1 on the invariants that ``select`` proves
+     - Pass
+     - 6.4 min for the three tasks one after another (2.3, 2.2
+       and 1.9 min)
+   * - ``corr_setup.sby``
+     - Setup stage of the correlator engine. Each bank's taps, lane offsets
+       and group steps come from that bank's fields alone, and the lanes of
+       the mixed group up to the switch lane from the old code word alone.
+       The taps, the offset of lane 1 and the dump flag have their values
+     - smtbmc bitwuzla, k-induction
+     - Unbounded, k = 2
+     - Pass
+     - 0.7 min
+   * - ``corr_prompt.sby``
+     - Whole correlator engine across a bank switch, without a chip-rate
+       change. Every sample's prompt is P(n), it takes the new bank exactly
+       when it lies in the target period or later, and the switch dump sums
+       exactly the samples before the period start
      - smtbmc yices, bmc
      - Bounded, 11 steps
      - Pass
@@ -1079,11 +1111,14 @@ the engine half of the bank switch are bounded.
      - 2.3 min
 
 The rule that a dump never mixes old and new configuration fields is proved
-in two halves. The engine half (``corr_switch.sby``) takes a descriptor and
-shows that each sample of a burst takes the bank of its period, bounded at
-11 steps. The scheduler half (``chan_sched_commit.sby``) shows, without a
-bound, that every descriptor of a commit carries the bank and switch that
-make this come out right. The prefetch between the two is not in either
+in two halves. The engine half (``corr_switch.sby`` with ``corr_setup.sby``)
+takes a descriptor and shows without a bound that every sample of every
+burst takes the code word, spacing, BOC flag and boundary chips of its own
+bank, and that the dump sums the samples before the period start. That the
+period start and the switch sample fall on one sample is proved for the
+first groups of a burst only (``corr_prompt.sby``). The scheduler half
+(``chan_sched_commit.sby``) shows, without a bound, that every descriptor of
+a commit carries the bank and switch that make this come out right. The prefetch between the two is not in either
 proof, and the checker compares its descriptors with the commit state in
 every simulation.
 
@@ -1159,55 +1194,98 @@ our view.
 Bank switch in the engine
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The harness drives one correlator engine with free descriptors within the
-specification's limits, with resets free after the first cycle. As each
-burst starts, it takes the code fraction, the code word and the window from
-the burst's slot and walks the prompt P(n) of the specification. The
-multiples j x V for j up to 8 are the engine's own, made by its setup stage.
-Their arithmetic is checked against the model in simulation, and the proof
-is about which sample each of them serves. A chip-rate change is left out,
-because with its mixed lane offsets the solver did not get past the first
-group in five minutes. The engine tests cover it against the model.
+Three proofs cover the engine half. ``corr_switch.sby`` shows without a
+bound that every sample gets the configuration of its own bank, on the
+engine with its arithmetic cut out. ``corr_setup.sby`` shows that the
+per-burst constants this relies on are formed from the right descriptor
+fields. ``corr_prompt.sby`` walks the prompt of the first samples of a burst
+on the whole engine, bounded at 11 steps.
 
-One thing is assumed of the inputs. The switch sample of a switched window
-is the first sample whose prompt at the burst's own code word reaches the
-period start. The code generator makes it so, and the engine checker asserts
-it of every switched descriptor in simulation (``a_switch_window``).
+The ``corr_switch.sby`` harness drives one engine with free descriptors,
+with no assumption on their fields, and resets free after the first cycle.
+Its script cuts three parts of the datapath into free values that change in
+every cycle: the setup stage's
+constants, the code position of each sample entering stage 3, and the tap
+positions entering stage 4. The carrier, wipe and adder trees drop out
+because no check reads them. What stays is every part of the engine that
+chooses a value for a sample: the two slots, the burst issue, the stage
+tags, the bank flag of each sample, the lane set of each group, the spacing,
+BOC and boundary chip selects, the dump split and the event fields. The cut
+cannot hide a mix-up, because an adder has no select input and only combines
+values that were already chosen for the same sample. Any choice of the wrong
+bank, slot, group or lane shows up for some value of the free datapath, and
+a free value covers whatever the real arithmetic makes.
 
-For every sample the proof shows that its prompt is P(n), that it takes the
-new bank exactly when it lies in the target period or later and never goes
-back within the burst, and that the switch dump sums exactly the samples
-before the period start. Within the proof's depth a dump therefore takes
-its samples from one configuration. The engine checker asserts the bank
-split, the unswitched case and the monotonic flag in every simulation
-(``a_bank_split``, ``a_bank_unswitched``, ``a_bank_monotonic``).
+The harness keeps its own copy of each accepted descriptor and of the
+constants the setup stage writes for it, and follows every group through the
+stages with its slot and group number. The bank of sample n is taken from
+the index alone: new when the window is switched and n is at or after the
+switch sample. For every sample of every burst it checks:
 
-The proof is bounded at 11 steps, which take a reset, the first group of
-eight samples through every stage, the second through the bank flag and the
-third through the prompt. The code fraction and code word are free, so the
-period start can fall on any of those samples or before the block. Each
-further step took the solver minutes, so later groups, the end of a burst
-and the next burst that follows it through the pipeline are not covered.
+* the slot, tag and group of every stage, and that a slot keeps its
+  descriptor and constants from accept to write-back;
+* the code word: the lane offsets and the group step are the old word's
+  before the group of the switch sample, the mixed ones in that group and
+  the second word's after it, in a burst that makes the switch dump of a
+  chip-rate change, and the old word's otherwise;
+* the spacing: each tap's offset is the sample's own bank's;
+* each tap's chip, boundary chip and BOC flag, for any tap position;
+* the dump split: the first group with a sample past the period start
+  dumps, its samples from there on and every later group go to the
+  restarted sums, and the dump side follows the burst's dump flag;
+* the bank, switch mark and chip-rate change of the dump event, and the bank
+  and code word of the latch event.
 
-We tried to close the whole burst by k-induction instead. The harness's
-stage checks already tie its prompt walk to the engine, and we added
-invariants on the slots and the pipeline's bank tags: the running burst and
-every group in flight keep their slot, the slot is neither freed nor
-written while in use, the setup writes only a slot that is not running, the
-write-back leaves 9 cycles after the last group, the walk equals the start
-position plus the group count times the code step, and every valid slot
-holds a descriptor within the limits with its own dump flag. With k = 6 and
-then k = 10 each run showed a further missing invariant, and the last run,
-with all of them, had no answer from the induction step after 14 minutes,
-with its base case passed up to step 9. The attempt is not in the
-repository.
+The ``select`` task proves all but the two tap checks by k-induction at
+k = 2, with the invariants that the stages hold consecutive groups of one
+burst or the tail of one and the head of the next, a burst starts at least
+one cycle after the last group of the one before, slots are written, started
+and freed in turn, and the engine's slot, issue and stage registers equal
+our own. The ``taps`` and ``replica`` tasks assume those properties, which
+the ``select`` task has proved for every reachable state, and check each
+tap's offset and each replica chip by induction at k = 1. Together with the
+selection checks in one task the solver had no answer after 7 minutes,
+because it must then prove two 33-bit adders equal whose inputs are only
+shown equal by the invariants. In a copy of the engine with a planted fault
+the proof no longer closes: with the old bank's BOC flag on the new bank's
+samples the ``replica`` task fails, and with the old code word's group step
+after the switch group the ``select`` task fails.
 
-Two further parts of the rule are not proved. That each tap of a sample uses its
-own bank's spacing, BOC subcarrier and boundary chips was written into the
-harness too, but with it the last step had no answer after 14 minutes, so
-it was taken out. The bank and switch mark of the dump event rest on the
-checker's ``a_switch_dump_event``. The engine tests compare both with the
-model.
+``corr_setup.sby`` drives three copies of the setup stage with free inputs.
+The second copy gets other values for the old bank's code word and spacing,
+the third for the new bank's. The proof shows that the old bank's lane
+offsets and taps and the dump flag do not move when only the new bank's
+fields move, that the new bank's offsets and taps do not move when only the
+old bank's fields move, and that the lanes of the mixed group up to the
+switch lane move at the old word alone. It also checks by value the taps
+k x d x 2^16 of each spacing, the offset of lane 1 of each lane set, and the
+dump flag, which is set when the prompt of the sample before the block lies
+before the period start. The other multiples of the code words were checked
+by value against sums worked out sample by sample, but the solver had no
+answer for the first checked step after 2 minutes, because it must prove
+adders of different shapes equal. The checker's ``a_sample_code_word`` checks every
+lane offset and group step by value in every simulation.
+
+One link is left to arithmetic. That the dump side, a compare of the prompt
+with the period start, agrees with the bank flag rests on the prompt being
+P(n) and on the switch sample being the first sample whose prompt reaches
+the period start. ``corr_prompt.sby`` proves the prompt and this agreement
+for the first three groups of a burst on the whole engine, with the switch
+sample assumed as the code generator makes it, and without a chip-rate
+change. Its depth of 11 steps takes a reset, the first group through every
+stage, the second through the bank flag and the third through the prompt.
+Each further step took the solver minutes. The engine checker asserts the
+agreement (``a_bank_split``) and the switch sample (``a_switch_window``) in
+every simulation, and the engine tests compare the prompt with the model.
+
+The checker also asserts the per-sample properties of ``corr_switch.sby`` in
+every simulation, against values it works out from the descriptor with real
+arithmetic: the lane offsets and group step (``a_sample_code_word``), the tap
+offsets of each sample's spacing (``a_sample_spacing``) and each replica
+chip with its boundary chip and BOC flag (``a_sample_replica``). The cover
+points ``c_rate_switch_mid_group`` and ``c_spacing_boc_switch_mid_group``
+show that the engine tests reach a chip-rate change and a change of spacing
+and BOC flag whose switch sample lies inside a group.
 
 Channel scheduler
 ~~~~~~~~~~~~~~~~~

@@ -486,6 +486,7 @@ module lfg_tb_chan_sched;
     chan_engine[chan] = engine;
     chan_mode[chan] = SIG_BPSK1;
     halted_seen[chan] = 1'b0;
+    ref_state[chan] = REF_NONE;
     bank_before = bank.active[chan];
     ctx_write(chan, 1'b1, state, words);
     repeat (2) @(posedge clk);
@@ -975,6 +976,10 @@ module lfg_tb_chan_sched;
       "commit_halt": test_commit_halt();
       "guard": test_guard();
       "guard_snap_fail": test_guard_snap_fail();
+      "band_lost_commit": test_band_lost_commit();
+      "band_lost_guard": test_band_lost_guard();
+      "band_lost_prefetch": test_band_lost_prefetch();
+      "commit_bit_start_ahead": test_commit_bit_start_ahead();
       "rcfg_regs": test_rcfg_regs();
       default: begin
         $error("unknown test %s", name);

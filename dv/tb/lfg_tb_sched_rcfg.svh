@@ -7,7 +7,8 @@
     REF_PENDING,
     REF_ARMED,
     REF_GUARD,
-    REF_ROLLBACK
+    REF_ROLLBACK,
+    REF_ABORTED
   } ref_state_e;
 
   ref_state_e ref_state[NumChannels];
@@ -131,7 +132,15 @@
                               input longint unsigned block);
     int chan;
     bank_switch_t sw;
+    bit aborted_burst = 1'b0;
     chan = int'(desc.chan);
+    // A burst issued before the halt of an armed commit may reach the engine
+    // after it. The specification leaves open whether it still carries the
+    // switch, so either the armed switch or none is taken, once.
+    if (ref_state[chan] == REF_ABORTED) begin
+      ref_state[chan] = (desc.sw.valid) ? REF_ARMED : REF_NONE;
+      aborted_burst = 1'b1;
+    end
     if (desc.bank != ref_active[chan]) begin
       $error("channel %0d block %0d carries bank %0d, active is %0d", chan, block, desc.bank,
              ref_active[chan]);
@@ -181,6 +190,11 @@
         last_req[engine].code_fw != desc.words.code_fw) begin
       $error("channel %0d block %0d window request switch fields wrong", chan, block);
       errors++;
+    end
+    if (aborted_burst) begin
+      $display("channel %0d block %0d reached the engine after the halt, switch %0d", chan, block,
+               desc.sw.valid);
+      ref_state[chan] = REF_NONE;
     end
   endtask
 
@@ -799,6 +813,315 @@
     if (guard_snaps != 3) begin
       $error("%0d guard snapshots served, expected 3", guard_snaps);
       errors++;
+    end
+    drain();
+    check_quiet_lags();
+  endtask
+
+  // Band lost alone, which the ring writer never makes, halts the channels of
+  // that band. Each is checked halted and out of the epochs with only the
+  // band-lost cause, and the commit-aborted cause where a commit was open.
+  task automatic check_band_halt(input int chan, input bit aborted);
+    reg_expect(chan_addr(chan, 8'h04), 32'h0403 | (RegW'(aborted) << 12), 32'h1707);
+    if (!halted_seen[chan] || epoch.member[chan] || !irq_seen[chan]) begin
+      $error("channel %0d after band lost: halt %0d member %0d irq %0d", chan, halted_seen[chan],
+             epoch.member[chan], irq_seen[chan]);
+      errors++;
+    end
+    reg_write(chan_addr(chan, 8'h04), 32'h0000_0400);
+  endtask
+
+  task automatic check_still_tracking(input int chan);
+    reg_expect(chan_addr(chan, 8'h04), 32'h0002, 32'h0707);
+    if (halted_seen[chan] || !epoch.member[chan]) begin
+      $error("channel %0d on the other band halted by band lost", chan);
+      errors++;
+    end
+  endtask
+
+  // The reference drops the commit at the halt report, so bursts issued
+  // before the halt are still checked against it
+  task automatic band_lost_halt(input int chan, input logic [NumBands-1:0] bands);
+    int waited = 0;
+    $display("band lost %b at time %0t, channel %0d halting", bands, $time, chan);
+    u_ring.band_lost_pulse(bands);
+    while (!halted_seen[chan] && waited < 200) begin
+      @(posedge clk);
+      waited++;
+    end
+    ref_state[chan] = (ref_state[chan] == REF_ARMED) ? REF_ABORTED : REF_NONE;
+    u_loop.guard_on[chan] = 1'b0;
+  endtask
+
+  task automatic wait_ref_state(input int chan, input ref_state_e state, input int limit);
+    int waited = 0;
+    while (ref_state[chan] != state && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (ref_state[chan] != state) begin
+      $error("channel %0d commit in state %0d, waiting for %0d", chan, ref_state[chan], state);
+      errors++;
+    end
+  endtask
+
+  task automatic wait_guard_closed(input int chan);
+    int waited = 0;
+    while (sched_rcfg.guard_open[chan] && waited < 400000) begin
+      @(posedge clk);
+      waited++;
+    end
+    repeat (4) @(posedge clk);
+  endtask
+
+  // Banked writes are taken once the abort has unlocked the channel
+  task automatic check_unlocked(input int chan, input logic [SpacingW-1:0] spacing);
+    repeat (200) @(posedge clk);
+    if (bank.lock[chan]) begin
+      $error("banked registers of channel %0d still locked after the abort", chan);
+      errors++;
+    end
+    reg_write(chan_addr(chan, 8'h14), RegW'(spacing));
+    reg_expect(chan_addr(chan, 8'h14), RegW'(spacing));
+  endtask
+
+  // Band lost ends a pending commit, first held before B_eff and then armed,
+  // with cause 4, while a commit on the other band lands. The old bank stays
+  // and the shadow keeps what software wrote. A later commit on the channel
+  // is accepted and lands at the reference's target period, and at the end
+  // time lost with band lost on one band reports cause 3, the first cause.
+  task automatic test_band_lost_commit();
+    u_ring.word_period = 60;
+    wait_blocks(2);
+    start_channel(0, 0, 0);
+    start_channel(1, 1, 1);
+    start_channel(2, 0, 1);
+    start_channel(3, 1, 0);
+    wait_blocks(4);
+
+    // Pending and held: engine 0 is stalled, so B_eff lies ahead
+    @(negedge clk) u_engine0.stall = 1'b1;
+    wait_blocks(3);
+    commit(0, 1'b0, 1, SIG_BPSK10, 16'd5000);
+    commit(1, 1'b0, 0, SIG_BOC11, 16'd7000);
+    reg_expect(chan_addr(0, 8'he8), 32'h1, 32'h3);
+    band_lost_halt(0, 2'b01);
+    @(negedge clk) u_engine0.stall = 1'b0;
+    repeat (20) @(posedge clk);
+    check_band_halt(0, 1'b1);
+    check_band_halt(2, 1'b0);
+    check_still_tracking(1);
+    check_still_tracking(3);
+    reg_expect(chan_addr(2, 8'hf0), 32'h0);
+    check_outcome(0, 4, 1'b0, 0, 4);
+    reg_expect(chan_addr(0, 8'he8), 32'h0);
+    reg_expect(chan_addr(0, 8'hec), 32'h0);
+    reg_expect(chan_addr(0, 8'h10), cfg_word(0, 1, SIG_BPSK10), 32'hf);
+    reg_expect(chan_addr(0, 8'h14), 32'd5000);
+    wait_commit(1);
+    check_outcome(1, 1, 1'b0, 0);
+    check_unlocked(0, 16'd5100);
+
+    // Armed: the bursts carry the switch. The bit start lies behind p0, so
+    // p_t is 20 periods on from it.
+    repeat (2000) @(posedge clk);
+    start_channel(0, 0, 0);
+    wait_blocks(2);
+    set_lengths(0, int'(exp_state[0].code.period) - 8, 20, 20);
+    commit(0, 1'b0, 1, SIG_BPSK1, 16'd4500);
+    wait_ref_state(0, REF_ARMED, 100000);
+    wait_blocks(2);
+    if (ref_state[0] != REF_ARMED) begin
+      $error("channel 0 commit left the armed state before band lost");
+      errors++;
+    end
+    reg_expect(chan_addr(0, 8'he8), 32'h3, 32'h3);
+    reg_expect(chan_addr(0, 8'hec), RegW'(ref_pt[0]));
+    // Just after a descriptor of the channel is taken, so no burst of it is
+    // in prefetch at the halt
+    begin
+      longint unsigned issued;
+      issued = next_block[0];
+      while (next_block[0] == issued) @(posedge clk);
+    end
+    band_lost_halt(0, 2'b01);
+    // The burst already issued writes back and must not complete the commit
+    repeat (400) @(posedge clk);
+    check_band_halt(0, 1'b1);
+    check_still_tracking(1);
+    check_still_tracking(3);
+    check_outcome(0, 4, 1'b0, 0, 4);
+    reg_expect(chan_addr(0, 8'he8), 32'h0);
+    reg_expect(chan_addr(0, 8'hec), RegW'(ref_pt[0]));
+    reg_expect(chan_addr(0, 8'h10), cfg_word(0, 1, SIG_BPSK1), 32'hf);
+    reg_expect(chan_addr(0, 8'h14), 32'd4500);
+    check_unlocked(0, 16'd4600);
+
+    // A later commit is accepted and lands
+    repeat (2000) @(posedge clk);
+    start_channel(0, 0, 0);
+    wait_blocks(3);
+    set_lengths(0, 0, 1, 1);
+    commit(0, 1'b0, 1, SIG_BOC11, 16'd6500);
+    wait_commit(0);
+    check_outcome(0, 1, 1'b0, 0);
+    reg_expect(chan_addr(0, 8'hec), RegW'(ref_pt[0]));
+    repeat (300) @(posedge clk);
+    reg_expect(chan_addr(0, 8'h10), cfg_word(0, 1, SIG_BOC11), 32'hf);
+    reg_expect(chan_addr(0, 8'h14), 32'd6500);
+    drain();
+    check_quiet_lags();
+
+    // Time lost comes first when band lost pulses with it. The ring is
+    // stopped, so the commit stays held before its B_eff.
+    commit(3, 1'b0, 1, SIG_BPSK1, 16'd5500);
+    u_ring.time_lost_pulse(2'b10);
+    for (int chan = 0; chan < 4; chan++) ref_state[chan] = REF_NONE;
+    repeat (NumChannels + 300) @(posedge clk);
+    reg_expect(chan_addr(3, 8'h04), 32'h1603, 32'h1707);
+    check_outcome(3, 4, 1'b0, 0, 3);
+    check_unlocked(3, 16'd5600);
+  endtask
+
+  // Band lost ends an open guard window with cause 4. The new bank stays, the
+  // copy-forward runs, and slot 0 is freed while channel 1 on the other band
+  // keeps slot 1. The next guarded commit of channel 0 takes slot 0 again and
+  // passes. Time lost with band lost then ends channel 1's window with cause 3.
+  task automatic test_band_lost_guard();
+    u_ring.word_period = 50;
+    wait_blocks(2);
+    start_channel(0, 0, 0);
+    start_channel(1, 1, 1);
+    start_channel(2, 0, 1);
+    wait_blocks(4);
+    for (int chan = 0; chan < 2; chan++) begin
+      chan_mode[chan] = SIG_BPSK1;
+      set_lengths(chan, 0, 1, 1);
+      u_loop.guard_fail_at[chan] = 0;
+      ref_guard_len[chan] = 200;
+      ref_slot[chan] = chan;
+      reg_write(chan_addr(chan, 8'he0), 32'd200);
+    end
+    commit(0, 1'b1, 1, SIG_BPSK1, 16'd6000);
+    commit(1, 1'b1, 0, SIG_BOC11, 16'd7000);
+    reg_expect(chan_addr(1, 8'he8), 32'h0000_0909, 32'h0000_0f09);
+
+    // Guard window open with integrations counted. The loop stand-in then
+    // stops reporting lock, so the count cannot move in the halt cycle.
+    wait_ref_state(0, REF_GUARD, 400000);
+    while (ref_count[0] < 2 && ref_state[0] == REF_GUARD) @(posedge clk);
+    u_loop.guard_on[0] = 1'b0;
+    repeat (20) @(posedge clk);
+    reg_expect(chan_addr(0, 8'he8), 32'h0000_0808 | (RegW'(ref_count[0]) << 16),
+               32'h00ff_0f09);
+    band_lost_halt(0, 2'b01);
+    repeat (100) @(posedge clk);
+    check_band_halt(0, 1'b1);
+    check_band_halt(2, 1'b0);
+    check_still_tracking(1);
+    check_outcome(0, 4, 1'b1, ref_count[0], 4, 1'b1);
+    reg_expect(chan_addr(0, 8'he8), 32'h0, 32'h0000_0f7f);
+    reg_expect(chan_addr(0, 8'h10), cfg_word(0, 1, SIG_BPSK1), 32'hf);
+    reg_expect(chan_addr(0, 8'h14), 32'd6000);
+    reg_expect(chan_addr(1, 8'he8), 32'h0000_0908, 32'h0000_0f08);
+    check_unlocked(0, 16'd6100);
+
+    // Slot 0 is free again: the next guarded commit takes it and passes
+    repeat (2000) @(posedge clk);
+    start_channel(0, 0, 0);
+    wait_blocks(3);
+    ref_guard_len[0] = 2;
+    reg_write(chan_addr(0, 8'he0), 32'd2);
+    ref_slot[0] = 0;
+    commit(0, 1'b1, 1, SIG_BPSK1, 16'd6300);
+    reg_expect(chan_addr(0, 8'he8), 32'h0000_0809, 32'h0000_0f09);
+    wait_commit(0, 800000);
+    wait_guard_closed(0);
+    check_outcome(0, 2, 1'b1, 2);
+    reg_expect(chan_addr(0, 8'hec), RegW'(ref_pt[0]));
+
+    // Channel 1's window ended by time lost with band lost on its band
+    wait_ref_state(1, REF_GUARD, 400000);
+    u_loop.guard_on[1] = 1'b0;
+    repeat (20) @(posedge clk);
+    u_ring.time_lost_pulse(2'b10);
+    for (int chan = 0; chan < 3; chan++) ref_state[chan] = REF_NONE;
+    repeat (NumChannels + 300) @(posedge clk);
+    reg_expect(chan_addr(1, 8'h04), 32'h0603, 32'h0707);
+    check_outcome(1, 4, 1'b1, ref_count[1], 3, 1'b1);
+    check_unlocked(1, 16'd7100);
+    if (guard_snaps != 3) begin
+      $error("%0d guard snapshots served, expected 3", guard_snaps);
+      errors++;
+    end
+  endtask
+
+  // An armed commit whose channel halts by band lost while a burst of it
+  // waits in the prefetch slot. Engine 0 refuses descriptors, so the burst
+  // issued before the halt reaches the engine only after it. It completes
+  // without completing the commit, which ends with cause 4 and the old bank.
+  task automatic test_band_lost_prefetch();
+    u_ring.word_period = 60;
+    wait_blocks(2);
+    start_channel(0, 0, 0);
+    start_channel(1, 1, 1);
+    wait_blocks(4);
+    set_lengths(0, int'(exp_state[0].code.period) - 8, 20, 20);
+    commit(0, 1'b0, 1, SIG_BPSK1, 16'd4500);
+    wait_ref_state(0, REF_ARMED, 100000);
+    begin
+      longint unsigned issued;
+      int waited;
+      issued = next_block[0];
+      while (next_block[0] == issued) @(posedge clk);
+      @(negedge clk) u_engine0.stall = 1'b1;
+      waited = 0;
+      while (!(burst0.desc_valid && burst0.desc.chan == 0) && waited < 20000) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (!burst0.desc_valid) begin
+        $error("no descriptor of channel 0 waited at engine 0");
+        errors++;
+      end
+    end
+    reg_expect(chan_addr(0, 8'he8), 32'h3, 32'h3);
+    band_lost_halt(0, 2'b01);
+    repeat (20) @(posedge clk);
+    @(negedge clk) u_engine0.stall = 1'b0;
+    repeat (400) @(posedge clk);
+    check_band_halt(0, 1'b1);
+    check_still_tracking(1);
+    check_outcome(0, 4, 1'b0, 0, 4);
+    reg_expect(chan_addr(0, 8'he8), 32'h0);
+    check_unlocked(0, 16'd4600);
+    ref_state[0] = REF_NONE;
+    drain();
+    check_quiet_lags();
+  endtask
+
+  // Plain commits whose software bit start lies a few periods ahead of p0, so
+  // the count from the bit start wraps modulo 2^32 between p0 and the target.
+  // With 20 and with 10 periods p_t is the bit start itself.
+  task automatic test_commit_bit_start_ahead();
+    u_ring.word_period = 60;
+    wait_blocks(2);
+    start_channel(0, 0, 0);
+    start_channel(1, 1, 1);
+    wait_blocks(4);
+    set_lengths(0, int'(exp_state[0].code.period) + 12, 20, 20);
+    set_lengths(1, int'(exp_state[1].code.period) + 5, 10, 10);
+    commit(0, 1'b0, 0, SIG_BPSK1, 16'd4500);
+    commit(1, 1'b0, 1, SIG_BPSK1, 16'd4600);
+    for (int chan = 0; chan < 2; chan++) begin
+      wait_commit(chan);
+      check_outcome(chan, 1, 1'b0, 0);
+      reg_expect(chan_addr(chan, 8'hec), RegW'(ref_pt[chan]));
+      if (ref_pt[chan] != u_loop.bit_start[chan]) begin
+        $error("channel %0d target %h is not the bit start %h", chan, ref_pt[chan],
+               u_loop.bit_start[chan]);
+        errors++;
+      end
     end
     drain();
     check_quiet_lags();

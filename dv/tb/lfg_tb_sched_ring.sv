@@ -50,6 +50,15 @@ module lfg_tb_sched_ring
     status.band_lost <= '0;
   endtask
 
+  // Band lost without time lost. The ring writer always pulses both together,
+  // so only this bench can make band lost the first cause of a halt.
+  task automatic band_lost_pulse(input logic [NumBands-1:0] bands);
+    @(posedge clk);
+    status.band_lost <= bands;
+    @(posedge clk);
+    status.band_lost <= '0;
+  endtask
+
   always_ff @(posedge clk) begin
     status.word_done <= 1'b0;
     status.blk_done  <= 1'b0;

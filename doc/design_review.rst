@@ -164,8 +164,11 @@ row whose test does not exist yet says so.
        accepted), ``top_rcfg_halt_reset``, ``top_rcfg_halt_lost_words`` and
        ``top_rcfg_halt_overrun`` (a pending commit and an open guard window
        ended by a sample reset, by time lost and by an overrun, then new
-       commits accepted and landing as the model predicts). Band lost cannot
-       be made at the ports and has no test.
+       commits accepted and landing as the model predicts), and at the
+       scheduler bench ``chan_sched_band_lost_commit`` and
+       ``chan_sched_band_lost_guard`` (band lost alone, which the ports cannot
+       make, ending a held, an armed and a guarded commit, then new commits
+       accepted and landing as the bench's reference predicts).
    * - R2-5
      - Snapshots during a 5 ms AXI stall fill the staging FIFO, the
        one-at-a-time sequencer waits and a held channel overruns.

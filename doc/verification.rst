@@ -116,7 +116,9 @@ Simulation tests
    * - Scheduler and reconfiguration
      - ``chan_sched_commit``, ``chan_sched_commit_len``,
        ``chan_sched_commit_refuse``,
-       ``chan_sched_commit_halt``, ``chan_sched_guard``,
+       ``chan_sched_commit_halt``, ``chan_sched_band_lost_commit``,
+       ``chan_sched_band_lost_guard``, ``chan_sched_band_lost_prefetch``,
+       ``chan_sched_commit_bit_start_ahead``, ``chan_sched_guard``,
        ``chan_sched_guard_reduced``, ``chan_sched_rcfg_regs``,
        ``chan_sched_reset``
      - The scheduler and the reconfiguration unit together, with stand-ins
@@ -129,8 +131,8 @@ Simulation tests
        (including period starts one and two chips ahead of the base), the
        switch fields and converted code words of every burst, the move to the
        new engine at the switch dump, completion, flip and copy-forward;
-       every refusal of a commit; halts before arming and in a guard window,
-       and time lost; eight guarded commits with passes and rollbacks driven
+       every refusal of a commit; halts before arming, armed and in a guard
+       window, by stop, band lost and time lost; eight guarded commits with passes and rollbacks driven
        by the guard pulses, the ninth refused; every reconfiguration
        register, and a core reset with commits pending
    * - Acquisition handover
@@ -353,6 +355,22 @@ aborted with STATUS bit 12 and RESULT outcome 4, the guard slot is freed,
 the bank stays the old one and unlocked, TARGET is not written, and a later
 commit on the channel is accepted.
 
+The scheduler bench drives band lost without time lost, which only a unit
+bench can do. ``chan_sched_band_lost_commit`` ends a commit held before its
+B_eff and then an armed one, each on band 0 while a commit on band 1 lands,
+and ``chan_sched_band_lost_guard`` ends an open guard window while a second
+window on band 1 stays open. Each checks RESULT cause 4, STATUS bits 10 and
+12, the bank left active, the shadow, RCFG_STATE, the guard slot and the
+bank lock, and the channels of the other band still tracking. The channel is
+then started again and takes a commit that lands at the reference's target
+period, and the freed slot is taken again by the next guarded commit. Both
+tests end with time lost and band lost together, which must report cause 3.
+``chan_sched_band_lost_prefetch`` places the halt of an armed commit while a
+burst of the channel waits in the prefetch slot, and
+``chan_sched_commit_bit_start_ahead`` commits with a bit start a few periods
+ahead of p0, where the count from the bit start wraps modulo 2^32. Both are
+known failures.
+
 The halt tests stop the epoch grid before the halt, so that no epoch is
 open when it comes and the records do not depend on how far each channel got.
 The guarded commit integrates over 20 ms and takes a bit start on its p0, so
@@ -370,8 +388,9 @@ leave receiver time running.
 
 The halt by lost words holds the core clock low for 2,000 sample clock
 cycles, so both sample FIFOs fill and drop words. Both bands lose the same
-words, so this halt is time lost, and band lost (abort cause 4) cannot be
-made at the ports. The overrun test keeps the core clock slow for 500
+words, so this halt is time lost. Band lost (abort cause 4) cannot be made
+at the ports at all, because the ring writer pulses band lost only together
+with time lost, which is the first cause. The overrun test keeps the core clock slow for 500
 blocks, so each channel falls behind by more than the 158 blocks of the
 overrun limit while the ring writer keeps up. A slow channel still moves on
 through its blocks, only more slowly than the writer, so a plain
@@ -944,10 +963,6 @@ only part of one.
      - A top-level test. The script cannot yet place a halt inside the
        few hundred cycles that a rollback or a guard snapshot spends at
        the sequencer
-   * - Band lost as the halt, abort cause 4
-     - No test can make it at the ports, because a held core clock drops
-       the same words on both bands. Still planned as a unit test of the
-       scheduler and reconfiguration unit with band lost alone
    * - Isolation under change with 1 and with 48 other channels on the
        engine
      - The same commit at both loads, the changed channel's records

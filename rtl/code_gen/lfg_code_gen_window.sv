@@ -1,18 +1,9 @@
 // Chip window generator of one engine
 //
 // A request brings the code state at the window base. We read the channel's
-// bank entry, then for an LFSR code find the eight-chip matrix, the output rows
-// and the seed's first eight states (four cycles) and run 20 groups of eight
-// chips, each chip one parity of the group's start state. A memory code reads
-// three code RAM words and shifts them into place. The secondary code is
-// applied last, and the state at base + advance is captured on the way.
-//
-// A window that crosses into the target period of a commit takes two passes.
-// The first runs the old bank up to the chip after the switch offset W, the
-// second runs the new bank from chip 0 of the target period, and the two are
-// merged at W. The new code's last chip, for the late taps just before W,
-// comes from a third RAM word or from a short matrix power loop, and for a
-// chip-rate change the advance is worked out before the passes start.
+// bank entry and run 20 groups of eight chips of an LFSR code, or shift three
+// code RAM words of a memory code, and apply the secondary code last. A window
+// that crosses into a commit's target period takes a pass in each bank.
 module lfg_code_gen_window
   import lfg_pkg::*;
   import lfg_code_gen_pkg::*;
@@ -368,8 +359,10 @@ module lfg_code_gen_window
     end
   end
 
-  // The window switches when the target period starts inside it. A chip-rate
-  // change first waits for the advance.
+  // The window switches when the target period starts inside it. The first
+  // pass runs the old bank up to the chip after the switch offset W, the
+  // second runs the new bank from chip 0 of the target period, and the two
+  // are merged at W. A chip-rate change first waits for the advance.
   assign to_wrap_now = CodeSpanW'(cfg_rd_data.code_len) - CodeSpanW'(req_q.base.chip);
   assign switch_now = sw_hit_q && (to_wrap_now != '0) && (to_wrap_now < CodeSpanW'(WinOffMax));
   assign defer_now = switch_now && (req_q.sw_rate != RATE_SAME);
@@ -483,7 +476,8 @@ module lfg_code_gen_window
     end
   end
 
-  // The new code's last chip: a power loop for an LFSR code, a RAM bit otherwise
+  // The new code's last chip, for the late taps just before W: a short matrix
+  // power loop for an LFSR code, a bit of a third RAM word otherwise
   assign tail_start = cfg_new_gnt_q && !cfg_rd_data.memory;
 
   always_ff @(posedge clk) begin
@@ -557,7 +551,9 @@ module lfg_code_gen_window
     end
   end
 
-  // Register powers
+  // Register powers. The eight-chip matrix, the output rows and the seed's
+  // first eight states take four cycles, and each chip of a group is then one
+  // parity of the group's start state.
   lfg_code_gen_powers u_powers_a (
       .clk      (clk),
       .rst_n    (rst_n),

@@ -1,14 +1,9 @@
 // Asynchronous FIFO with Gray-coded pointers and a reset exchange
 //
 // Each side sees the other's Gray pointer through a synchronizer, and the two
-// sides also exchange their reset state so that both restart empty. The read
-// side is live only while it sees the write side up, and while not live it
-// shows empty and moves its pointer onto the write pointer, which drops what
-// is stored. The write side accepts words only while it sees the read side
-// live, and clears its pointer in reset only after the read side has echoed
-// the reset, so the jump never reaches a live reader. Each reset, and each
-// interval between two resets of one side, must last at least 16 cycles of
-// the slower clock.
+// sides exchange their reset state so that both restart empty. Each reset, and
+// each interval between two resets of one side, must last at least 16 cycles
+// of the slower clock.
 module lfg_async_fifo #(
     parameter int WIDTH = 32,
     parameter int DEPTH = 8,
@@ -85,7 +80,9 @@ module lfg_async_fifo #(
   assign wr_pointer = to_binary(wr_gray_q);
   assign rd_pointer = to_binary(rd_gray_q);
 
-  // Write
+  // Write. Words are taken only while the read side is seen live, and the
+  // pointer clears in reset only after the read side has echoed the reset, so
+  // the jump never reaches a live reader.
   assign full       = wr_gray_q == (rd_gray_at_wr ^ FullFlip);
   assign wr_ready   = wr_rst_n && wr_up_q && rd_live_at_wr && !full;
   assign write      = wr_valid && wr_ready;
@@ -110,7 +107,7 @@ module lfg_async_fifo #(
     end
   end
 
-  // Read
+  // Read. The read side is live only while it sees the write side up.
   assign empty    = rd_gray_q == wr_gray_at_rd;
   assign rd_valid = rd_rst_n && rd_live_q && !empty;
   assign rd_data  = mem[rd_pointer[IndexWidth-1:0]];
@@ -123,8 +120,9 @@ module lfg_async_fifo #(
     end
   end
 
-  // Drain while not live. The pointer follows the synchronized write
-  // pointer, which also gives it a known value after power-up.
+  // Drain while not live. The side shows empty and its pointer follows the
+  // synchronized write pointer, which drops what is stored and also gives the
+  // pointer a known value after power-up.
   always_ff @(posedge rd_clk) begin
     if (!rd_live_q) begin
       rd_gray_q <= wr_gray_at_rd;

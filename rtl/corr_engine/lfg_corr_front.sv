@@ -1,20 +1,9 @@
 // Carrier and code NCOs, tap positions and replica chips of the correlator engine
 //
-// The first stage steps the group base of both NCOs by eight samples a cycle.
-// The 32-bit phase and code fraction step in the cycle the group issues, and
-// the short high parts (cycles gained since the burst start, chip index)
-// follow a cycle later from the registered carry, in line with the group in
-// the second stage. The second stage forms the eight sample phases, the third
-// adds the tap offsets and the fourth picks the chips from the window. We
-// gather the latch state on the way, adding the 32-bit cycle count only in
-// the fifth stage.
-//
-// In a burst that switches bank, samples from the switch sample on take the
-// new bank's spacing and BOC flag, and the two boundary chips of the window
-// replace the window chips that taps reach across the switch. In the burst
-// that makes the switch dump of a chip-rate change, the group step and the
-// lane offsets change to the second code word after the switch sample, so the
-// prompt runs on from P(n_d) at the new rate.
+// We step both NCOs by eight samples a cycle, then form the sample phases, add
+// the tap offsets and pick the chips from the window, one stage each, and
+// gather the latch state on the way. A burst that switches bank takes the new
+// bank's fields from its switch sample on.
 module lfg_corr_front
   import lfg_pkg::*;
   import lfg_corr_pkg::*;
@@ -73,7 +62,9 @@ module lfg_corr_front
   logic      [           NcoW-1:0]           code_fw1;
   logic      [    SampleBitsW-1:0]           samples1;
 
-  // Chip-rate change
+  // Chip-rate change. In the burst that makes the switch dump, the group step
+  // and the lane offsets change to the second code word after the switch
+  // sample, so the prompt runs on from P(n_d) at the new rate.
   logic                                      rate1;
   logic      [         GroupW-1:0]           switch_group1;
   logic      [           NcoW-1:0]           rate_fw1;
@@ -217,7 +208,9 @@ module lfg_corr_front
     end
   end
 
-  // The high parts trail the low words by one cycle
+  // The 32-bit phase and code fraction step in the cycle the group issues. The
+  // short high parts (cycles gained since the burst start, chip index) follow
+  // a cycle later from the registered carry, in line with the group in stage 2.
   always_ff @(posedge clk) begin
     if (s1_valid) begin
       if (s1_first) begin
@@ -346,6 +339,8 @@ module lfg_corr_front
 
   // Stage 3: chip index of each sample, tap fractions, latch carrier, wipe index
   //
+  // Samples from the switch sample on take the new bank's tap offsets.
+  //
   // The wipe index takes a dither of one table bin from the sample tick
   // modulo 64 (the group and lane, as a block starts on a multiple of 512),
   // bit-reversed and spread over the odd multiples of 2^22 from -63 to +63,
@@ -440,7 +435,9 @@ module lfg_corr_front
     end
   end
 
-  // Stage 4: tap chip indices, replica values, period start
+  // Stage 4: tap chip indices, replica values, period start. Samples from the
+  // switch sample on take the new bank's BOC flag, and the window's two
+  // boundary chips replace the chips that taps reach across the switch.
   logic [     WindowSpan-1:0]              chips4;
   logic                                    boc4;
   logic                                    sw_boc4;

@@ -1,17 +1,9 @@
 // Per-burst constants of the correlator engine, two stages after a slot fills
 //
-// We form j times the carrier and code words for j = 0 to 7 with shifts and
-// one add each, the four tap offsets, and the end-of-burst carrier and code
-// fraction. Every product wider than 32 bits is kept as a 32-bit low word
-// plus a short high part, and the high part is added in the second stage from
-// the first stage's carry. We also work out whether a flagged period start
-// lies beyond the prompt of the sample before the block, since only then may
-// the burst dump it. A burst that switches bank gets the taps of the new
-// spacing, and at a chip-rate change the multiples of the second code word,
-// the lane offsets of the group that holds the switch sample and the step
-// out of that group. Each of those offsets is the sum of a multiple of each
-// word, formed in the first stage from operands that the switch lane picked
-// at accept, and added in the second.
+// We form the multiples of the carrier and code words, the tap offsets and the
+// end-of-burst phases as 32-bit low words, and add the short high parts from
+// their carries in the second stage. A switching burst also gets the new
+// bank's taps and, at a chip-rate change, the second code word's offsets.
 module lfg_corr_setup
   import lfg_pkg::*;
   import lfg_corr_pkg::*;
@@ -48,7 +40,8 @@ module lfg_corr_setup
   localparam int unsigned BurstShift = SampleInBlockW;
   localparam int unsigned EndHighW = BurstShift;
 
-  // First stage
+  // First stage: j times the carrier and code words for j = 0 to 7, each from
+  // shifts and one add
   logic      [          NcoW-1:0] rate_x3;
   logic      [          NcoW-1:0] rate_x5;
   logic      [          NcoW-1:0] rate_x7;
@@ -110,7 +103,9 @@ module lfg_corr_setup
     sw_neg_one = NcoW'(0) - {sw_spacing, 16'b0};
     sw_neg_two = NcoW'(0) - {sw_spacing[SpacingW-2:0], 17'b0};
 
-    // Chip-rate change products
+    // Chip-rate change products. Each lane offset is the sum of a multiple of
+    // each word, formed here from operands that the switch lane picked at
+    // accept and added in the second stage.
     for (int lane = 0; lane < NumMixProducts; lane++) begin
       mix_old[lane] = multiple_add(code_fw, mix_sel.mix_old[lane]);
       mix_new[lane] = multiple_add(sw_code_fw, mix_sel.mix_new[lane]);
@@ -300,7 +295,8 @@ module lfg_corr_setup
     out_const.sw_tap_hi[OffVeryLate] = ~PosIntW'(sw_spacing_top)
         + PosIntW'(s1_sw_spacing_q[SpacingW-2:0] == '0);
 
-    // Chip-rate change
+    // Chip-rate change: multiples of the second word, the lane offsets of the
+    // group that holds the switch sample and the step out of that group
     word_multiples(s1_rate_fw_q, s1_rate_x3_q, s1_rate_x5_q, s1_rate_x7_q, s1_rate_carry_q,
                    rate_lo_tab, rate_hi_tab);
     out_const.rate_lo = rate_lo_tab;

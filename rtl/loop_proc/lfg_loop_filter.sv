@@ -1,14 +1,9 @@
 // Carrier and code loop filters with 40-bit saturating integrators
 //
-// The gain terms are formed first, then the rate, frequency and code
-// integrators are updated with their 40-bit adds split over two stages each.
 // The carrier word comes from the frequency integrator plus the proportional
 // term, and the code word from the code integrator plus the carrier aiding and
-// the DLL proportional term. Gain and aiding multiplies are split into byte
-// products and their sum. A switch dump that changes the chip rate also
-// scales the code integrator and the code word by ten or a tenth, and the last
-// four stages convert the word. State passes unchanged for an event that did
-// not complete an integration.
+// the DLL proportional term. State passes unchanged for an event that did not
+// complete an integration.
 module lfg_loop_filter
   import lfg_pkg::*;
   import lfg_loop_pkg::*;
@@ -300,7 +295,8 @@ module lfg_loop_filter
       .q  (dll1_s18)
   );
 
-  // Stage 4: integrator inputs, code integrator low half
+  // Stage 4: integrator inputs, code integrator low half. The rate, frequency
+  // and code integrators each split their 40-bit add over two stages.
   typedef struct packed {
     logic [32:0]       rate_in;
     logic [32:0]       freq_in;

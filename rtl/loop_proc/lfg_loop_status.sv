@@ -2,13 +2,8 @@
 //
 // The phase-lock indicator is a running mean of the absolute phase error,
 // compared with two levels for hysteresis. The C/N0 estimator sums the prompt
-// power and its square over a window and, when the window closes, takes a
-// table square root and two table logarithms; every table step is followed
-// by its own interpolation multiply, split into two partial products and their
-// sum. The estimate is ready after twenty-four stages and then waits for the
-// filters.
-// A bank flip that shrinks the window can close it with up to 128 powers
-// summed, so the moments are kept at full width from the window shift on.
+// power and its square over a window and converts them with a table square
+// root and two table logarithms, ready after twenty-four stages.
 module lfg_loop_status
   import lfg_pkg::*;
   import lfg_loop_pkg::*;
@@ -169,7 +164,9 @@ module lfg_loop_status
     s1_q.pli_step <= PliW'(pli_diff >>> s0_q.lock_shift);
   end
 
-  // Stage 2: indicator, upper moment sum, window means
+  // Stage 2: indicator, upper moment sum, window means. A bank flip that
+  // shrinks the window can close it with up to 128 powers summed, so the
+  // moments are kept at full width from the window shift on.
   typedef struct packed {
     logic           side_hit;
     logic           side_enable;
@@ -633,7 +630,8 @@ module lfg_loop_status
     end
   end
 
-  // The code word conversion of the filters takes longer
+  // The code word conversion of the filters takes longer, so the estimate
+  // waits for it
   always_ff @(posedge clk) begin
     for (int s = Estimate + 1; s < Stages; s++) begin
       track_q[s] <= track_q[s-1];

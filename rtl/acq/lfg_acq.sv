@@ -1,12 +1,9 @@
 // Acquisition unit: snapshot capture, parallel code search and result records
 //
 // A capture copies both bands from one block boundary into the snapshot RAMs.
-// A search then wipes one Doppler bin at a time into the decimated buffer,
-// correlates it in the lane array against the replica from the code buffer,
-// squares the coherent sums into the noncoherent store, and keeps the three
-// strongest distinct cells and the noise floor for the result record. A
-// handover builds a start image from a peak of the last result and passes it
-// to the measurement sequencer.
+// A search wipes one Doppler bin at a time, correlates it in the lane array
+// and keeps the three strongest cells and the noise floor for the result
+// record. A handover passes a start image from a peak to the sequencer.
 module lfg_acq
   import lfg_pkg::*;
   import lfg_acq_pkg::*;
@@ -60,7 +57,9 @@ module lfg_acq
   logic         [  SnapAddrW-1:0]             snap_rd_addr;
   logic         [ SnapEntryW-1:0]             snap_rd_data;
 
-  // Search
+  // Search: the wipe into the decimated buffer, the lane array against the
+  // replica from the code buffer, the squares into the noncoherent store, and
+  // the peaks
   logic                                       searching;
   logic                                       fill_flag;
   logic         [     CauseW-1:0]             cause;

@@ -1,10 +1,7 @@
 // Aiding from the other band: scaled Doppler centre and phase range
 //
-// A 32x32 product is summed from its four 16x16 partial products in turn, each
-// made of two 17x9 products and added as two 32-bit halves, and the centre is
-// bits 61:30 of the carrier word times its ratio. The phase is the scaled
-// phase (below 2^31, so 32 signed bits hold every step) plus the offset, less
-// half the count, reduced modulo 2L by trying 2L << k from k = 21 down to 0.
+// The centre is bits 61:30 of the carrier word times its ratio. The phase is
+// the scaled phase plus the offset, less half the count, reduced modulo 2L.
 module lfg_acq_aid
   import lfg_pkg::*;
   import lfg_acq_pkg::*;
@@ -79,7 +76,9 @@ module lfg_acq_aid
   logic        [WordW32+HalfChipW:0] trial_divisor;
   logic        [          WordW32:0] trial;
 
-  // Partial products: part p takes half p[0] of a and half p[1] of b
+  // Partial products. The 32x32 product is summed from its four 16x16 partial
+  // products in turn, each made of two 17x9 products and added as two 32-bit
+  // halves. Part p takes half p[0] of a and half p[1] of b.
   always_comb begin
     logic [FreqW-1:0] a;
     a = second_q ? FreqW'(other_phase) : other_word;
@@ -180,7 +179,9 @@ module lfg_acq_aid
   end
 
   // Phase arithmetic. These registers run freely, one add each, and the
-  // sequence above waits for them to settle.
+  // sequence above waits for them to settle. The scaled phase is below 2^31,
+  // so 32 signed bits hold every step, and the reduction tries 2L << k from
+  // k = 21 down to 0.
   always_ff @(posedge clk) begin
     offset_sum_q <= signed'({1'b0, sum_high_q[14:0], sum_low_q[31:16]})
         + WordW32'(signed'(code_offset));

@@ -2,9 +2,7 @@
 //
 // Every operation reaches all rows in the same cycle through a three-level
 // register tree, so the rows act in lockstep and the code register can cross
-// row boundaries. A sample operation adds the sample times each lane's
-// replica and then moves the code one half chip; a drain moves every row's
-// sums one row down, so row 0 presents eight lanes a cycle to the squarers.
+// row boundaries.
 module lfg_acq_array
   import lfg_pkg::*;
   import lfg_acq_pkg::*;
@@ -63,7 +61,9 @@ module lfg_acq_array
     end
   end
 
-  // Rows
+  // Rows. A sample operation adds the sample times each lane's replica and
+  // then moves the code one half chip. A drain moves every row's sums one row
+  // down, so row 0 presents eight lanes a cycle to the squarers.
   for (genvar row = 0; row < LaneRows; row++) begin : g_row
     localparam int unsigned Above = (row + 1) % LaneRows;
 

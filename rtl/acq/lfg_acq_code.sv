@@ -1,10 +1,8 @@
 // Acquisition code buffer: fill from the code generator and the replica stream
 //
 // A fill writes chips 0 to L-1 of the primary code, eight per beat, into the
-// buffer. During a search the stream replays, for every pass of every bin,
-// the lanes' preload and then one half chip per decimated sample, from the
-// pass's first phase onward around the code. Each bit is the sign of the
-// replica (1 for -1), with the BOC(1,1) subcarrier applied on odd half chips.
+// buffer. During a search the stream replays the code for every pass of every
+// bin, from the pass's first phase onward around the code.
 module lfg_acq_code
   import lfg_pkg::*;
   import lfg_acq_pkg::*;
@@ -111,7 +109,8 @@ module lfg_acq_code
 
   assign ram_we = filling_q && !fill_req_q && fill.data_valid && !fill.err;
 
-  // Stream position
+  // Stream position: the lanes' preload, then one half chip per decimated
+  // sample
   assign issue = running_q && (bits_left_q != '0)
       && (fifo_count + FifoCountW'(pend_q) < FifoCountW'(FifoDepth - 1));
   assign next_half_chip = (half_chip_q == two_len - 1'b1) ? '0 : half_chip_q + 1'b1;
@@ -188,6 +187,8 @@ module lfg_acq_code
 
   assign unused_ready = ram_ready;
 
+  // Replica bits, the sign of the replica (1 for -1), with the BOC(1,1)
+  // subcarrier applied on odd half chips
   lfg_acq_fifo #(
       .WIDTH(1),
       .DEPTH(FifoDepth)

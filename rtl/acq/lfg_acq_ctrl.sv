@@ -1,10 +1,8 @@
 // Search sequencer: code fill, checks, derived settings, run and result record
 //
 // A search latches its settings, fills the code buffer and checks the phase
-// range against the code length. It then derives the first bin word, the pass
-// count and the bin sizes with short sequential loops, starts the wipe, the
-// buffer, the replica stream, the issue logic and the selector together, and
-// offers the result as one two-beat unit once the selector has the floor.
+// range against the code length. It then derives the bin and pass settings,
+// starts the search and offers the result once the selector has the floor.
 module lfg_acq_ctrl
   import lfg_pkg::*;
   import lfg_acq_pkg::*;
@@ -134,7 +132,8 @@ module lfg_acq_ctrl
     record          = fields;
   end
 
-  // Sequencing
+  // Sequencing. A run starts the wipe, the buffer, the replica stream, the
+  // issue logic and the selector together.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state_q        <= CTRL_IDLE;
@@ -247,7 +246,8 @@ module lfg_acq_ctrl
     end
   end
 
-  // Derived settings
+  // Derived settings: the first bin word, the pass count and the bin sizes,
+  // each from a short sequential loop
   always_ff @(posedge clk) begin
     if (state_q == CTRL_IDLE && search_cmd) begin
       cfg_q             <= cfg;
@@ -326,7 +326,7 @@ module lfg_acq_ctrl
   assign run_cfg = cfg_q;
   assign plan = plan_q;
 
-  // Result unit
+  // Result unit, offered as one two-beat unit
   assign rec.unit_valid = state_q == CTRL_OFFER;
   assign rec.unit_beats = ResultBeats;
   assign rec.beat_valid = (state_q == CTRL_BEAT0) || (state_q == CTRL_BEAT1);

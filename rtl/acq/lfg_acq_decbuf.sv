@@ -1,10 +1,9 @@
 // Decimated sample buffer between the wipe and the correlator array
 //
 // At 1.023 Mchip/s the wipe fills one half of a ping-pong buffer with a whole
-// bin, packed eight samples to a word, while the reader replays the other half
-// once per pass into the array's sample FIFO. A half changes hands through its
-// full flag only. At 10.23 Mchip/s every bin has one pass, so the wipe feeds
-// the FIFO directly and its stall throttles the wipe.
+// bin while the reader replays the other half once per pass into the array's
+// sample FIFO. At 10.23 Mchip/s every bin has one pass, so the wipe feeds the
+// FIFO directly.
 module lfg_acq_decbuf
   import lfg_pkg::*;
   import lfg_acq_pkg::*;
@@ -76,7 +75,7 @@ module lfg_acq_decbuf
 
   assign fifo_full = fifo_count == FifoCountW'(FifoDepth);
 
-  // Packing into the write half
+  // Packing into the write half, eight samples to a word
   assign in_ready  = fast ? !fifo_full : !full_q[write_half_q];
   assign take      = in_valid && in_ready && !fast;
   assign write     = take && ((write_index_q == InWordW'(DecPerWord - 1)) || in_last);
@@ -197,7 +196,7 @@ module lfg_acq_decbuf
     end
   end
 
-  // Ping-pong halves
+  // Ping-pong halves. A half changes hands through its full flag only.
   for (genvar half = 0; half < 2; half++) begin : g_half
     lfg_ram_sp #(
         .DEPTH(DecWords),
@@ -217,7 +216,8 @@ module lfg_acq_decbuf
 
   assign unused_ready = ^ram_ready;
 
-  // Sample FIFO to the array
+  // Sample FIFO to the array. When the wipe feeds it directly, its stall
+  // throttles the wipe.
   assign fifo_push = fast ? (in_valid && !fifo_full) : push_cur;
   assign fifo_data = fast ? in_data : cur_q[SampleW-1:0];
 

@@ -1,11 +1,9 @@
 // Millisecond drain: eight lanes a cycle through the squarers into the store
 //
 // Each drained row is shifted by S and saturated to 16 bits, squared, and its
-// power added to the row's word of the noncoherent store, eight 32-bit entries
-// to a word, read and written in a pipeline. Each square is built from byte
-// products in one stage and their sum in the next. The first interval of a pass
-// writes without reading, and the last one sends its totals to the peak
-// selector instead of the store.
+// power added to the row's word of the noncoherent store in a read and write
+// pipeline. The last interval of a pass sends its totals to the peak selector
+// instead of the store.
 module lfg_acq_drain
   import lfg_pkg::*;
   import lfg_acq_pkg::*;
@@ -33,7 +31,7 @@ module lfg_acq_drain
 
   typedef logic signed [SatW-1:0] sat_t;
 
-  // Byte products of one square, high byte signed
+  // Byte products of one square, high byte signed, summed in the next stage
   typedef struct packed {
     logic [2*ByteW-1:0]        high;
     logic signed [MiddleW-1:0] middle;
@@ -134,7 +132,8 @@ module lfg_acq_drain
     old_hold_q <= first_q[3] ? '0 : old_q;
   end
 
-  // Noncoherent sum, saturating at 2^32 - 1. The first interval's zero is
+  // Noncoherent sum, saturating at 2^32 - 1. The first interval of a pass
+  // writes without reading. The first interval's zero is
   // selected a stage earlier, and the sum is registered with its carry so
   // that the saturation falls on the way to the store and the selector.
   always_ff @(posedge clk) begin
@@ -149,7 +148,8 @@ module lfg_acq_drain
     end
   end
 
-  // Store: read at stage 2, data at stage 3, write at stage 6
+  // Store of eight 32-bit entries to a word: read at stage 2, data at stage 3,
+  // write at stage 6
   lfg_ram_2p #(
       .DEPTH(LaneRows),
       .WIDTH(StoreW)

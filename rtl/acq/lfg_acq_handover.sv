@@ -1,12 +1,9 @@
 // Handover: start image from a peak of the last result, passed to the sequencer
 //
 // A HANDOVER write latches the peak's phase and bin word, the snapshot tick and
-// the handover settings, after the register window has refused any write that
-// names a peak the result does not hold. The aided code word then takes one
-// step per cycle (four 16x8 partial products, two partial sums, their sum, the
-// shift and the nominal word) and is clamped on its way out. The image is held on the
-// interface until the sequencer takes it, and the sequencer's done decides
-// whether the unit reports a completed or a failed handover.
+// the handover settings, and the aided code word is then formed one step per
+// cycle. The image is held until the sequencer takes it, and the sequencer's
+// done decides whether the handover completed or failed.
 module lfg_acq_handover
   import lfg_pkg::*;
   import lfg_acq_pkg::*;
@@ -117,7 +114,8 @@ module lfg_acq_handover
     end
   end
 
-  // Peak named by the command
+  // Peak named by the command. The register window has already refused a
+  // write that names a peak the result does not hold.
   always_comb begin
     chosen_phase = '0;
     chosen_word  = '0;
@@ -143,7 +141,8 @@ module lfg_acq_handover
     end
   end
 
-  // Aided code word
+  // Aided code word: four 16x8 partial products, two partial sums, their sum,
+  // the shift and the nominal word, one step a cycle
   // The bin word is signed and A is unsigned, so the high half of the word
   // is a signed multiply against each byte of A with a zero sign bit. The
   // products are formed outside the state case to keep them apart.

@@ -1,11 +1,9 @@
 // Peak selector and noise floor
 //
 // The last drain of every pass sends eight cell powers at a time, and the
-// selector takes them one per cycle in search order. Each candidate of the
-// phase range is compared with the three held peaks in one cycle: a close and
-// stronger peak drops it, otherwise it removes the close ones and is inserted
-// by power. Every candidate's power also goes into a 56-bit sum, which a long
-// division by the cell count turns into the noise floor after the last bin.
+// selector takes them one per cycle in search order, keeping the three
+// strongest distinct peaks. Every power also goes into a 56-bit sum, which a
+// long division by the cell count turns into the noise floor after the last bin.
 module lfg_acq_select
   import lfg_pkg::*;
   import lfg_acq_pkg::*;
@@ -155,7 +153,9 @@ module lfg_acq_select
     end
   end
 
-  // Peak update
+  // Peak update. Each candidate of the phase range is compared with the three
+  // held peaks in one cycle: a close and stronger peak drops it, otherwise it
+  // removes the close ones and is inserted by power.
   always_comb begin
     logic [NumPeaks-1:0] close;
     logic [NumPeaks-1:0] stronger;

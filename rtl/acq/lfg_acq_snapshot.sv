@@ -2,9 +2,8 @@
 //
 // A capture arms on the start command and begins with the word pair that
 // follows the first block completion at or after the command, so both bands
-// start on the same block boundary and T_snap is the writer's tick there.
-// Word pairs are stored two at a time, one 256-bit entry per band. A time-lost
-// pulse aborts a running capture and marks a finished snapshot stale.
+// start on the same block boundary. A time-lost pulse aborts a running capture
+// and marks a finished snapshot stale.
 module lfg_acq_snapshot
   import lfg_pkg::*;
   import lfg_acq_pkg::*;
@@ -57,7 +56,7 @@ module lfg_acq_snapshot
   logic       [  NumBands-1:0]                 ram_ready;
   logic                                        unused_ready;
 
-  // Capture sequencing
+  // Capture sequencing. T_snap is the writer's tick at the first word pair.
   assign write = (state_q == CAP_RUN) && tap_valid && word_q[0];
 
   always_ff @(posedge clk) begin
@@ -150,7 +149,7 @@ module lfg_acq_snapshot
   assign captured   = captured_q;
   assign aborted    = aborted_q;
 
-  // Snapshot RAMs, one per band
+  // Snapshot RAMs, one per band, with two words to a 256-bit entry
   for (genvar band = 0; band < NumBands; band++) begin : g_ram
     lfg_ram_sp #(
         .DEPTH(SnapEntries),

@@ -3,10 +3,7 @@
 // For each bin the wipe reads the snapshot band at eight samples per cycle,
 // rotates every sample by the top three bits of its own NCO phase (phase 0 on
 // sample 0 of the bin) and sums R consecutive wiped samples into one 3-bit
-// decimated sample per part. At 1.023 Mchip/s R is 20, so a group of eight
-// holds at most one decimated boundary; at 10.23 Mchip/s R is 2 and a group
-// gives four samples, and the stall from the output register throttles the
-// wipe to the array rate.
+// decimated sample per part.
 module lfg_acq_wipe
   import lfg_pkg::*;
   import lfg_acq_pkg::*;
@@ -272,7 +269,10 @@ module lfg_acq_wipe
     end
   end
 
-  // Stage 3
+  // Stage 3. R is 20 at 1.023 Mchip/s, so a group of eight holds at most one
+  // decimated boundary. At 10.23 Mchip/s R is 2 and a group gives four
+  // samples, and the stall from the output register throttles the wipe to the
+  // array rate.
   assign half_i  = WipeSumW'(s2_pair_i_q[0]) + WipeSumW'(s2_pair_i_q[1]);
   assign half_q  = WipeSumW'(s2_pair_q_q[0]) + WipeSumW'(s2_pair_q_q[1]);
   assign whole_i = half_i + WipeSumW'(s2_pair_i_q[2]) + WipeSumW'(s2_pair_i_q[3]);

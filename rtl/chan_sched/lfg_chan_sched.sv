@@ -2,10 +2,8 @@
 //
 // Per-channel lag counters count complete blocks, and each engine picks its
 // next ready channel round robin and prefetches that burst one ahead while the
-// current one runs. The context is split by writer into engine state, loop
-// words and control fields, which are merged only at prefetch. Requests from
-// the sequencer and commits are stamped with B_eff and hold the channel before
-// that block, and the reconfiguration unit arms commits through its own link.
+// current one runs. Requests from the sequencer and commits are stamped with
+// B_eff and hold the channel before that block.
 module lfg_chan_sched
   import lfg_pkg::*;
   import lfg_chan_sched_pkg::*;
@@ -112,7 +110,7 @@ module lfg_chan_sched
   logic                                            flip_valid;
   logic         [      ChanW-1:0]                  flip_chan;
 
-  // Commits
+  // Commits, armed by the reconfiguration unit over its own link
   logic                                            commit_req;
   logic         [      ChanW-1:0]                  commit_chan;
   logic                                            commit_guarded;
@@ -418,7 +416,8 @@ module lfg_chan_sched
       .desc_ready      (burst1.desc_ready)
   );
 
-  // Context RAMs
+  // Context RAMs. The context is split by writer into engine state, loop words
+  // and control fields, which are merged only at prefetch.
   lfg_chan_sched_ctx #(
       .Channels(NumChannels)
   ) u_ctx (

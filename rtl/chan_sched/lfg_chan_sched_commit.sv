@@ -1,11 +1,9 @@
 // Switch point of armed commits, switch dumps and commit completion
 //
 // Each engine reads the target period and secondary index of the channel it
-// issues from its own copy of the switch table. Descriptors handed to an
-// engine are remembered in order, so each write-back is matched with the
-// switch its burst ran under. A write-back whose next window base lies in the
-// target period or later completes the commit, and a switch dump that does not
-// complete it moves the channel to the new bank's engine.
+// issues from its own copy of the switch table. Descriptors handed to an engine
+// are remembered in order, so each write-back is matched with the switch its
+// burst ran under.
 module lfg_chan_sched_commit
   import lfg_pkg::*;
   import lfg_chan_sched_pkg::*;
@@ -83,7 +81,8 @@ module lfg_chan_sched_commit
     assign sw_sec[engine]    = entry[SecIdxW-1:0];
   end
 
-  // Write-back against the oldest burst of the engine
+  // Write-back against the oldest burst of the engine. A write-back whose next
+  // window base lies in the target period or later completes the commit.
   always_comb begin
     for (int engine = 0; engine < NumEngines; engine++) begin
       head_sw[engine]     = fifo_sw_q[engine][head_q[engine]];

@@ -1,12 +1,9 @@
 // Per-channel control fields of the scheduler
 //
 // Every small per-channel field lives here in flops: state, lag, hold, the
-// in-flight flags, the signed event count and the sticky causes. Each engine's
-// ready vector is formed from them and registered for the picker, and a pick
-// is confirmed against the live ready bit before it issues. Stamps, halts, the
-// start and release of a channel and the membership seen by the measurement
-// unit are decided here too, since they all act on the same fields, and so are
-// the acceptance of commits, their holds and the bank flips.
+// in-flight flags, the signed event count and the sticky causes. Stamps,
+// halts, starts, releases, commit acceptance and holds, bank flips and epoch
+// membership are decided here too, since they all act on the same fields.
 module lfg_chan_sched_ctrl
   import lfg_pkg::*;
   import lfg_chan_sched_pkg::*;
@@ -273,7 +270,8 @@ module lfg_chan_sched_ctrl
     return value;
   endfunction
 
-  // Counting and ready
+  // Counting and ready. Each engine's ready vector is registered for the
+  // picker, and a pick is confirmed against the live ready bit before it issues.
   always_comb begin
     for (int chan = 0; chan < Channels; chan++) begin
       counting[chan] = armed_q[chan] || (state_q[chan] == CHAN_STARTING) ||

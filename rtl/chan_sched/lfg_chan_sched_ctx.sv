@@ -1,11 +1,8 @@
 // Channel context RAMs, split by writer
 //
 // The engine-owned state and the loop-owned words sit in two separate two-port
-// RAMs. Engine state is written only by burst write-backs and by the
-// sequencer's context write, loop words only by loop updates and the same
-// context write. Both RAMs are read together through one arbitrated read port
-// that serves the two prefetches, the sequencer's snapshot read, the arming
-// read of a commit and register reads, with the data one cycle after the grant.
+// RAMs, read together through one arbitrated read port with the data one cycle
+// after the grant.
 module lfg_chan_sched_ctx
   import lfg_pkg::*;
   import lfg_chan_sched_pkg::*;
@@ -265,7 +262,8 @@ module lfg_chan_sched_ctx
     end
   end
 
-  // Read arbitration
+  // Read arbitration among the two prefetches, the sequencer's read, the
+  // arming read of a commit and register reads
   always_comb begin
     rd_en   = 1'b1;
     reader  = READ_PF0;

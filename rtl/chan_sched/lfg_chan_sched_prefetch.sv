@@ -1,13 +1,9 @@
 // One-burst-ahead prefetch for one engine
 //
-// For an issued channel we derive the block number and ring slot from the lag,
-// read the context, split the chip advance over two adds, ask the engine's
-// window generator for the window and read the block's eight ring words, with
-// these steps overlapped. The latch is placed from the epoch table once the
-// block and next epoch are known, and the finished descriptor is held for the
-// engine. A new issue is taken only after the engine has accepted it. While a
-// commit of the channel is armed, the window request and the descriptor carry
-// the bank switch, and a chip-rate change the converted code word.
+// For an issued channel we derive the block and ring slot from the lag, read
+// the context, ask the window generator for the window and read the block's
+// eight ring words, with these steps overlapped. The finished descriptor is
+// held until the engine accepts it, and only then is a new issue taken.
 module lfg_chan_sched_prefetch
   import lfg_pkg::*;
   import lfg_chan_sched_pkg::*;
@@ -133,7 +129,9 @@ module lfg_chan_sched_prefetch
 
   logic                                handover;
 
-  // Bank switch
+  // Bank switch. While a commit of the channel is armed, the window request
+  // and the descriptor carry the switch, and at a chip-rate change the
+  // converted code word.
   logic                                sw_q;
   logic                                sw_bank_q;
   rate_change_e                        sw_rate_q;
@@ -407,7 +405,8 @@ module lfg_chan_sched_prefetch
   assign ring_band = band_q;
   assign ring_addr = {slot_q, word_sent_q[WordInBlockW-1:0]};
 
-  // Latch placement from the open epochs
+  // Latch placement from the open epochs, once the block and the next epoch
+  // are known
   always_comb begin
     match_off = '0;
     for (int entry = OpenEpochs - 1; entry >= 0; entry--) begin

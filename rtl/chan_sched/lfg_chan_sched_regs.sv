@@ -1,12 +1,9 @@
 // Scheduler registers, configuration banks and statistics
 //
 // We answer the scheduler part of every channel window and the scheduler's
-// global page. Both configuration banks of every channel sit here, the shadow
-// bank behind the window and the active bank feeding the control logic and
-// the prefetches. An access selects its channel's state in one cycle, is
-// decided in the next and answered in the one after, except that stamp reads
-// wait one cycle for their RAM, next-epoch reads wait for the context read
-// port and commits wait for the control logic's decision.
+// global page, and keep both configuration banks of every channel. An access
+// selects its channel's state in one cycle, is decided in the next and is
+// answered in the one after.
 module lfg_chan_sched_regs
   import lfg_pkg::*;
   import lfg_chan_sched_pkg::*;
@@ -399,7 +396,8 @@ module lfg_chan_sched_regs
     end
   end
 
-  // Response
+  // Response. Stamp reads wait one cycle for their RAM, next-epoch reads for
+  // the context read port and commits for the control logic's decision.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       ack_q            <= 1'b0;
@@ -522,7 +520,8 @@ module lfg_chan_sched_regs
   end
 
   // Configuration banks: software writes the shadow, a copy-forward copies the
-  // active bank into the shadow
+  // active bank into the shadow, and the active bank feeds the control logic
+  // and the prefetches
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int index = 0; index < Channels; index++) begin

@@ -1,13 +1,9 @@
 // Code generator: per-channel code configuration, the code RAM, one chip window
 // generator per engine, the seek generator and the acquisition fill
 //
-// The configuration banks sit in one two-port RAM whose read port is shared by
-// the window generators, the seek generator, the fill path, the register
-// window and the code length query, in that order of priority. Entries that
-// software has never written read as the register reset values, which we
-// track with one flop per entry instead of sweeping the RAM after reset. The code RAM has one port, shared by the
-// window generators, the fill path's window and the register window in the
-// same way.
+// The configuration banks sit in one two-port RAM and the codes in a one-port
+// code RAM. Each is shared in fixed priority by the generators, the fill path
+// and the register window.
 module lfg_code_gen
   import lfg_pkg::*;
   import lfg_code_gen_pkg::*;
@@ -75,7 +71,9 @@ module lfg_code_gen
   logic      [    CodeRamW-1:0]               code_ram_rdata;
   logic                                       code_ram_ready;
 
-  // Configuration read arbitration, fixed priority
+  // Configuration read arbitration, in fixed priority: the window generators,
+  // the seek generator, the fill path, the register window and the code length
+  // query
   always_comb begin
     cfg_gnt = '0;
     for (int reader = CfgReaders - 1; reader >= 0; reader--) begin
@@ -105,7 +103,9 @@ module lfg_code_gen
       .wr_data(cfg_wr_data)
   );
 
-  // Written entries
+  // Written entries. An entry that software has never written reads as the
+  // register reset values, which one flop per entry tracks instead of a sweep
+  // of the RAM after reset.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       cfg_written_q <= '0;
@@ -131,7 +131,8 @@ module lfg_code_gen
 
   assign cfg_rd_data = cfg_rd_written_q ? code_cfg_t'(cfg_ram_rdata) : cfg_default();
 
-  // Code RAM arbitration, fixed priority and only while the wrapper is ready
+  // Code RAM arbitration, in fixed priority (the window generators, the fill
+  // path's window, the register window) and only while the wrapper is ready
   always_comb begin
     code_gnt = '0;
     if (code_ram_ready) begin

@@ -3,12 +3,7 @@
 // The switch sample n_d is the first sample whose prompt reaches the switch
 // offset W, and the base then moves by E >> 32 with
 // E = code_frac + n_d * V + (512 - n_d) * V2. We find n_d by a binary search
-// over the sample index, two cycles a bit because the prompt is 42 bits wide,
-// and form E by shift and add, keeping the carry of the low word for the next
-// cycle's high add. The shifted words move one place a cycle in registers, so
-// each add takes its operands straight from flops. A request takes 32 cycles. A start that the prompt of the
-// block's previous sample had already reached was dumped by the burst before,
-// and then the rate stays.
+// and form E by shift and add, in 32 cycles a request.
 module lfg_code_gen_advance
   import lfg_pkg::*;
 (
@@ -58,7 +53,10 @@ module lfg_code_gen_advance
   logic       [         HighW-1:0] try_high;
   logic       [SampleInBlockW-1:0] below_last;
 
-  // Shifted words. The search and the sum step share one add, whose operand
+  // Shifted words. The search takes two cycles a bit because the prompt is 42
+  // bits wide, and the low word's carry goes to the next cycle's high add. The
+  // words move one place a cycle in registers, so each add takes its operands
+  // straight from flops. The search and the sum step share one add, whose operand
   // is V << bit_q in the search and the current bit's multiple in the sum
   // step, while the next bit's V2 multiple and count bits wait beside it.
   logic       [    HighW+NcoW-1:0] add_word_q;
@@ -165,7 +163,8 @@ module lfg_code_gen_advance
 
   // The count is the complement of the samples below the switch, 511 - x,
   // and it stays 512 when the prompt starts at or past the switch. The
-  // switch sample is given even when the start was passed before.
+  // switch sample is given even when the start was passed before. Such a start
+  // was dumped by the burst before, and the rate then stays.
   assign done    = (state_q == ADV_DONE);
   assign found   = !passed_q && (near_q || (below_q != '1));
   assign sample  = near_q ? '0 : CountW'(below_q) + 1'b1;

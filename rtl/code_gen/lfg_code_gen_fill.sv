@@ -1,10 +1,8 @@
 // Code buffer fill for the acquisition unit
 //
-// A fill reads the channel's bank entry for the code length and the seeds, then
-// walks the primary code from chip 0 through a window generator of its own that
-// leaves out the secondary code. Each window moves the base 152 chips, and we
-// send its chips as 19 beats of eight while the next window is generated. Chips
-// past the code length in the last beat are sent as zero.
+// A fill reads the channel's bank entry, then walks the primary code from chip
+// 0 through a window generator of its own that leaves out the secondary code.
+// Each window's chips go out as 19 beats of eight while the next one is made.
 module lfg_code_gen_fill
   import lfg_pkg::*;
   import lfg_code_gen_pkg::*;
@@ -192,7 +190,7 @@ module lfg_code_gen_fill
   assign cfg_rd_req = (state_q == FILL_CFG_REQ);
   assign cfg_rd_addr = {chan_q, bank_q};
 
-  // Window requests
+  // Window requests, each moving the base 152 chips
   assign chip.req_valid = req_valid_q;
   always_comb begin
     chip.req         = '0;
@@ -202,7 +200,7 @@ module lfg_code_gen_fill
     chip.req.advance = WinOffW'(StrideChips);
   end
 
-  // Fill port
+  // Fill port. Chips past the code length in the last beat are sent as zero.
   assign fill.req_ready = rst_n && up_q && (state_q == FILL_IDLE);
   assign fill.data_valid = ((state_q == FILL_RUN) && cur_valid_q) || (state_q == FILL_REFUSE);
   assign fill.data = (state_q == FILL_RUN) ? (cur_chips_q[FillChips-1:0] & beat_mask) : '0;

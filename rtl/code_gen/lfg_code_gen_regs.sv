@@ -2,10 +2,7 @@
 //
 // Channel registers live in the configuration RAM, so a write reads the shadow
 // entry, merges the field under the byte strobes, checks the whole entry and
-// writes it back. Code RAM writes go to the RAM wrapper as masked writes. A
-// copy request marks the channel, and we copy its active entry into the
-// shadow between register accesses, taking turns with them. Writes of a
-// locked or marked channel are refused.
+// writes it back. Writes of a locked or marked channel are refused.
 module lfg_code_gen_regs
   import lfg_pkg::*;
   import lfg_code_gen_pkg::*;
@@ -252,7 +249,8 @@ module lfg_code_gen_regs
     end
   end
 
-  // Pending copies
+  // Pending copies. A copy request marks the channel, and its active entry is
+  // copied into the shadow between register accesses, taking turns with them.
   always_comb begin
     copy_pending_next = copy_pending_q;
     if ((state_q == REGS_COPY_READ) && cfg_rd_gnt) begin
@@ -303,7 +301,7 @@ module lfg_code_gen_regs
     end
   end
 
-  // Code RAM port
+  // Code RAM port, masked writes through the wrapper
   assign lane = offset_q[LaneLsb+:CodeLaneIdxW];
 
   always_comb begin

@@ -1,10 +1,8 @@
 // Seek generator: code state at the window base after an advance of many chips
 //
 // We add the advance to the prompt chip and reduce the sum by long division,
-// one quotient bit a cycle, with the quotient reduced by the secondary length
-// alongside. The base sits two chips behind the new prompt. Each register's
-// count is the base chip reduced by its reset length, and its state is the
-// seed stepped that many chips, eight a cycle with the register's jump matrix.
+// one quotient bit a cycle. The base sits two chips behind the new prompt, and
+// each register's state is its seed stepped to its count with its jump matrix.
 module lfg_code_gen_seek
   import lfg_pkg::*;
   import lfg_code_gen_pkg::*;
@@ -158,7 +156,7 @@ module lfg_code_gen_seek
     end
   end
 
-  // Division steps
+  // Division steps, with the quotient reduced by the secondary length alongside
   always_comb begin
     trial = {remainder_q, dividend_q[SeekSumW-1]};
     quotient_bit = (trial >= (ChipW + 1)'(cfg_q.code_len));
@@ -266,7 +264,8 @@ module lfg_code_gen_seek
     period_new_q <= period_q + quotient_adj_q;
   end
 
-  // Register powers
+  // Register powers. A register's count is the base chip reduced by its reset
+  // length, and its state steps eight chips a cycle.
   lfg_code_gen_powers u_powers_a (
       .clk      (clk),
       .rst_n    (rst_n),

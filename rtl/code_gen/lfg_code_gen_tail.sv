@@ -1,9 +1,7 @@
 // Last primary chip of an LFSR code, for the chip before a bank switch
 //
 // Chip L - 1 of a period has register count (L - 1) mod R, so its state is the
-// seed stepped that many times. We reduce L - 1 by a restoring loop, one
-// shifted reset length a cycle, and raise the step matrix to the count by
-// squaring, one bit a cycle. Both registers run side by side, and a request
+// seed stepped that many times. Both registers run side by side, and a request
 // takes 27 cycles.
 module lfg_code_gen_tail
   import lfg_pkg::*;
@@ -66,6 +64,8 @@ module lfg_code_gen_tail
     return result;
   endfunction
 
+  // L - 1 is reduced by a restoring loop, one shifted reset length a cycle,
+  // while the step matrix is raised to the count by squaring, one bit a cycle
   assign shifted_a = ReduceW'(reset_a_q) << step_q;
   assign shifted_b = ReduceW'(reset_b_q) << step_q;
   assign square_a  = matrix_square(power_a_q);

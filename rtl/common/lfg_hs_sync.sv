@@ -1,12 +1,9 @@
 // Four-phase request and acknowledge crossing for one data word
 //
 // The source holds the word and raises req, and the destination captures it
-// when the synchronized req rises, pulses dst_valid and answers with ack. The
-// source takes the next word once ack has fallen again. The destination arms
-// only after it sees the source up and req low, and the source sends only
-// while it sees the destination armed, so a reset drops a word in flight and
-// never delivers it twice. This holds when each reset, and each interval
-// between two resets of one side, lasts at least 16 cycles of the slower clock.
+// when the synchronized req rises, pulses dst_valid and answers with ack. Each
+// reset, and each interval between two resets of one side, must last at least
+// 16 cycles of the slower clock.
 module lfg_hs_sync #(
     parameter int WIDTH = 32
 ) (
@@ -54,7 +51,8 @@ module lfg_hs_sync #(
       .q  ({req_at_dst, src_up_at_dst})
   );
 
-  // Source
+  // Source. The next word is taken once ack has fallen again, and a word is
+  // sent only while the destination is seen armed.
   assign src_ready = src_rst_n && src_up_q && armed_at_src && !req_q && !ack_at_src;
 
   always_ff @(posedge src_clk) begin
@@ -79,7 +77,8 @@ module lfg_hs_sync #(
     end
   end
 
-  // Destination
+  // Destination. It arms only after it sees the source up and req low, so a
+  // reset drops a word in flight and never delivers it twice.
   always_ff @(posedge dst_clk) begin
     if (!dst_rst_n || !src_up_at_dst) begin
       armed_q     <= 1'b0;

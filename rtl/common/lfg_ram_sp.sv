@@ -3,9 +3,6 @@
 // Arrays of up to 4,096 bits are built from flops, and larger ones are tiled
 // in depth and width onto the platform macro that takes the least placed area.
 // Read data is valid in the cycle after the read request, whatever the form.
-// The macros have no write mask, so with WRITE_MASK set a write whose mask is
-// not all ones becomes a read and a merged write, and ready is low for the one
-// extra cycle that this takes.
 module lfg_ram_sp
   import lfg_ram_pkg::*;
 #(
@@ -70,7 +67,9 @@ module lfg_ram_sp
     logic [   PaddedWidth-1:0] row_rdata     [2**RowWidth];
     logic [   PaddedWidth-1:0] macro_rdata;
 
-    // Partial write sequencing
+    // Partial write sequencing. The macros have no write mask, so with
+    // WRITE_MASK set a write whose mask is not all ones becomes a read and a
+    // merged write, and ready is low for the one extra cycle that this takes.
     logic                      partial_write;
     logic                      merge_q;
     logic [     AddrWidth-1:0] merge_addr;

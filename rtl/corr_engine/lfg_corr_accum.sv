@@ -1,12 +1,9 @@
 // Wipe, tap products, split adder trees and 24-bit accumulators of the correlator engine
 //
-// The fifth stage wipes the eight samples, multiplies them by the five
-// replicas and adds neighbouring pairs. Products of samples before the dump
-// sample go to the "old" tree and those at or after it to the "new" tree, so
-// a period that ends inside a group is split exactly. The sixth stage
-// finishes both trees and the seventh adds the old sums into the
-// accumulators; in the dump group those sums leave as the dump and the
-// accumulators restart from the new sums.
+// The fifth stage wipes the eight samples and multiplies them by the five
+// replicas, the sixth finishes the adder trees and the seventh adds the sums
+// into the accumulators. A period that ends inside a group is split exactly at
+// the dump sample.
 module lfg_corr_accum
   import lfg_pkg::*;
   import lfg_corr_pkg::*;
@@ -42,7 +39,9 @@ module lfg_corr_accum
 
   localparam int unsigned NumPairs = SamplesPerCycle / 2;
 
-  // Stage 5: dump split, products, first tree level
+  // Stage 5: dump split, products, first tree level. Products of samples
+  // before the dump sample go to the old tree, and those at or after it to the
+  // new tree.
   logic                                                       dumped_q;
   logic                                                       dumped_before;
   logic                                                       dump5;
@@ -162,10 +161,11 @@ module lfg_corr_accum
     end
   end
 
-  // Stage 7: accumulators. The burst's start sums are loaded while its first
-  // group is in stage 6, so no select sits in front of the 24-bit adds. The
-  // group then in stage 7 belongs to an earlier burst, and its sums leave
-  // through the outputs only.
+  // Stage 7: accumulators. In the dump group the old sums leave as the dump
+  // and the accumulators restart from the new sums. The burst's start sums
+  // are loaded while its first group is in stage 6, so no select sits in
+  // front of the 24-bit adds. The group then in stage 7 belongs to an earlier
+  // burst, and its sums leave through the outputs only.
   logic [NumSums-1:0][AccW-1:0] acc_q;
   logic [NumSums-1:0][AccW-1:0] old_total;
   logic [NumSums-1:0][AccW-1:0] acc_next;

@@ -1,12 +1,8 @@
 // Correlator engine: eight samples of one channel per cycle, one 512-sample burst in 64 cycles
 //
 // Descriptors land in two slots, so the next burst is taken and its constants
-// are formed while the current one runs, and bursts follow each other with
-// one idle cycle. A group of eight samples passes seven stages: NCO group
-// bases, sample phases, tap fractions, chip selection, wipe and products,
-// adder trees, and the accumulators, which split at the dump sample. Events
-// leave one stage later in sample order, and the write-back three cycles
-// after the last group frees the slot.
+// are formed while the current one runs. A group of eight samples passes seven
+// stages, and the accumulators split at the dump sample.
 module lfg_corr_engine
   import lfg_pkg::*;
   import lfg_corr_pkg::*;
@@ -230,7 +226,10 @@ module lfg_corr_engine
 
   assign burst.busy = run_q;
 
-  // Datapath
+  // Datapath: NCO group bases, sample phases, tap fractions, chip selection,
+  // wipe and products, adder trees and accumulators. Events leave one stage
+  // later in sample order, and the write-back three cycles after the last
+  // group frees the slot.
   logic                                             s5_valid;
   logic                                             s5_first;
   logic                                             s5_last;

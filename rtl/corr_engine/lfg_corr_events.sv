@@ -1,11 +1,9 @@
 // Dump and latch events and the burst write-back of the correlator engine
 //
-// Events leave one per cycle in sample order. When the dump and the latch
-// fall in one group, the second waits a cycle in a hold register. The
-// write-back is built from the last group and pulses three cycles later, so
-// it always follows the burst's last event. In a burst that switches bank
-// the dump is the switch dump and keeps the old bank, while a latch on a
-// sample of the new period carries the new bank and code word.
+// Events leave one per cycle in sample order, and the write-back pulses three
+// cycles after the last group, so it always follows the burst's last event.
+// In a burst that switches bank the dump is the switch dump and keeps the old
+// bank, while a latch on a sample of the new period carries the new bank.
 module lfg_corr_events
   import lfg_pkg::*;
   import lfg_corr_pkg::*;
@@ -76,7 +74,8 @@ module lfg_corr_events
         consts[s7_tag].dump_armed) ? slots[s7_tag].sw_code_fw : slots[s7_tag].words.code_fw;
   end
 
-  // Output register and hold
+  // Output register and hold. When the dump and the latch fall in one group,
+  // the second waits a cycle in the hold register.
   logic new_dump;
   logic new_latch;
   logic evt_valid_q;

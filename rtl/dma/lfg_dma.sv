@@ -1,10 +1,8 @@
 // Record DMA: three rings written through one AXI4 write master
 //
-// Each ring admits whole units from its producer, stages their beats and
-// plans bursts. A round-robin arbiter moves one planned burst at a time onto
-// the address channel, up to eight bursts are in flight on ID 0, and the data
-// channel follows address order. Responses come back in order, so the flight
-// queue tells which ring and unit each one closes.
+// Each ring admits whole units from its producer, stages their beats and plans
+// bursts. A round-robin arbiter moves one planned burst at a time onto the
+// address channel, with up to eight bursts in flight on ID 0.
 module lfg_dma
   import lfg_pkg::*;
   import lfg_dma_pkg::*;
@@ -327,7 +325,9 @@ module lfg_dma
     end
   end
 
-  // Flight queue, one entry per burst from its address grant to its response
+  // Flight queue, one entry per burst from its address grant to its response.
+  // Responses come back in order, so the queue tells which ring and unit each
+  // one closes.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       flight_wr   <= '0;
@@ -381,7 +381,7 @@ module lfg_dma
   end
 
 
-  // Write data
+  // Write data, in address order
   lfg_dma_wdata u_wdata (
       .clk          (clk),
       .rst_n        (rst_n),

@@ -1,10 +1,8 @@
 // Burst planner of one ring
 //
 // The planner cuts the unit at the head of the ring's unit queue into bursts
-// of up to 16 beats that cross neither a 4 KB page nor the ring end. Each
-// burst takes four register stages to plan (span, clamp, length, end pointer),
-// so no stage holds more than one 25-bit add, and the result is held as the
-// ring's candidate until the address arbiter grants it.
+// of up to 16 beats that cross neither a 4 KB page nor the ring end. The
+// result is held as the ring's candidate until the address arbiter grants it.
 module lfg_dma_plan
   import lfg_pkg::*;
   import lfg_dma_pkg::*;
@@ -116,7 +114,8 @@ module lfg_dma_plan
     end
   end
 
-  // Burst arithmetic
+  // Burst arithmetic. A burst takes four register stages to plan (span, clamp,
+  // length, end pointer), so no stage holds more than one 25-bit add.
   always_ff @(posedge clk) begin
     case (state)
       PLAN_SPAN: begin

@@ -1,10 +1,9 @@
 // One DMA ring: registers, unit admission, staging and publication
 //
 // A unit is admitted only with room for all of it in the ring, and where
-// StageWhole is set in the staging RAM too, after a five-cycle decision that
-// holds one add per stage. The planner cuts staged beats into bursts. The
-// published pointer moves when a unit's last burst is answered OKAY, and an
-// error response drops every unit in flight, rewinds and stops the ring.
+// StageWhole is set in the staging RAM too. The published pointer moves when a
+// unit's last burst is answered OKAY, and an error response drops every unit in
+// flight, rewinds and stops the ring.
 module lfg_dma_ring
   import lfg_pkg::*;
   import lfg_dma_pkg::*;
@@ -254,7 +253,7 @@ module lfg_dma_ring
   // refused or not
   assign cfg_geometry = apply_geometry_q;
 
-  // Admission
+  // Admission, a five-cycle decision that holds one add per stage
   assign adm_restart = err_event || cfg_geometry;
   assign stage_room = (RegW'(stage_used) + RegW'(adm_beats)) <= RegW'(StageDepth);
   assign adm_hold = (adm_state == ADM_ANSWER) && !StageWhole && uq_full;

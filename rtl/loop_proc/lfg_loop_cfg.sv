@@ -1,10 +1,8 @@
 // Loop configuration banks: APB access to the shadow bank and copy-forward
 //
 // Each bank entry is split over two RAMs, one read just after an event issues
-// and one read just before the filters. A small sequencer serves the register
-// bus, the copy-forward and the integration query of a commit, borrowing a
-// read port only in a cycle the pipeline leaves free. Entries never written
-// since reset read as the reset values, so the RAMs need no clearing.
+// and one read just before the filters. Entries never written since reset read
+// as the reset values, so the RAMs need no clearing.
 module lfg_loop_cfg
   import lfg_pkg::*;
   import lfg_loop_pkg::*;
@@ -157,7 +155,8 @@ module lfg_loop_cfg
         || (32'(chan_field) >= NumChannels);
   end
 
-  // Sequencer
+  // Sequencer for the register bus, the copy-forward and the integration query
+  // of a commit
   cfg_state_e                                    state_q;
   logic       [      ChanW-1:0]                  chan_q;
   reg_idx_e                                      idx_q;

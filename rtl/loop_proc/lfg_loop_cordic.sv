@@ -1,13 +1,8 @@
 // Vectoring CORDIC, 16 iterations, angle in cycles times 2^32
 //
-// The inputs are folded into the right half plane (adding half a cycle in
-// four-quadrant mode), shifted so the larger one has its top bit at 28 (the
-// amount is found one stage ahead of the shift), and
-// rotated onto the x axis one iteration per stage. The magnitude is dropped,
-// so the CORDIC gain never needs correcting. Each stage registers the
-// direction of the next one beside its result. The angle also leaves in one
-// copy per filter term, zero where that term is not used, so no register
-// drives every multiplier.
+// The inputs are folded into the right half plane, normalized and rotated onto
+// the x axis one iteration per stage. The magnitude is dropped, so the CORDIC
+// gain never needs correcting.
 module lfg_loop_cordic
   import lfg_loop_pkg::*;
   import lfg_loop_tables_pkg::*;
@@ -42,7 +37,7 @@ module lfg_loop_cordic
   logic [1:0] x_down_q   [Iterations];
   logic       y_down_q   [Iterations];
 
-  // Fold into the right half plane
+  // Fold into the right half plane, adding half a cycle in four-quadrant mode
   always_ff @(posedge clk) begin
     if ($signed(x) < 0) begin
       fold_q.x <= -$signed(x);
@@ -56,7 +51,7 @@ module lfg_loop_cordic
     fold_q.zero <= (x == '0) && (y == '0);
   end
 
-  // Normalize
+  // Normalize, the larger input to its top bit at 28
   logic [AngleW-1:0] magnitude_bits;
   logic [       6:0] length;
   logic              down;
@@ -121,7 +116,8 @@ module lfg_loop_cordic
     return split_add(a, operand, subtract[0]);
   endfunction
 
-  // Iterations
+  // Iterations. Each stage registers the direction of the next one beside its
+  // result.
   for (genvar i = 0; i < Iterations; i++) begin : g_iter
     vec_t step_in;
     if (i == 0) begin : g_first
@@ -158,7 +154,8 @@ module lfg_loop_cordic
     end
   end
 
-  // Angle in 2^-16 cycle, and its copies
+  // Angle in 2^-16 cycle, and its copies. One copy goes to each filter term,
+  // zero where that term is not used, so no register drives every multiplier.
   logic [Uses-1:0] keep_last;
 
   lfg_loop_delay #(

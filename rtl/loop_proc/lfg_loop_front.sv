@@ -2,9 +2,7 @@
 //
 // A dump adds its ten sums into the channel's coherent sums and decides from
 // the period number whether an integration ends here and whether it was
-// complete. A complete integration is scaled to 16 bits with one shift, and
-// the tap powers, the FLL cross and dot products and the prompt power for
-// C/N0 follow. The updated front state leaves after three stages.
+// complete. The updated front state leaves after three stages.
 module lfg_loop_front
   import lfg_pkg::*;
   import lfg_loop_pkg::*;
@@ -199,7 +197,8 @@ module lfg_loop_front
     s2_q <= s2_d;
   end
 
-  // Stage 3: scale, next front state
+  // Stage 3: scale, next front state. A complete integration is scaled to 16
+  // bits with one shift.
   typedef struct packed {
     logic                          complete;
     logic                          fll_ok;

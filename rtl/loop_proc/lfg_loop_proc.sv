@@ -1,12 +1,8 @@
 // Time-shared loop processor for every channel of both engines
 //
 // Events from the two engines queue in one FIFO each and issue one per cycle
-// into a fixed pipeline, with a per-channel scoreboard that holds an event
-// until its channel's previous event has retired. The front stages sum dumps
-// into integrations, two CORDICs and a reciprocal form the discriminators,
-// and the back stages run the filters, lock and C/N0 before the loop state is
-// written and the event retires 56 cycles after it issued. Loop inits and
-// image reads take the same path as events.
+// into a fixed pipeline, where a scoreboard holds an event until its channel's
+// previous event has retired. Loop inits and image reads take the same path.
 module lfg_loop_proc
   import lfg_pkg::*;
   import lfg_loop_pkg::*;
@@ -306,7 +302,7 @@ module lfg_loop_proc
       .wr_data(state_a_next)
   );
 
-  // Front
+  // Front: dumps summed into integrations
   logic            complete;
   logic            fll_ok;
   logic            four_quadrant;
@@ -344,8 +340,9 @@ module lfg_loop_proc
       .side_hit     (side_hit)
   );
 
-  // Discriminators. The filter terms take their own copies of the angles,
-  // kept only where the loop order and a complete integration use them.
+  // Discriminators from two CORDICs and a reciprocal. The filter terms take
+  // their own copies of the angles, kept only where the loop order and a
+  // complete integration use them.
   logic [     1:0]           front_order;
   logic [     2:0]           keep_phase;
   logic [     1:0]           keep_freq;
@@ -495,7 +492,8 @@ module lfg_loop_proc
       .wr_data(state_b_write)
   );
 
-  // Back
+  // Back: filters, lock and C/N0, then the loop state write. The event retires
+  // 56 cycles after it issued.
   logic    [IntegW-1:0] freq_next;
   logic    [IntegW-1:0] rate_next;
   logic    [IntegW-1:0] code_next;

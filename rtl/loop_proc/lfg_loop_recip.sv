@@ -1,10 +1,8 @@
 // Normalized early-minus-late power through a seeded reciprocal
 //
 // The denominator is scaled into [2^14, 2^15), a 64-entry table gives a
-// reciprocal seed and one Newton step refines it, so no divider is needed.
-// The numerator takes the same scaling and is multiplied by the refined
-// reciprocal. Each multiply is split into two byte products and their sum,
-// for ten stages in all.
+// reciprocal seed and one Newton step refines it, so no divider is needed. The
+// numerator takes the same scaling and is multiplied by the refined reciprocal.
 module lfg_loop_recip
   import lfg_loop_pkg::*;
   import lfg_loop_tables_pkg::*;
@@ -18,7 +16,8 @@ module lfg_loop_recip
   localparam int unsigned MantTop = 14;
   localparam logic signed [32:0] DiscMax = 33'sd32767;
 
-  // Stage 1: scale
+  // Stage 1: scale. Each multiply below is split into byte products and their
+  // sum, for ten stages in all.
   logic        [      6:0] den_length;
   logic        [MantTop:0] scaled_den_d;
   logic signed [ ErrW-1:0] scaled_num_d;

@@ -1,10 +1,8 @@
 // Measurement unit: epoch grid, epoch slots and the snapshot and restore sequencer
 //
 // The grid fixes each epoch tick one period ahead and tells the scheduler
-// through the epoch table. Latch records gather in the epoch slots, and
-// every complete epoch goes to the observable ring as one unit. The
-// sequencer serves starts, restores, handovers, snapshots and rollbacks from
-// its queue, keeps the eight guard slots and writes snapshot records.
+// through the epoch table. Latch records gather in the epoch slots, and every
+// complete epoch goes to the observable ring as one unit.
 module lfg_meas
   import lfg_pkg::*;
   import lfg_meas_pkg::*;
@@ -204,6 +202,8 @@ module lfg_meas
           words: handover.words
       };
 
+  // Request queue and sequencer, which serve starts, restores, handovers,
+  // snapshots and rollbacks and write the snapshot records
   lfg_meas_queue u_queue (
       .clk         (clk),
       .rst_n       (rst_n),

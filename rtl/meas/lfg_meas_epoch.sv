@@ -2,10 +2,8 @@
 //
 // The grid keeps one epoch fixed ahead of the ring writer. When the writer's
 // word covers that epoch's tick the epoch opens, and the next tick is fixed
-// from the period then in force with a short sequence of adds of at most 32
-// bits, long before the next word arrives. An arm checks that the first tick
-// lies at least one period ahead of the writer. Time lost withdraws the fixed
-// epoch, empties the table and stops the grid.
+// from the period then in force, long before the next word arrives. Time lost
+// withdraws the fixed epoch, empties the table and stops the grid.
 module lfg_meas_epoch
   import lfg_pkg::*;
   import lfg_meas_pkg::*;
@@ -70,7 +68,7 @@ module lfg_meas_epoch
   logic         [    EpochW-1:0] next_index_q;
   epoch_entry_t [OpenEpochs-1:0] table_q;
 
-  // Working registers of the add sequence
+  // Working registers of the add sequence, whose adds are 32 bits at most
   logic         [    FixedW-1:0] work_q;
   logic         [PeriodIntW-1:0] step_int_q;
   logic         [     FracW-1:0] step_frac_q;
@@ -118,7 +116,8 @@ module lfg_meas_epoch
   // Tick of the first word after the epoch's word
   assign pass_low = {1'b0, work_q[FracW+WordTickW+:PassLowW]} + 1'b1;
 
-  // Arm lead: first - writer, then minus the period
+  // Arm lead: first - writer, then minus the period. An arm checks that the
+  // first tick lies at least one period ahead of the writer.
   assign arm_low = {1'b0, first_tick[31:0]} - {1'b0, writer_q[31:0]};
   assign arm_high = first_tick[TickW-1:32] - writer_q[TickW-1:32] - TickHighW'(carry_q);
   assign lead_borrow = (diff_low_q < 32'(step_int_q));

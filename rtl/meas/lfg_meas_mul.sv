@@ -1,12 +1,9 @@
 // Sequential 48 x 32-bit unsigned multiplier for phase propagation
 //
-// Six 16 x 16-bit partial products are formed one per cycle from operand
-// limbs picked a cycle ahead, each as two 16 x 8-bit products summed in the
-// next cycle. The partial products are then summed column by column into
-// 16-bit result limbs with a narrow accumulator, so no stage holds more than
-// one multiply or one short add. A product takes 20 cycles from start to
-// done. Propagation is rare, so one multiplier serves both the carrier and
-// the code word.
+// Six 16 x 16-bit partial products are formed one per cycle and summed column
+// by column into 16-bit result limbs, so no stage holds more than one multiply
+// or one short add. A product takes 20 cycles, and one multiplier serves both
+// the carrier and the code word because propagation is rare.
 module lfg_meas_mul
   import lfg_meas_pkg::*;
 (
@@ -67,7 +64,8 @@ module lfg_meas_mul
   logic       [$clog2(Limbs)-1:0]              column_q;
   logic                                        done_q;
 
-  // Operand limbs of the next partial product
+  // Operand limbs of the next partial product, picked a cycle ahead. Each
+  // partial product is two 16 x 8-bit products summed in the next cycle.
   always_comb begin
     unique case (NextA[count_q[2:0]])
       2'd0:    a_next = a_q[0*LimbW+:LimbW];
@@ -81,7 +79,7 @@ module lfg_meas_mul
   // latest, well before the column steps read the last partial product
   assign part = (2 * LimbW)'(low_q) + {high_q, ByteW'(0)};
 
-  // Column term
+  // Column term, summed in a narrow accumulator
   always_comb begin
     term = '0;
     for (int index = 0; index < Partials; index++) begin

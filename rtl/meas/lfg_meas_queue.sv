@@ -1,11 +1,9 @@
 // Request queue of the snapshot and restore sequencer
 //
-// Starts, restores, handovers and snapshots wait in one FIFO in the order
-// they were taken, and rollbacks wait in a queue of their own that is always
-// served first. A cancel marks a waiting guard snapshot of the channel dead,
-// and a dead entry is dropped when it reaches the head. Up to two entries
-// enter the FIFO in a cycle, a request from the reconfiguration unit or the
-// acquisition unit first and then the SEQ_CMD pulse, which always finds room.
+// Starts, restores, handovers and snapshots wait in one FIFO in the order they
+// were taken, and rollbacks wait in a queue of their own that is always served
+// first. A cancel marks a waiting guard snapshot dead, and a dead entry is
+// dropped when it reaches the head.
 module lfg_meas_queue
   import lfg_pkg::*;
   import lfg_meas_pkg::*;
@@ -148,7 +146,9 @@ module lfg_meas_queue
   assign second_ptr = first_push ? wr_ptr_q + 1'b1 : wr_ptr_q;
   assign wr_next = wr_ptr_q + QueueIdxW'(push_count);
 
-  // Main FIFO
+  // Main FIFO. Up to two entries enter in a cycle, a request from the
+  // reconfiguration or acquisition unit first and then the SEQ_CMD pulse,
+  // which always finds room.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       live_q   <= '0;

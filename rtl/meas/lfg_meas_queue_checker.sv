@@ -1,10 +1,8 @@
 // Assertions on the sequencer's request queue and snapshot records
 //
-// The checker keeps its own queues from the requests taken at the unit's
-// ports and checks every request that enters service against them: none
-// lost, none served twice, rollbacks ahead of everything waiting, and one
-// request in service at a time. Each snapshot record must be one unit of
-// nine beats.
+// The checker keeps its own queues from the requests taken at the unit's ports
+// and checks every request that enters service against them: none lost, none
+// served twice, rollbacks ahead of everything waiting, one in service at a time.
 module lfg_meas_queue_checker
   import lfg_pkg::*;
   import lfg_meas_pkg::*;
@@ -152,7 +150,7 @@ module lfg_meas_queue_checker
     end
   end
 
-  // Record units
+  // Record units, each snapshot record one unit of nine beats
   always_ff @(posedge clk) begin
     if (rst_n !== 1'b1) begin
       in_unit_q <= 1'b0;

@@ -1,12 +1,9 @@
 // Snapshot and restore sequencer
 //
-// One request from the queue is served at a time. Starts, restores,
-// handovers and rollbacks move a state image from its source tick to the
-// first sample of their block with one shared sequential multiplier, seek
-// the code, restart the loops and write the context. Snapshots read the
-// parked channel's context and loop image, find the prompt with a seek two
-// chips on from the window base, and write the image into a guard slot or
-// offer it to the snapshot ring as one unit that is never waited on.
+// One request from the queue is served at a time. Starts, restores, handovers
+// and rollbacks propagate a state image to the first sample of their block,
+// seek the code, restart the loops and write the context. Snapshots read the
+// parked channel's state and write the image into a guard slot or the ring.
 module lfg_meas_seq
   import lfg_pkg::*;
   import lfg_meas_pkg::*;
@@ -45,7 +42,7 @@ module lfg_meas_seq
     input  logic [     AxiDataW-1:0] ram_rdata,
     input  logic                     ram_ready,
 
-    // Snapshot ring
+    // Snapshot ring, offered one unit that is never waited on
     output logic                  unit_valid,
     output logic [UnitBeatsW-1:0] unit_beats,
     input  logic                  unit_ready,
@@ -205,7 +202,8 @@ module lfg_meas_seq
   assign late_borrow = (pend_tick_q[31:0] < first_sample[31:0]);
   assign late_high = pend_tick_q[TickW-1:32] - first_sample[TickW-1:32] - TickHighW'(borrow_q);
 
-  // Propagation sums are registered every cycle, each from registers only,
+  // One sequential multiplier serves every propagation. The propagation sums
+  // are registered every cycle, each from registers only,
   // and the steps below take them a cycle after their operands settle. This
   // keeps synthesis from sharing one adder between steps behind a state mux.
   always_ff @(posedge clk) begin

@@ -1,12 +1,9 @@
 // Epoch slots, latch records and the observable stream to the DMA
 //
-// Eight slots are used as a ring. An epoch takes the next slot when the
-// writer reaches its tick, owing a record from every member channel, and
-// latch records are written into the slot RAM as they come without ever
-// waiting. The oldest slot is published once nothing is owed: the whole
-// epoch is offered to the DMA, then header and records stream out, the
-// records read from the RAM in ascending channel order whenever no latch
-// write needs the port.
+// Eight slots are used as a ring. An epoch takes the next slot when the writer
+// reaches its tick, owing a record from every member channel, and latch records
+// are written into the slot RAM as they come, never waiting. The oldest slot is
+// published once nothing is owed.
 module lfg_meas_slots
   import lfg_pkg::*;
   import lfg_meas_pkg::*;
@@ -313,7 +310,8 @@ module lfg_meas_slots
     end
   end
 
-  // Publisher
+  // Publisher. The whole epoch is offered to the DMA as one unit, then the
+  // header and the records stream out.
   always_comb begin
     free_head = 1'b0;
     pub_drop  = 1'b0;
@@ -376,7 +374,8 @@ module lfg_meas_slots
     end
   end
 
-  // Record reads in ascending channel order
+  // Record reads in ascending channel order, whenever no latch write needs the
+  // port
   always_comb begin
     next_chan = '0;
     for (int chan = Channels - 1; chan >= 0; chan--) begin

@@ -2,10 +2,7 @@
 //
 // We keep the state of every channel's commit from its acceptance in the
 // scheduler to its end, arm commits one at a time, and watch the lock flag
-// after each complete integration of an open guard window. A rollback holds
-// the channel before the block after the deciding dump and has the sequencer
-// restore the guard image there. Copy-forwards are queued and issued one per
-// cycle, and the banked registers stay locked until a short tail after them.
+// after each complete integration of an open guard window.
 module lfg_reconfig
   import lfg_pkg::*;
 (
@@ -130,7 +127,9 @@ module lfg_reconfig
   logic       [     ChanW-1:0]                 decide_chan_q;
   logic       [   PeriodW-1:0]                 decide_period_q;
 
-  // Rollbacks waiting for the sequencer
+  // Rollbacks waiting for the sequencer. A rollback holds the channel before
+  // the block after the deciding dump, where the sequencer restores the guard
+  // image.
   rollback_t  [   RbDepth-1:0]                 rb_fifo_q;
   logic       [    RbPtrW-1:0]                 rb_head_q;
   logic       [    RbPtrW-1:0]                 rb_tail_q;

@@ -1,12 +1,9 @@
 // Arming of commits, one channel at a time
 //
 // A pending commit is armed once its channel stands at block B_eff. We read the
-// channel's code state, ask the loop processor for the bit start and the two
-// integration lengths and the code generator for both banks' code and secondary
-// lengths, then find the target period and its secondary index with two
-// sequential reducers. A guarded commit has the sequencer write its guard
-// snapshot before the hold is released, and a snapshot that fails releases the
-// hold with the failure flag instead. A halt of the channel ends the arming.
+// channel's code state, ask the loop processor and the code generator for the
+// lengths of both banks, then find the target period and its secondary index
+// with two sequential reducers.
 module lfg_reconfig_arm
   import lfg_pkg::*;
 #(
@@ -197,7 +194,9 @@ module lfg_reconfig_arm
     end
   end
 
-  // Arming steps
+  // Arming steps. A guarded commit has the sequencer write its guard snapshot
+  // before the hold is released, and a snapshot that fails releases the hold
+  // with the failure flag instead. A halt of the channel ends the arming.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state_q      <= ARM_IDLE;

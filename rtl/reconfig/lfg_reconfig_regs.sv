@@ -1,11 +1,8 @@
 // Registers of the reconfiguration part of every channel window
 //
-// GUARD_CFG and RESULT are flops per channel, TARGET, DECIDE_PERIOD and the
-// rollback block sit in small RAMs with a flag per channel that says a value
-// was written since reset. An access is registered in the cycle it is taken,
-// the channel's values are selected in the next, and the decision and read
-// data are registered in the third, so the answer comes three cycles after the
-// take.
+// GUARD_CFG and RESULT are flops per channel. TARGET, DECIDE_PERIOD and the
+// rollback block sit in small RAMs, with a flag per channel that says a value
+// was written since reset. An access is answered three cycles after its take.
 module lfg_reconfig_regs
   import lfg_pkg::*;
 #(

@@ -1,10 +1,8 @@
 // APB4 register slave: global registers, interrupts and forwarding to the units
 //
-// The setup cycle decodes the address. Global and interrupt registers answer
-// in the access cycle that follows, and a unit window raises the unit's bus
-// request and adds wait states until the unit acknowledges. An address that
-// decodes to nothing or is not word aligned answers PSLVERR without reaching
-// any unit. The response registers make PREADY low while the core is in reset.
+// The setup cycle decodes the address. Global and interrupt registers answer in
+// the access cycle that follows, and a unit window raises the unit's bus
+// request and adds wait states until the unit acknowledges.
 module lfg_regs
   import lfg_pkg::*;
 (
@@ -81,7 +79,8 @@ module lfg_regs
     ST_DONE
   } state_e;
 
-  // Address map, in 256-byte pages
+  // Address map, in 256-byte pages. An address that decodes to nothing or is
+  // not word aligned answers PSLVERR without reaching any unit.
   localparam logic [ApbAddrW-1:PageW] PageSample = 12'h002;
   localparam logic [ApbAddrW-1:PageW] PageDma = 12'h003;
   localparam logic [ApbAddrW-1:PageW] PageMeas = 12'h004;
@@ -164,7 +163,8 @@ module lfg_regs
 
   assign unused_prot  = ^pprot;
 
-  // Transfer
+  // Transfer. The response registers hold PREADY low while the core is in
+  // reset.
   // The local test is the decode's own first match, taken straight from the
   // address so that the global read mux does not wait for the full decode
   assign target       = decode(paddr);

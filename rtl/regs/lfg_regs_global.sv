@@ -1,10 +1,8 @@
 // Global registers and the interrupt block
 //
-// Software reaches these through a local port that answers in the cycle of
-// the access, so the APB slave registers the answer for its access phase.
-// Each class keeps sticky status bits and an enable, and its output is the
-// registered OR of the enabled bits. A hardware set in the cycle of a
-// write-one-to-clear wins, and the channel class summarizes a pending vector.
+// Software reaches these through a local port that answers in the cycle of the
+// access, so the APB slave registers the answer for its access phase. Each
+// class keeps sticky status bits and an enable.
 module lfg_regs_global
   import lfg_pkg::*;
 #(
@@ -177,7 +175,8 @@ module lfg_regs_global
     end
   end
 
-  // Class status and enables
+  // Class status and enables. A hardware set in the cycle of a
+  // write-one-to-clear wins.
   assign set_bits = {err_set, time_set, 32'h0, acq_set, snap_set, epoch_set} & ClassBits;
 
   for (genvar class_id = 0; class_id < NumIrqClasses; class_id++) begin : g_class
@@ -202,7 +201,7 @@ module lfg_regs_global
     end
   end
 
-  // Channel pending and mask
+  // Channel pending and mask, summarized by the channel class
   for (genvar chan = 0; chan < NumChannels; chan++) begin : g_chan
     localparam int unsigned Word = chan / RegW;
     localparam int unsigned Bit = chan % RegW;
@@ -228,7 +227,7 @@ module lfg_regs_global
     end
   end
 
-  // Outputs
+  // Outputs, each the registered OR of its class's enabled bits
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       irq_q <= '0;

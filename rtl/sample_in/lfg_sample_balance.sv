@@ -1,10 +1,8 @@
 // Sign-balance monitor: positive sign-I and sign-Q counts per band over 2^N words
 //
 // Every word pair written to the rings passes a three-stage pipeline: zero
-// counts of 8-bit groups, their sum per word, then the window accumulators.
-// A window ends after 2^N words and its totals are held until the next one
-// ends. A restart (a write of the window length) clears the window in
-// progress together with any word still in the pipeline.
+// counts of 8-bit groups, their sum per word, then the window accumulators. A
+// window ends after 2^N words and its totals are held until the next one ends.
 module lfg_sample_balance
   import lfg_pkg::*;
 #(
@@ -96,7 +94,8 @@ module lfg_sample_balance
     end
   end
 
-  // Window accumulation
+  // Window accumulation. A restart (a write of the window length) clears the
+  // window in progress together with any word still in the pipeline.
   always_comb begin
     for (int bit_index = 0; bit_index < WordCountW; bit_index++) begin
       window_last[bit_index] = bit_index < int'(window_log);

@@ -1,10 +1,8 @@
 // Sample input: packing in the sample clock, the FIFO crossing and the two rings
 //
 // The sample domain packs 64 samples per band into a word tagged with the tick
-// of its first sample and pushes it into the band's asynchronous FIFO. The
-// core side writes both bands' words as a pair into the rings, checks the tag
-// sequence and announces word and block progress. Engines read the rings
-// through two ports, and a sign-balance monitor counts the written samples.
+// of its first sample and pushes it into the band's asynchronous FIFO. The core
+// side writes both bands' words as a pair into the rings and checks the tags.
 module lfg_sample_in
   import lfg_pkg::*;
 #(
@@ -100,7 +98,7 @@ module lfg_sample_in
 
   assign unused_fifo_ready = ^fifo_ready;
 
-  // Ring writer
+  // Ring writer, which also announces word and block progress
   lfg_sample_writer u_writer (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -139,7 +137,7 @@ module lfg_sample_in
     end
   end
 
-  // Rings and read ports
+  // Rings, read by the engines through two ports
   lfg_sample_ring u_ring (
       .clk    (clk),
       .rst_n  (rst_n),

@@ -2,11 +2,8 @@
 //
 // Each band's FIFO head is taken into a holding register, and the pair is
 // written only when both tags equal the expected tick. A tag out of sequence
-// enters the time-lost state, in which we drop words until both bands hold
-// the same block-aligned tag, and the run restarts there with block numbering
-// taken from that tag. Ticks are 48-bit, so every add and order compare on
-// them is split into a low and a high stage. A pair arrives every 704
-// cycles, so the few extra cycles cost nothing.
+// enters the time-lost state, and the run restarts once both bands hold the
+// same block-aligned tag, with block numbering taken from that tag.
 module lfg_sample_writer
   import lfg_pkg::*;
 (
@@ -109,7 +106,9 @@ module lfg_sample_writer
   assign both_held = &hold_valid_q;
   assign tags_equal = hold_tag_q[0] == hold_tag_q[1];
 
-  // Tick adds and order compare, one half per cycle
+  // Tick adds and order compare, one half per cycle. Ticks are 48 bits, so
+  // each add and compare on them is split into a low and a high stage. A pair
+  // arrives every 704 cycles, so the extra cycles cost nothing.
   assign next_low_sum = {1'b0, hold_tag_q[0][TickLowW-1:0]} + WordTicks;
   assign order_low_diff = {1'b0, hold_tag_q[0][TickLowW-1:0]} - {1'b0, hold_tag_q[1][TickLowW-1:0]};
   assign order_high_diff = hold_tag_q[0][TickW-1:TickLowW] - hold_tag_q[1][TickW-1:TickLowW]

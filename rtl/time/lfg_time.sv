@@ -1,11 +1,8 @@
 // Time unit: PPS input timestamp and PPS output schedule
 //
-// The sample domain stamps each rising edge of the PPS input with the tick
-// and drives the PPS output when the tick counter reaches a target. The core
-// domain turns every top-of-second epoch, as the measurement unit fixes it,
-// into a target one period ahead and sends it across. One handshake carries
-// targets and cancels to the sample domain, and another carries stamps and
-// output events back to the registers.
+// The sample domain stamps each rising edge of the PPS input with the tick and
+// drives the PPS output when the tick counter reaches a target. The core domain
+// turns every top-of-second epoch into a target one period ahead.
 module lfg_time
   import lfg_pkg::*;
   import lfg_time_pkg::*;
@@ -141,7 +138,8 @@ module lfg_time
       .late_full    (late_full)
   );
 
-  // Crossings
+  // Crossings. One handshake carries targets and cancels to the sample domain,
+  // and another carries stamps and output events back to the registers.
   lfg_hs_sync #(
       .WIDTH(SchedW)
   ) u_sched_cross (

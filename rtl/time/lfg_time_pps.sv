@@ -1,12 +1,9 @@
 // Sample-domain PPS logic: input timestamp, output comparator and pulse
 //
-// A rising edge of the synchronized PPS input stamps the tick of the edge
-// that first sampled it high. Targets from the core load into the comparator,
-// or into a second register while an armed pulse is still waiting, and the
-// output rises on the edge at which the tick counter reaches the target. A
-// target already passed when it reaches the comparator, or one that finds
-// both registers full, is reported late instead. Stamps and events go back
-// to the core in one report word.
+// A rising edge of the synchronized PPS input stamps the tick of the edge that
+// first sampled it high. Targets from the core load into the comparator, and
+// the output rises on the edge at which the tick counter reaches the target.
+// Stamps and events go back to the core in one report word.
 module lfg_time_pps
   import lfg_pkg::*;
   import lfg_time_pkg::*;
@@ -68,7 +65,9 @@ module lfg_time_pps
 
   assign edge_seen  = pps_level && !pps_prev_q;
 
-  // Comparator
+  // Comparator. A target loads into a second register while an armed pulse is
+  // still waiting. One already passed when it arrives, or one that finds both
+  // registers full, is reported late instead.
   assign drop_all   = !core_up || (sched_valid && sched.cancel);
   assign new_target = sched_valid && !sched.cancel;
   assign distance   = arm_target_q - tick;

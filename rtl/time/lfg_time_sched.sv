@@ -1,11 +1,8 @@
 // PPS output schedule in the core domain
 //
-// When the measurement unit fixes the epoch whose index is the next PPS
-// index, the target tick is that epoch's tick plus the signed offset, added
-// in two stages of at most 32 bits. The target waits in a send register
-// until the crossing to the sample domain takes it. Time lost or clearing
-// the output enable drops what is here and sends a cancel, which also
-// removes whatever the sample domain holds.
+// When the measurement unit fixes the epoch whose index is the next PPS index,
+// the target tick is that epoch's tick plus the signed offset, and it waits in
+// a send register until the crossing to the sample domain takes it.
 module lfg_time_sched
   import lfg_pkg::*;
   import lfg_time_pkg::*;
@@ -102,7 +99,9 @@ module lfg_time_sched
         end
       end
 
-      // A cancel replaces anything not yet sent
+      // Time lost or clearing the output enable drops what is here and sends a
+      // cancel, which also clears the sample domain. A cancel replaces
+      // anything not yet sent.
       if (cancel_now) begin
         stage_q        <= 1'b0;
         send_valid_q   <= 1'b0;

@@ -879,10 +879,9 @@ run.
        below -4. A window whose first phase or count lies past the code.
        Results with no peak, and a record beat held off by the DMA
    * - chan_sched
-     - A halt for band lost (no test can make it at the ports). A restore
-       stamp for a channel that is not counting. A context read of a
-       channel above the last. The prefetch slot wrap, and a negative lag
-       read as zero
+     - A restore stamp for a channel that is not counting. A context read
+       of a channel above the last. The prefetch slot wrap, and a negative
+       lag read as zero
    * - code_gen
      - A register copy-forward read and a window's second pass that wait
        for the configuration RAM (``cfg_rd_gnt`` low), and the fill unit's

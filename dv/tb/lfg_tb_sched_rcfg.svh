@@ -135,8 +135,7 @@
     bit aborted_burst = 1'b0;
     chan = int'(desc.chan);
     // A burst issued before the halt of an armed commit may reach the engine
-    // after it. The specification leaves open whether it still carries the
-    // switch, so either the armed switch or none is taken, once.
+    // after it, with the armed switch or with none, and either is taken once
     if (ref_state[chan] == REF_ABORTED) begin
       ref_state[chan] = (desc.sw.valid) ? REF_ARMED : REF_NONE;
       aborted_burst = 1'b1;

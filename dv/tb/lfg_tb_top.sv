@@ -846,6 +846,90 @@ module lfg_tb_top;
     end
   endtask
 
+  // Bursts and commit acceptances by channel, seen at the scheduler's ports,
+  // for placing a commit on the write-back of a dump burst
+  longint unsigned burst_issue_cycle[NumChannels];
+  longint unsigned burst_wb_cycle[NumChannels];
+  logic [BlockW-1:0] burst_block[NumChannels];
+  longint unsigned accept_cycle[NumChannels];
+
+`ifndef LFG_GATE
+  always @(posedge clk) begin
+    if (dut.burst0.desc_valid && dut.burst0.desc_ready) begin
+      burst_issue_cycle[dut.burst0.desc.chan] = core_cycles;
+      burst_block[dut.burst0.desc.chan] = dut.burst0.desc.block;
+    end
+    if (dut.burst1.desc_valid && dut.burst1.desc_ready) begin
+      burst_issue_cycle[dut.burst1.desc.chan] = core_cycles;
+      burst_block[dut.burst1.desc.chan] = dut.burst1.desc.block;
+    end
+    if (dut.burst0.wb_valid) burst_wb_cycle[dut.burst0.wb.chan] = core_cycles;
+    if (dut.burst1.wb_valid) burst_wb_cycle[dut.burst1.wb.chan] = core_cycles;
+    if (dut.sched_rcfg.accept_valid) accept_cycle[dut.sched_rcfg.accept_chan] = core_cycles;
+  end
+`endif
+
+  // Cycles from the start of a commit write to its acceptance, and from the
+  // issue of a dump burst to its write-back, as the last commit on a dump saw
+  longint unsigned commit_latency = 0;
+  longint unsigned dump_burst_length  [NumChannels];
+
+  // A commit stamped for block B whose acceptance lands on the write-back of
+  // the burst of block B - 2, which holds the channel's dump. The write starts
+  // the burst's length less the bus latency after the burst issues, both
+  // taken from the last such commit, or from the burst before on the first.
+  task automatic commit_on_dump(input int unsigned chan, input bit [RegW-1:0] command,
+                                input longint unsigned block);
+    bit [RegW-1:0] stamp_low;
+    bit [RegW-1:0] stamp_high;
+    int unsigned window;
+    longint unsigned stamp;
+    longint unsigned issued;
+    longint unsigned length;
+    longint unsigned start;
+    longint unsigned landed;
+    longint signed offset;
+    int unsigned gap;
+    window = 'h10000 + 'h100 * chan;
+    if (!tick_before(
+            longint'(burst_block[chan]) * SamplesPerBlock, (block - 2) * SamplesPerBlock
+        )) begin
+      board.fail($sformatf(
+                 "channel %0d burst of block %0d issued before the commit", chan, block - 2));
+      return;
+    end
+    length = burst_wb_cycle[chan] - burst_issue_cycle[chan];
+    if (dump_burst_length[chan] != 0) length = dump_burst_length[chan];
+    while (burst_block[chan] != BlockW'(block - 2)) @(posedge clk);
+    issued = burst_issue_cycle[chan];
+    while (core_cycles + commit_latency < issued + length) @(posedge clk);
+    // No idle gap in front of the write, so that its latency stays the same
+    gap = apb.gap_max;
+    apb.gap_max = 0;
+    start = core_cycles;
+    apb.write(20'(window), command);
+    apb.gap_max = gap;
+    while (burst_wb_cycle[chan] <= issued || core_cycles < burst_wb_cycle[chan] + 8) @(posedge clk);
+    landed = burst_wb_cycle[chan];
+    dump_burst_length[chan] = landed - issued;
+    if (accept_cycle[chan] >= start) commit_latency = accept_cycle[chan] - start;
+    offset = longint'(accept_cycle[chan]) - longint'(landed);
+    board.note($sformatf(
+               "commit 0x%0h of channel %0d accepted %0d cycles after the write and %0d cycles from the dump write-back",
+               command,
+               chan,
+               commit_latency,
+               offset
+               ));
+    apb.read(20'(window + 'h08), stamp_low);
+    apb.read(20'(window + 'h0c), stamp_high);
+    stamp = {stamp_high[6:0], stamp_low};
+    if (stamp != block) begin
+      board.fail($sformatf(
+                 "channel %0d commit stamped %0d, the script planned %0d", chan, stamp, block));
+    end
+  endtask
+
   // Interrupt outputs under a mask, in the order of the ports
   task automatic check_irq(input bit [5:0] expected, input bit [5:0] mask);
     bit [5:0] seen;
@@ -978,6 +1062,7 @@ module lfg_tb_top;
 
         // Reconfiguration commands
         "CB": commit_at(int'(a), 32'(b), c, int'(d));
+        "CW": commit_on_dump(int'(a), 32'(b), c);
         "RF": begin
           string name;
           void'($sscanf(line, "%s %s", command, name));

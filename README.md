@@ -72,7 +72,7 @@ and registers, with the arithmetic a bit-exact model needs, is in
 The test command, which CI runs through `.ci/run`, is:
 
 ```
-make lint test elab mutants formal
+make lint test elab mutants formal coverage
 ```
 
 | Target | What it does |
@@ -82,7 +82,7 @@ make lint test elab mutants formal
 | `make elab` | Synthesis reads the whole design and checks for latches, loops, undriven and multiply driven nets |
 | `make formal` | SymbiYosys proofs in `dv/formal`, two at a time |
 | `make mutants` | Each planted fault of `dv/mutants/mutants.tsv` (deliberate test bugs) applied to a copy of the tree and run against its test |
-| `make coverage` | The suite in Verilator with line, branch and cover-point counts per unit (outside CI, about half an hour on four jobs) |
+| `make coverage` | The suite in Verilator with line, branch and cover-point counts per unit, failing on a unit under 90% of lines or branches and on a cover point never hit |
 | `make throughput` | The 96-channel, 20 ms throughput run (outside CI) |
 | `make throughput-fast` | The same with every channel at 10.23 Mchip/s (outside CI) |
 | `make ordering-full` | The ordering scenario at 96 channels (outside CI) |

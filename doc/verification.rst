@@ -709,18 +709,86 @@ Note that the loop processor's change points compare the entries that two
 dumps used, and a rollback begins the channel afresh with its restore, so a
 rollback's return to the old bank is not counted as a change.
 
+Top-level tests
+~~~~~~~~~~~~~~~
+
+The full-size top-level bench runs at about 2,000 core cycles per CPU second
+in the ``make coverage`` build (200,000 cycles of ``top_multi`` took 97 s of
+CPU time), and its build takes about nine minutes. The simulator ran the
+whole of ``top_multi`` (about 2.8 million cycles) in 103 s, its preparation
+and compilation included, where Verilator would need some 23 minutes of CPU
+time for the cycles alone.
+
+A profile of that run with ``perf`` on the coverage build, and again on a
+build with ``--prof-cfuncs`` to name each function by its source, shows that
+the bench is not the cause. Its processes, the clock loops and every timing
+wait of its tasks took about 1% of the time together. The rest is the design
+and its checkers, which Verilator evaluates in full on every clock edge:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Share of the run
+     - Where
+   * - 11% (21% with ``--prof-cfuncs``)
+     - Verilator's query, made by every concurrent assertion on every clock,
+       whether assertions of that kind are enabled. The runtime answers it
+       with a loop over a 32-bit mask.
+   * - 25%
+     - The checkers' assertion expressions, evaluated in Verilator's active
+       region. The scheduler checker's per-channel assertions lead, with
+       their copies of wide structures.
+   * - 9 to 13%
+     - The acquisition array's 128 rows of eight lanes, clocked and counted
+       on every cycle whether a search runs or not
+   * - 5%
+     - The write model of ``fakeregfile_128x64``, which loops over the 64
+       mask bits of every write
+   * - The rest
+     - The units' own logic, led by the scheduler's control and commit
+       logic, the reconfiguration unit and the code generator
+
+We tried two changes to the build. Verilator's runtime library built with
+``-O2`` instead of ``-Os`` did not make the assertion query faster (110 s
+against 97 s for the same 200,000 cycles), so the builds keep their flags.
+The reduced size cuts the channel loops and the array by six and eight, and
+it is where a top-level test runs under coverage when it does not need the
+full size. There the bench ran about 4,500 cycles per CPU second
+(``top_rcfg_dump_cycle_reduced``, 2.3 million cycles in 923 s on a machine
+at a load of about 45, which the simulator ran in 116 s). Two traffic tests
+run at the reduced size under coverage, ``top_rcfg_commit_reduced`` and
+``top_rcfg_dump_cycle_reduced``.
+
+``top_rcfg_dump_cycle_reduced`` exists for ``c_commit_on_dump``. The bench's
+``CW`` script command watches the scheduler's burst and acceptance ports,
+learns the length of the channel's burst and the latency of a commit write,
+and starts the write of a commit stamped for block B so that its acceptance
+lands in the write-back cycle of the burst of block B - 2, which holds the
+dump. The first commit of the test has no latency to go by and misses by
+five cycles, and each later one lands in the write-back cycle, three of four
+in the simulator and in Verilator alike, where ``c_commit_on_dump`` counted
+3 hits. The records and the stamps are checked against the model as for any
+other commit.
+
+The other top-level traffic tests run for millions of core cycles, and most
+of them need the full size (channels above 15, all 96 channels, or the
+1,024-lane search). ``dv/tests/not_under_coverage.txt`` gives each one's
+watchdog limit and what that means in Verilator at the rates above, from 25
+minutes to over four hours per test. These times are projected from the two
+measured rates, and none of these tests was run to its end in Verilator.
+
 Results
 ~~~~~~~
 
 The figures below come from one complete ``make coverage JOBS=4`` on a
 shared machine (1,658 s), which passed. They cover 201 runs of the tests
 that are run under coverage, each with a data file, and every one of those
-runs passed. The 25 top-level traffic tests in
-``dv/tests/not_under_coverage.txt`` were not run, because the top-level bench runs at least eight times slower
-in Verilator than in the simulator (``top_tick_wrap`` took 148 s in the
-simulator and hit its 1,200 s limit in Verilator). The units' figures
-therefore rest on their own benches and on the four register tests at the
-top level.
+runs passed. The top-level traffic tests were not run then, and the units'
+figures rest on their own benches and on the four register tests at the top
+level. Since that run ``top_rcfg_commit_reduced`` and
+``top_rcfg_dump_cycle_reduced`` run under coverage too (Top-level tests,
+above), and the 24 traffic tests in ``dv/tests/not_under_coverage.txt`` are
+still left out.
 
 .. list-table::
    :header-rows: 1

@@ -32,8 +32,30 @@ endif
 VERILATOR_LINT := verilator --lint-only -Wall --timing $(WAIVERS)
 SLANG_LINT     := slang --quiet
 
-.PHONY: all lint test throughput isolation accuracy acq-speed snap-stall elab synth synth-reduced coverage formal mutants pnr pnr-full layout layout-report equivalence synth-pnr gate format clean
+.PHONY: all check lint test throughput isolation accuracy acq-speed snap-stall elab synth synth-reduced coverage formal mutants pnr pnr-full layout layout-report equivalence synth-pnr gate format clean
 all: lint test elab
+
+# Every check of CI. The proofs, the coverage runs and the simulator runs share
+# nothing but the machine, so they run side by side, each with its share of the
+# cores, and each target's output is printed whole once it ends. The proofs come
+# first, because the cover task of the scheduler commit proof is the longest job.
+CORES         := $(shell nproc)
+FORMAL_SHARE  ?= 2
+COVERAGE_SHARE ?= $(if $(filter 1 2 3 4 5 6 7,$(CORES)),1,2)
+SIM_SHARE     ?= $(shell echo $$(( $(CORES) - $(FORMAL_SHARE) - $(COVERAGE_SHARE) > 0 ? $(CORES) - $(FORMAL_SHARE) - $(COVERAGE_SHARE) : 1 )))
+
+check:
+	$(MAKE) -k -j3 --output-sync=target check-formal check-coverage check-sim
+
+.PHONY: check-formal check-coverage check-sim
+check-formal:
+	$(MAKE) -j1 formal FORMAL_JOBS=$(FORMAL_SHARE)
+
+check-coverage:
+	$(MAKE) -j1 coverage JOBS=$(COVERAGE_SHARE)
+
+check-sim:
+	$(MAKE) -j1 -k lint test elab mutants JOBS=$(SIM_SHARE)
 
 $(BUILD)/lint/%.f: FORCE
 	@mkdir -p $(@D)

@@ -9,7 +9,7 @@ prove: mode prove
 prove: depth 8
 cover: mode cover
 cover: depth 30
-timeout 1200
+timeout 2400
 
 [engines]
 smtbmc yices

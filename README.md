@@ -72,8 +72,12 @@ and registers, with the arithmetic a bit-exact model needs, is in
 The test command, which CI runs through `.ci/run`, is:
 
 ```
-make lint test elab mutants formal coverage
+make check
 ```
+
+It runs `make lint test elab mutants` in that order beside `make formal`
+and `make coverage`, each with its share of the cores, and fails if any of
+them fails.
 
 | Target | What it does |
 |---|---|

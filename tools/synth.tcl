@@ -55,6 +55,21 @@ set_thread_count $threads
 foreach name $defines {
   read_rtl -define $name
 }
+
+# Parameters of the top (name=value), and modules left as black boxes for
+# the glue of a netlist assembled unit by unit. Boxes are named by their
+# parameters, so that the two engines are two boxes.
+if {[info exists ::env(SYNTH_PARAMS)]} {
+  foreach parameter $::env(SYNTH_PARAMS) {
+    read_rtl -parameter $parameter
+  }
+}
+if {[info exists ::env(SYNTH_BOXES)] && $::env(SYNTH_BOXES) ne ""} {
+  foreach module $::env(SYNTH_BOXES) {
+    read_rtl -blackbox $module
+  }
+  read_rtl -boxes_by_parameters
+}
 read_rtl -top $top {*}$sources
 
 # For the table of cells by unit: optimized across unit borders as usual,
@@ -63,12 +78,6 @@ if {[info exists ::env(SYNTH_GROUP_UNITS)] && $::env(SYNTH_GROUP_UNITS)} {
   set_keep_hierarchy -all -across
 }
 
-# For the equivalence check unit by unit: the units under the top keep the
-# ports of their text and no logic crosses their borders. Each is built where
-# it stands, so the timing is that of the whole design.
-if {[info exists ::env(SYNTH_KEEP_UNITS)] && $::env(SYNTH_KEEP_UNITS) ne ""} {
-  set_keep_hierarchy -in_place {*}$::env(SYNTH_KEEP_UNITS)
-}
 link_design $top
 read_sdc $sdc
 

@@ -38,14 +38,15 @@ tool-elab:
 # and unbuffered fan-out, goes into summary.rpt beside it.
 SYNTH_THREADS ?= $(shell nproc)
 SYNTH_STAGES ?= 0
-SYNTH_KEEP_UNITS ?=
+SYNTH_PARAMS ?=
+SYNTH_BOXES ?=
 SYNTH_ESTIMATE_GATE ?= 1
 
 .PHONY: tool-synth
 tool-synth:
 	@mkdir -p $(SYNTH_DIR)
 	set -o pipefail; FLOW_HOME=$(FLOW_HOME) SYNTH_THREADS=$(SYNTH_THREADS) SYNTH_STAGES=$(SYNTH_STAGES) \
-	  SYNTH_KEEP_UNITS='$(SYNTH_KEEP_UNITS)' \
+	  SYNTH_PARAMS='$(SYNTH_PARAMS)' SYNTH_BOXES='$(SYNTH_BOXES)' \
 	  $(SYNTH) tools/synth.tcl $(SYNTH_LIST) $(SYNTH_TOP) $(SYNTH_SDC) $(SYNTH_DIR) \
 	  2>&1 | tee $(SYNTH_DIR).log
 	@! grep '^ERROR' $(SYNTH_DIR).log
@@ -137,8 +138,8 @@ EQ_IGNORED ?= TAPCELL_ASAP7_75t_R FILLERxp5_ASAP7_75t_R FILLER_ASAP7_75t_R DECAP
               DECAPx2_ASAP7_75t_R DECAPx4_ASAP7_75t_R DECAPx6_ASAP7_75t_R DECAPx10_ASAP7_75t_R
 EQ_QUOTED   = $(subst $(space),$(comma)$(space),$(foreach word,$(1),'$(word)'))
 
-.PHONY: tool-eqcheck
-tool-eqcheck:
+.PHONY: tool-equiv
+tool-equiv:
 	rm -rf $(EQ_DIR)
 	mkdir -p $(EQ_DIR)/in
 ifeq ($(EQ_GOLDEN),)

@@ -175,15 +175,19 @@ mutants:
 
 # Layout of the reduced build, then the routed netlist against the RTL. The
 # synthesis estimate may miss here, since the routed result is what we judge.
-# The reduced build keeps the borders of the top's units, so that the
-# equivalence check can take them one at a time.
+# The reduced build is synthesized unit by unit and assembled, so that the
+# equivalence check proves each unit netlist as it stands in the layout.
 PNR_BUILD       ?= reduced
 PNR_DIR         := $(BUILD)/pnr/$(PNR_BUILD)
 PNR_SYNTH_DIR   := $(BUILD)/synth/pnr-$(PNR_BUILD)
+PNR_UNIT_DIR    := $(PNR_SYNTH_DIR)/units
+PNR_GLUE_DIR    := $(PNR_SYNTH_DIR)/glue
 PNR_NETLIST     := $(PNR_SYNTH_DIR)/$(TOP).v
 PNR_LIST         = $(if $(filter full,$(PNR_BUILD)),$(FULL_LIST),$(REDUCED_LIST))
 PNR_ROUTED      := $(PNR_DIR)/results/asap7/$(TOP)/base/6_final.v
-PNR_SYNTH_FLAGS  = $(if $(filter full,$(PNR_BUILD)),,SYNTH_STAGES=1 SYNTH_KEEP_UNITS="$(UNIT_MODULES)")
+PNR_BUDGETS     := syn/unit_budgets.txt
+PNR_SYNTH_JOBS    ?= 2
+PNR_SYNTH_THREADS ?= 2
 
 # Unit instances of the top, as instance:module or instance:module:parameter.
 # EQ_UNITS can pick some of them for the unit checks.
@@ -192,8 +196,9 @@ UNIT_INSTANCES := u_sample_in:lfg_sample_in u_code_gen:lfg_code_gen \
                   u_chan_sched:lfg_chan_sched u_loop_proc:lfg_loop_proc u_meas:lfg_meas \
                   u_time:lfg_time u_acq:lfg_acq u_reconfig:lfg_reconfig u_dma:lfg_dma u_regs:lfg_regs
 UNIT_MODULES   := $(sort $(foreach unit,$(UNIT_INSTANCES),$(word 2,$(subst :, ,$(unit)))))
+UNIT_NETLISTS   = $(foreach unit,$(UNIT_INSTANCES),--unit $(word 1,$(subst :, ,$(unit)))=$(word 2,$(subst :, ,$(unit)))=$(PNR_UNIT_DIR)/$(word 1,$(subst :, ,$(unit)))/$(word 2,$(subst :, ,$(unit))).v)
 EQ_UNITS       ?= $(UNIT_INSTANCES)
-EQ_ROOT      := $(BUILD)/eqcheck/$(PNR_BUILD)
+EQ_ROOT      := $(BUILD)/equivalence/$(PNR_BUILD)
 EQ_CHECKS    ?= units glue routed
 
 pnr:
@@ -212,10 +217,49 @@ pnr-full:
 	$(MAKE) layout-report PNR_BUILD=full
 	@echo "pnr-full: no equivalence check for the full build"
 
+# The full build is synthesized flat. The reduced build is synthesized as
+# eleven units, each alone with its stages and the unit constraints with its
+# border budgets, then the top-level glue with the units as boxes, and the
+# block netlist is assembled from them.
+ifeq ($(PNR_BUILD),full)
 synth-pnr:
 	@mkdir -p $(BUILD)/synth
 	$(MAKE) -s -f tools/tools.mk tool-synth SYNTH_LIST=$(PNR_LIST) SYNTH_TOP=$(TOP) \
-	  SYNTH_SDC=syn/lfg_top.sdc SYNTH_DIR=$(PNR_SYNTH_DIR) SYNTH_ESTIMATE_GATE=0 $(PNR_SYNTH_FLAGS)
+	  SYNTH_SDC=syn/lfg_top.sdc SYNTH_DIR=$(PNR_SYNTH_DIR) SYNTH_ESTIMATE_GATE=0
+else
+synth-pnr: synth-pnr-units
+	$(MAKE) -s -f tools/tools.mk tool-synth SYNTH_LIST=$(PNR_LIST) SYNTH_TOP=$(TOP) \
+	  SYNTH_SDC=syn/lfg_top.sdc SYNTH_DIR=$(PNR_GLUE_DIR) SYNTH_BOXES="$(UNIT_MODULES)" SYNTH_STAGES=1 \
+	  SYNTH_THREADS=$(PNR_SYNTH_THREADS)
+	python3 syn/border_paths.py check $(PNR_GLUE_DIR)/$(TOP).v --top $(TOP) $(UNIT_NETLISTS) --budgets $(PNR_BUDGETS)
+	python3 syn/assemble.py $(PNR_GLUE_DIR)/$(TOP).v $(PNR_NETLIST) --top $(TOP) $(UNIT_NETLISTS)
+endif
+
+# Units in parallel, PNR_SYNTH_JOBS at a time
+.PHONY: synth-pnr-units
+synth-pnr-units:
+	@rm -rf $(PNR_SYNTH_DIR)
+	@mkdir -p $(PNR_UNIT_DIR)
+	@status=0; running=0; \
+	for unit in $(UNIT_INSTANCES); do \
+	  IFS=: read -r instance module param <<< "$$unit"; \
+	  name=$${module#lfg_}; \
+	  printf '%s\n' +define+LFG_REDUCED $(SHARED_LIST) -f rtl/$$name/$$name.f > $(PNR_UNIT_DIR)/$$instance.f; \
+	  { cat syn/lfg_unit.sdc; echo; echo "# Border budgets of $$module"; \
+	    python3 syn/border_paths.py sdc $(PNR_BUDGETS) --top $$module; } > $(PNR_UNIT_DIR)/$$instance.sdc; \
+	  $(MAKE) -s -f tools/tools.mk tool-synth SYNTH_LIST=$(PNR_UNIT_DIR)/$$instance.f SYNTH_TOP=$$module \
+	    SYNTH_SDC=$(PNR_UNIT_DIR)/$$instance.sdc SYNTH_DIR=$(PNR_UNIT_DIR)/$$instance SYNTH_PARAMS=$$param \
+	    SYNTH_STAGES=1 SYNTH_ESTIMATE_GATE=0 SYNTH_THREADS=$(PNR_SYNTH_THREADS) \
+	    > $(PNR_UNIT_DIR)/$$instance.out 2>&1 & \
+	  running=$$((running + 1)); \
+	  if [ $$running -ge $(PNR_SYNTH_JOBS) ]; then wait -n || status=1; running=$$((running - 1)); fi; \
+	done; \
+	while [ $$running -gt 0 ]; do wait -n || status=1; running=$$((running - 1)); done; \
+	for unit in $(UNIT_INSTANCES); do \
+	  instance=$${unit%%:*}; \
+	  echo "synth-pnr: $$instance $$(grep -h '^estimate' $(PNR_UNIT_DIR)/$$instance/summary.rpt 2>/dev/null || echo 'failed, see $(PNR_UNIT_DIR)/'$$instance'.out')"; \
+	done; \
+	exit $$status
 
 layout:
 	@test -f $(PNR_NETLIST) || { echo "layout: no netlist at $(PNR_NETLIST)"; exit 1; }
@@ -225,9 +269,10 @@ layout:
 layout-report:
 	python3 syn/pnr/layout_report.py $(PNR_DIR)
 
-# Each unit of the synthesized netlist against its RTL, the top-level glue
-# with the units as boxes, then the routed netlist against the synthesized one.
-# Every check runs, and one line each tells its answer; only a proof passes.
+# Each unit of the assembled netlist against its RTL with the stages of its
+# own synthesis, the top-level glue with the units as boxes, then the routed
+# netlist against the assembled one. Every check runs, and one line each
+# tells its answer; only a proof passes.
 equivalence:
 	@test -f $(PNR_NETLIST) || { echo "equivalence: no netlist at $(PNR_NETLIST)"; exit 1; }
 	@mkdir -p $(EQ_ROOT)
@@ -235,8 +280,8 @@ equivalence:
 	@set +e; \
 	run() { \
 	  name=$$1; shift; \
-	  $(MAKE) -s -f tools/tools.mk tool-eqcheck EQ_DIR=$(EQ_ROOT)/$$name EQ_LIST=$(PNR_LIST) EQ_NETLIST=$(PNR_NETLIST) \
-	    EQ_HINTS=$(PNR_SYNTH_DIR)/stages EQ_RESETS="rst_n smp_rst_n" "$$@" > $(EQ_ROOT)/$$name.log 2>&1; \
+	  $(MAKE) -s -f tools/tools.mk tool-equiv EQ_DIR=$(EQ_ROOT)/$$name EQ_NETLIST=$(PNR_NETLIST) \
+	    EQ_RESETS="rst_n smp_rst_n" "$$@" > $(EQ_ROOT)/$$name.log 2>&1; \
 	  if [ -f $(EQ_ROOT)/$$name/result.txt ]; then \
 	    read -r status seconds answer < $(EQ_ROOT)/$$name/result.txt; \
 	    line="$$name: $$answer (exit $$status, $$seconds s)"; \
@@ -253,11 +298,12 @@ equivalence:
 	    if [ -z "$$cell" ]; then \
 	      echo "FAIL $$instance: no such instance in $(PNR_NETLIST)" | tee -a $(EQ_ROOT)/summary.txt; continue; \
 	    fi; \
-	    run $$instance EQ_TOP=$$module EQ_NET_TOP="$${cell//\$$/\$$\$$}" EQ_PARAMS=$$param; \
+	    run $$instance EQ_TOP=$$module EQ_NET_TOP="$$cell" EQ_PARAMS=$$param \
+	      EQ_LIST=$(PNR_UNIT_DIR)/$$instance.f EQ_HINTS=$(PNR_UNIT_DIR)/$$instance/stages; \
 	  done; \
 	fi; \
 	if [[ " $(EQ_CHECKS) " == *" glue "* ]]; then \
-	  run glue EQ_TOP=$(TOP) EQ_BOXES="$(UNIT_MODULES)"; \
+	  run glue EQ_TOP=$(TOP) EQ_LIST=$(PNR_LIST) EQ_BOXES="$(UNIT_MODULES)" EQ_HINTS=$(PNR_GLUE_DIR)/stages; \
 	fi; \
 	if [[ " $(EQ_CHECKS) " == *" routed "* ]]; then \
 	  if [ -f $(PNR_ROUTED) ]; then \

@@ -180,6 +180,9 @@ def budgets(glue, top, entries):
         for name in found:
             lines.add(f"{modules[instance]} input {name.lstrip(chr(92))}")
             for source_instance, bit in sources.get((instance, name), ()):
+                # The budgets allow one unit without a register on a path
+                if any(bit in reached for reached in paths[source_instance].values()):
+                    sys.exit(f"border_paths: {source_instance} {bit} ends one such path and starts another")
                 lines.add(f"{modules[source_instance]} output {bit.lstrip(chr(92))}")
     return sorted(lines)
 

@@ -368,8 +368,8 @@ tests end with time lost and band lost together, which must report cause 3.
 ``chan_sched_band_lost_prefetch`` places the halt of an armed commit while a
 burst of the channel waits in the prefetch slot, and
 ``chan_sched_commit_bit_start_ahead`` commits with a bit start a few periods
-ahead of p0, where the count from the bit start wraps modulo 2^32. Both are
-known failures.
+ahead of p0, where the count from the bit start wraps modulo 2^32, and
+checks that p_t is the bit start. The first is a known failure.
 
 The halt tests stop the epoch grid before the halt, so that no epoch is
 open when it comes and the records do not depend on how far each channel got.

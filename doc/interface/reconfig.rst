@@ -68,7 +68,8 @@ length, counted from the channel's bit phase:
 .. code-block:: text
 
    p0  = first period whose dump sample is at or after tick 512 * B_eff
-   p_t = smallest p >= p0 with ((p - S) mod 2^32) mod lcm(N_old, N_new) == 0
+   p_t = (p0 + k) mod 2^32 for the smallest k >= 0 with
+         ((p0 + k - S) mod 2^32) mod lcm(N_old, N_new) == 0
 
 S and N_old are the bit start and the integration length in periods that
 the loop processor applies to the channel's next dump in the active bank,
@@ -84,6 +85,13 @@ stamp gives B_eff with p0 = 1,003. With a least common multiple of 20 the
 target is period 1,007. The old integration of periods 987 to 1,006
 completes with the old spacing, and the 10 ms integrations start at periods
 1,007, 1,017 and so on.
+
+The count from the bit start is taken modulo 2^32 exactly as the loop
+processor takes it, and 2^32 is not a multiple of 5, 10 or 20. The wrap to
+zero therefore starts an integration even where it is not reached in steps
+of the length. With S = 1,015, p0 = 1,003 and 20 ms integrations in both banks, the
+count at p0 is 2^32 - 12, no multiple of 20 lies between it and the wrap,
+and the target is period 1,015, the bit start itself.
 
 The target is fixed at arming. A bit phase found after arming does not move
 it. When the new bank counts its bit phase differently (another bit start or

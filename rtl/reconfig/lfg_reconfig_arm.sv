@@ -62,6 +62,7 @@ module lfg_reconfig_arm
     ARM_FIRST,
     ARM_OFFSET,
     ARM_TARGET_REDUCE,
+    ARM_TARGET_WRAP,
     ARM_TARGET_STEP,
     ARM_TARGET,
     ARM_SEC_STEP,
@@ -107,6 +108,7 @@ module lfg_reconfig_arm
   logic       [  PeriodW-1:0] first_q;
   logic       [     ModW-1:0] lcm_q;
   logic       [     ModW-1:0] step_q;
+  logic       [  PeriodW-1:0] wrap_gap_q;
   logic       [  PeriodW-1:0] target_q;
   logic       [  PeriodW-1:0] sec_value_q;
   logic       [  SecIdxW-1:0] sec_q;
@@ -257,10 +259,20 @@ module lfg_reconfig_arm
           state_q <= ARM_TARGET_REDUCE;
         end
         ARM_TARGET_REDUCE: begin
+          wrap_gap_q <= bit_start_q - first_q;
           if (reduce_done) begin
             step_q  <= (reduce_rem == '0) ? '0 : lcm_q - reduce_rem;
-            state_q <= ARM_TARGET_STEP;
+            state_q <= ARM_TARGET_WRAP;
           end
+        end
+        // The count from the bit start is taken modulo 2^32, which is not a
+        // multiple of 5, 10 or 20. When the count wraps to zero before the
+        // next multiple of the common length, the wrap itself starts the target.
+        ARM_TARGET_WRAP: begin
+          if (wrap_gap_q < PeriodW'(step_q)) begin
+            step_q <= ModW'(wrap_gap_q);
+          end
+          state_q <= ARM_TARGET_STEP;
         end
         ARM_TARGET_STEP: begin
           target_q <= first_q + PeriodW'(step_q);

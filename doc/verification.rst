@@ -366,10 +366,13 @@ then started again and takes a commit that lands at the reference's target
 period, and the freed slot is taken again by the next guarded commit. Both
 tests end with time lost and band lost together, which must report cause 3.
 ``chan_sched_band_lost_prefetch`` places the halt of an armed commit while a
-burst of the channel waits in the prefetch slot, and
+burst of the channel waits in the prefetch slot. The descriptor reaches the
+engine after the halt with the switch it was issued with, and the
+scheduler's checker allows a switch without ``armed`` only for a burst whose
+channel halted after its issue.
 ``chan_sched_commit_bit_start_ahead`` commits with a bit start a few periods
 ahead of p0, where the count from the bit start wraps modulo 2^32, and
-checks that p_t is the bit start. The first is a known failure.
+checks that p_t is the bit start.
 
 The halt tests stop the epoch grid before the halt, so that no epoch is
 open when it comes and the records do not depend on how far each channel got.

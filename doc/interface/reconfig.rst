@@ -311,7 +311,11 @@ sequencer lets the rollback finish its steps, bank flip included, and
 reports the outcome as aborted. The abort cause is the
 first of time lost, band lost, overrun and stop that applies in the halt
 cycle. A burst of the channel already issued still completes, but it no
-longer completes the commit.
+longer completes the commit. A burst is issued when it is taken into the
+engine's prefetch slot, so a descriptor that waits there at the halt reaches
+the engine with the switch it was issued with, because its window was
+fetched with that switch and dropping the switch alone would mix the banks
+within a dump.
 
 Snapshots
 ~~~~~~~~~

@@ -110,12 +110,31 @@ module lfg_chan_sched_checker
   end
 
   for (genvar engine = 0; engine < NumEngines; engine++) begin : g_engine
+    logic [ChanW-1:0] slot_chan_q;
+    logic             slot_halted_q;
+
+    // Halt of the channel whose descriptor is in the prefetch slot
+    always_ff @(posedge clk) begin
+      if (rst_n !== 1'b1) begin
+        slot_chan_q   <= '0;
+        slot_halted_q <= 1'b0;
+      end else if (issue[engine]) begin
+        slot_chan_q   <= pick_chan[engine];
+        slot_halted_q <= halt[pick_chan[engine]];
+      end else if (halt[slot_chan_q]) begin
+        slot_halted_q <= 1'b1;
+      end
+    end
+
     // No dump mixes configurations: a descriptor carries the active bank, and
-    // the switch exactly while the channel's commit is armed, into the other bank
+    // the switch exactly while the channel's commit is armed, into the other bank.
+    // A burst issued before a halt keeps the switch it was issued with, since
+    // its window already holds the new bank's chips.
     assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
         desc_valid[engine] && desc_ready[engine] |->
         (desc[engine].bank == active[desc[engine].chan]) &&
-        (desc[engine].sw.valid == armed[desc[engine].chan]) &&
+        ((desc[engine].sw.valid == armed[desc[engine].chan]) ||
+         (slot_halted_q && desc[engine].sw.valid)) &&
         (!desc[engine].sw.valid || (desc[engine].sw.bank != desc[engine].bank)) &&
         (desc[engine].sw.valid || ((desc[engine].sw_rate == RATE_SAME) &&
                                    (desc[engine].sw_code_fw == '0) &&

@@ -63,6 +63,13 @@ These work and are tested (see `doc/verification.rst`):
   with the code buffer filled by the code generator, aiding from the other
   band and handover of a peak into a tracking channel.
 
+Two-bit samples with a gain-control output, the first of the later
+features, are specified for release 1.1 (`doc/interface.rst`, Two-bit
+samples and gain control) and modeled in `dv/model` and `dv/gen`, with the
+settling of the gain loop, the two-bit quantization loss and the expected
+C/N0 per width checked by the model's own tests. Their RTL is not built yet,
+so the block's ports and registers are still those of release 1.0.
+
 The design is explained in `doc/design.rst`. Everything seen at the ports
 and registers, with the arithmetic a bit-exact model needs, is in
 `doc/interface.rst`. The C register header is `include/lfg_regs.h`.
@@ -96,7 +103,7 @@ them fails.
 | `make synth-units` | Cells, registers and macro area by unit at both sizes |
 | `make synth-unit UNIT=acq` | One unit synthesized on its own at full size |
 | `make pnr` | The reduced build through synthesis, placement, clock tree, routing and the equivalence check, with the sign-off figures (outside CI) |
-| `make synth-pnr`, `make layout`, `make layout-report`, `make equivalence` | The steps of `make pnr` one at a time (the synthesis for layout keeps the unit borders of the reduced build, so the equivalence check can go unit by unit) |
+| `make synth-pnr`, `make layout`, `make layout-report`, `make equivalence` | The steps of `make pnr` one at a time. The reduced build is synthesized as eleven units, each alone with its own stages and border budgets, and the glue, then assembled, so that the equivalence check proves each unit netlist that the layout takes |
 | `make pnr-full` | The same flow once on the full build (outside CI) |
 | `make gate` | The routed reduced netlist in the top-level testbench from unknown values (outside CI) |
 
@@ -121,36 +128,47 @@ and the sample generator.
 
 ## Release 1.0
 
-Release 1.0 holds every unit and feature listed above, in RTL and tested at
-the top level against the transaction model, and the ID register reads
-version 1.0. Since the release before, the paths that missed the clock
-were re-pipelined in the measurement and reconfiguration units, the loop
-processor, the engines and code generator, and the scheduler, DMA,
-registers and acquisition unit. A guard snapshot that fails now aborts its
-commit. The layout flow, the equivalence and gate-level targets and the
-coverage target are new, and new tests cover halts with a commit pending,
-every target offset of a code change at the end of a block, the guard
-snapshot to the ring and the dump count of every channel.
+Release 1.0 is commit 7e3377a of `main`, tagged `v1.0`. It holds every unit
+and feature listed above, in RTL and tested at the top level against the
+transaction model, and the ID register reads version 1.0. Its reduced
+build passes every step of `make pnr`:
+the netlist assembled from units synthesized alone was routed with no DRC
+violation and no negative setup slack at WC or hold slack at BC, and the
+equivalence chain from the routed netlist to the RTL is closed, with every
+one of the twelve unit instances, the glue and the routing proved. The full
+build meets 450 MHz by the synthesis estimate.
 
-The released reduced build has been through layout and meets every
-target there, its routed netlist passes the gate-level runs, a commit
-included, and every unit meets the coverage target. Release 1.0 does not
-close every check. The full build meets 450 MHz only by the synthesis
-estimate and its layout was stopped in the clock tree step, the
-equivalence chain from the routed netlist to the RTL is proved for the
-routing, the glue and four units but not for the eight largest unit
-instances, coverage leaves out the top-level traffic tests, and three
-proofs stay bounded. Each is listed with its figures in the known issues.
+Since the release before, the paths that missed the clock were
+re-pipelined in most units, a guard snapshot that fails aborts its commit,
+and the layout, equivalence, gate-level and coverage targets are new.
+Coverage now runs in CI, the cover point of a commit on a dump cycle is
+hit by a reduced top-level test, band lost as a halt of a pending commit is
+tested at the scheduler bench, the engine's half of the proof that no dump
+mixes configurations is unbounded on an abstraction of its selection
+logic, and the code generator's fill path carries checker assertions and
+planted faults. The runs outside CI below were made on the released RTL.
+Their tree differed from the release only in comments, checker modules and
+benches.
+
+Release 1.0 does not close every check. The full build's layout was
+stopped in the clock tree step, coverage still leaves out 24 top-level
+traffic tests, two proofs and one engine proof stay bounded, and CI with
+coverage took longer than its 60-minute aim. Two faults were found in 1.0
+after the layout and are fixed on `main` after the tag: a commit whose bit
+start lies a few periods ahead of its first period was armed four periods
+late where the period count wraps, and the scheduler's checker flagged a
+burst that was issued before a halt and kept its switch. On the release
+their two tests are listed as known failures. The test command was run on
+`main` with both fixes, whose RTL differs from the release only in one
+state of the reconfiguration unit's arming sequence and in the checker, and
+the fixed RTL has not been through `make pnr`. Each item is listed in the
+known issues.
 
 ## Measured results
 
 Each figure was measured by the make target named beside it, on the full
 build unless the row says otherwise. Every test of `make test` passes on
-the released tree. The runs outside CI, the layout and the gate-level runs
-were made on the released RTL before its last change, a rewrite of the
-register block's address decode into one return for line coverage, which
-keeps every answer and after which the register tests and `make coverage`
-passed.
+`main`.
 
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
@@ -161,17 +179,17 @@ passed.
 | Carrier-phase RMS error, 45 dB-Hz, 10 Hz PLL, 1 ms, 2,000 epochs | 1.3 times the thermal jitter with one-bit loss (0.00467 cycles) | 0.00328 and 0.00354 cycles (0.91 and 0.99 times the jitter), seeds 1 and 2, after 3,000 epochs of pull-in | `make accuracy`, `make test` |
 | Same, through the engine arithmetic on one-bit samples, latched phase against the true phase, Doppler held at 0, 2, 20, 60, 120 Hz and 1 kHz | 1.3 times the jitter | Worst of the six Doppler cases 1.14, 1.13 and 1.20 times the jitter for seeds 1, 2 and 3, no slip, after 1,000 epochs of pull-in (every figure in `doc/verification.rst`) | `make accuracy` |
 | Isolation under change | Other channels bit-identical, no slip | `top_iso_small` (6 channels, 3 changing) and `top_iso_modes` (11 channels, 8 changing): every record of the other channels identical, the changed channels equal to the model. At 96 channels with 9 changing, 845 records of the 87 other channels identical | `make test`, `make isolation` |
-| Core clock 450 MHz, full size, slow corner | Timing met | Met by the layout estimate with 12 ps to spare (490 ps short before the re-pipelining). The ideal-clock report shows -274.8 ps, at paths whose reasons are listed in `syn/README.rst` | `make synth` |
+| Core clock 450 MHz, full size, slow corner | Timing met | Met by the layout estimate with 29 ps to spare on the released RTL (490 ps short before the re-pipelining). The ideal-clock report shows -212.4 ps, at paths whose reasons are listed in `syn/README.rst` | `make synth` |
 | Same, reduced build | Timing met | Met by the layout estimate with 29 ps to spare; -200.3 ps in the ideal-clock report | `make synth-reduced` |
-| Size | | Full build 901,959 cells and 191,550 registers, 211,766 um2 with macros. Reduced build 535,374 cells and 124,722 registers. By unit in `syn/README.rst` | `make synth`, `make synth-reduced`, `make synth-units` |
-| Layout, reduced build, 450 MHz | Every net routed, no DRC violation, no negative setup slack at WC or hold slack at BC | Released netlist with the unit borders kept (539,404 cells): routed with 0 DRC violations, setup +202.1 ps at WC (no negative slack), hold +7.5 ps at BC, 616,650 cells with fill and taps, 103 macros, core 306,123 um2 at 41.7%, clock tree skew 26.9 ps on `clk`, GDS merged | `make pnr` (`make layout-report`) |
+| Size | | Full build 901,963 cells and 191,550 registers, 211,764 um2 with macros. Reduced build 535,374 cells and 124,722 registers. By unit in `syn/README.rst` | `make synth`, `make synth-reduced`, `make synth-units` |
+| Layout, reduced build, 450 MHz | Every net routed, no DRC violation, no negative setup slack at WC or hold slack at BC | Released netlist assembled from units synthesized alone (534,408 cells, 125,794 registers): routed with 0 DRC violations, setup +165.2 ps at WC (no negative slack), hold +8.0 ps at BC, 604,437 cells with fill and taps, 103 macros, core 305,228 um2 at 41.7%, clock tree skew 31.3 ps on `clk`, GDS merged | `make pnr` (`make synth-pnr`, `make layout`, `make layout-report`) |
 | Layout, full build | Run once, outside CI | Stopped after 90 minutes in the clock tree step (floorplan, placement and its repair done), no routed figures, see the known issues | `make pnr-full` |
-| Equivalence, routed reduced netlist against the RTL | Proved, unit by unit where needed | Proved: the routed netlist against the synthesized one, the top-level glue with the units as boxes, and the sample input, time, DMA and register units. No answer within 1,200 s for six units, two not run, so not proved as a whole (known issues) | `make equivalence` |
+| Equivalence, routed reduced netlist against the RTL | Proved, unit by unit where needed | Proved as a chain: each of the twelve unit instances of the assembled netlist against its RTL with its own synthesis stages (23 s for the time unit to 851 s for the loop processor), the glue with the units as boxes, and the routed netlist against the assembled one with 124,975 registers paired. Table in `syn/README.rst` | `make equivalence` |
 | Gate level, routed reduced netlist from unknown values | One top-level test passes, every control output known after reset | Routed released netlist: `top_gate_regs` (identity, reset values, PSLVERR on unmapped addresses, every control output known after reset), `top_gate_one_channel` (one channel from the sample port to an epoch record over AXI, against the model, 2,161 s), `top_gate_commit` (a loop bandwidth commit on one tracking channel, the record after it against the model, 2,159 s) and `top_gate_windows` (every word of the windows above the last built channel) pass | `make gate` |
 | Snapshots in a 5 ms AXI stall, 96 channels at 1 kHz | No overrun, drops counted, observable ring whole | Nine requests, seven records written, two dropped and counted as the model predicts, no overrun, every epoch whole | `make snap-stall` |
-| Coverage, every unit | 90% of lines and of branches, every cover point hit | Lines 95.0% (loop processor) to 100%, branches 93.2% (loop processor) to 100%, in every unit, over 201 runs; 46 of 47 cover points hit, the 47th listed (known issues). The top-level traffic tests are not run under coverage | `make coverage` |
-| Planted faults | Each killed by its test, at most two waived | 51 rows across every unit: 49 killed by their tests, 2 waived with their reasons (m36, m51). Five rows whose lines the timing work rewrote were removed and redrawn, three new rows that survived their first test were set to a stronger test or met a new check, and one whose fault could not change the result left with its rewritten line | `make mutants` |
-| Proofs | Complete where possible, a bounded proof states its depth | Complete by k-induction: the ring writer (k = 12), the scheduler service bound (k = 6) and commit state (k = 8), the epoch latch with halts (k = 2) and its record stream (k = 2). Bounded: the sample FIFO at any clock ratio (32 steps), DMA records neither lost nor duplicated with three rings (38 cycles), the engine half of "no dump mixes configurations" (11 steps). Every proof passes at its depth | `make formal` |
+| Coverage, every unit | 90% of lines and of branches, every cover point hit | COVERAGE_PLACEHOLDER | `make coverage` |
+| Planted faults | Each killed by its test, at most two waived | 62 rows across every unit: 60 killed by their tests, 2 waived with their reasons (m36, m51). The latest draw added nine rows on lines changed since the timing work began and two on the code generator's fill path, drawn and committed before any run; three of them survived their first test and were set to a stronger one | `make mutants` |
+| Proofs | Complete where possible, a bounded proof states its depth | Complete by k-induction: the ring writer (k = 12), the scheduler service bound (k = 6) and commit state (k = 8), the epoch latch with halts (k = 2) and its record stream (k = 2), the engine half of "no dump mixes configurations" on the engine's selection logic with its arithmetic cut out, chip-rate changes, spacing and BOC included (k = 2, taps and replicas at k = 1 on its invariants), and the engine's setup constants from each bank's own fields (k = 2). Bounded: the sample FIFO at any clock ratio (32 steps), DMA records neither lost nor duplicated with three rings (38 cycles), the engine's prompt walk over the first three groups of a burst (11 steps). Every proof passes at its depth | `make formal` |
 
 Bit-exact agreement with the transaction model is checked end to end in the
 top-level tests, which compare the records written over AXI with the model's
@@ -186,16 +204,15 @@ equal the code periods it has moved through.
 
 Failing checks and misses:
 
-- Synthesis timing: both builds now meet 450 MHz by the layout estimate
-  (12 ps to spare at full size, 29 ps reduced), but the ideal-clock report
-  of the full build still shows -274.8 ps worst slack and -179,961 ps in
-  total over 2,457 endpoints (`make synth`; -594.3 ps, -430,940 ps and 4,089
-  before). Four groups of paths are worse than -100 ps there: the engines'
-  select of the switch lane's multiples behind a select register with 35
-  loads, one add of two small multiples in the engine setup, one multiply in
-  the loop processor's status, and the decoded write address of a flop
-  array in the reconfiguration unit. Each holds one add, multiply or select,
-  and `syn/README.rst` (Full-size runs) gives their reasons. The margins by
+- Synthesis timing: both builds meet 450 MHz by the layout estimate
+  (29 ps to spare at full size on the released RTL, 29 ps reduced), but the
+  ideal-clock report of the full build still shows -212.4 ps worst slack
+  and -8,305.6 ps in total (`make synth`; -594.3 ps and -430,940 ps before
+  the re-pipelining). The 14 endpoints worse than -100 ps in this run are
+  all in the engines' setup stage: the select of the switch lane's
+  multiples behind a select register with many loads, and one add of two
+  small multiples. Each holds one add or select, and `syn/README.rst`
+  (Full-size runs) gives their reasons. The margins by
   the estimate are small, the ideal-clock report moves by up to 260 ps from
   run to run, and the full build's layout did not finish (below).
 - Units synthesized alone (`make synth-unit`) meet the estimate except the
@@ -204,53 +221,59 @@ Failing checks and misses:
   code generator (102 ps short, paths from the reset input straight to the
   ready and acknowledge outputs). In the whole block these ports meet other
   units, and there the estimate, which times them in place, is met.
-- Layout: the reduced build's hold margin at BC is thin (+7.5 ps after
-  route, `make pnr`). The full build's layout (`make pnr-full`, on the flat
+- Layout: the reduced build's hold margin at BC is thin (+8.0 ps after
+  route, `make pnr`). `make pnr` was run as its four steps on one tree
+  (`make synth-pnr`, `make layout`, `make layout-report`, `make
+  equivalence`), not yet as one call from a clean tree. The full build's layout (`make pnr-full`, on the flat
   full-size netlist of 903,493 cells) was stopped after 90 minutes on a
   loaded machine, in the clock tree step, with the floorplan (23 min),
   global placement (29 min) and placement repair (17 min) done and the
   clock tree's setup repair at +46.6 ps. It has no routed figures
   (`syn/README.rst`, Full build). The full-size synthesis made for it
-  missed the layout estimate by 27 ps, where `make synth` had met it with
-  12 ps to spare, so the full build's margin by the estimate lies within
-  the spread between runs.
-- Equivalence: the chain from the routed reduced netlist to the RTL is not
-  closed, after the whole-netlist check and this unit-by-unit chain. Proved
-  by `make equivalence`: the routed netlist against the synthesized one
-  (registers paired by name), the top-level glue with the units as boxes,
-  and the sample input, time, DMA and register units. The checker gave no
-  answer within its 1,200 s budget for the measurement, reconfiguration,
-  scheduler and acquisition units and both engines. It found no run on
-  which the two sides differ, but could not pair the registers without the
-  synthesis hints, which are too large for it on the whole block. The loop
-  processor and code generator, the two largest units, were not run for
-  time. An open answer counts as a failure, so `make equivalence` fails
-  (`syn/README.rst`, Layout).
+  missed the layout estimate by 27 ps, where `make synth` met it with
+  12 ps to spare in that run and 29 ps on the released RTL, so the full
+  build's margin by the estimate lies within the spread between runs.
 - Gate level: the dump-count check of the top-level bench reads signals
   inside the design and is left out of gate-level builds. The gate runs
   take about 36 minutes each for one epoch of one channel on a loaded
   machine, so they stay outside CI.
-- Coverage: the 25 top-level traffic tests listed in
-  `dv/tests/not_under_coverage.txt` are not run under `make coverage`,
-  because the top-level bench runs at least eight times slower in
-  Verilator than in the simulator and they pass their time limits there.
-  The figures rest on the unit benches and the top-level register tests.
-  The cover point `c_commit_on_dump` is aimed at only by one of those
-  tests (`top_rcfg_dump_cycle`) and has no hit under coverage. Verilator
-  does not count `return` arms inside functions, so 49 lines of the loop
-  processor's register functions count as missed although they run, and
-  the default arms of 16 state machines that no state reaches count as
-  missed too. `make coverage` is not in CI because of its run time.
-- Proofs: three stay bounded after two attempts each. The sample FIFO proof
-  now takes free clocks of any ratio but is bounded at 32 steps (PDR did
-  not converge in 18 minutes). The DMA no-loss proof now has all three
-  rings and is bounded at 38 cycles. The engine half of the proof that no
-  dump mixes configurations is still bounded at 11 steps and leaves out
-  chip-rate changes and each tap's spacing and BOC flag, because its
-  k-induction over a whole burst gave no answer in 14 minutes. The latch
-  with halts is now unbounded.
-- The scheduler commit proof's cover task needs about 18 minutes on a
-  loaded machine, close to its 20-minute limit.
+- Coverage: 24 top-level traffic tests stay out of `make coverage`
+  (`dv/tests/not_under_coverage.txt`, each with its reason). A profile of
+  the coverage build found about 1% of the time in the bench and the rest
+  in the design and its checkers, which Verilator evaluates every cycle:
+  about 2,000 core cycles per CPU second at full size and 4,500 at reduced
+  size, so each of these tests would take from 25 minutes to over four
+  hours. Their times in the list are projected from those rates and the
+  tests' cycle limits, not measured to the end. The coverage figures rest on
+  the unit benches, the top-level register tests and the two reduced
+  top-level commit tests. Verilator does not count `return` arms inside
+  functions, so 49 lines of the loop processor's register functions count
+  as missed although they run, and the default arms of 16 state machines
+  that no state reaches count as missed too.
+- CI time: `.ci/run` with coverage beside the proofs and the simulator
+  runs took CI_TIME_PLACEHOLDER against the aim of 60 minutes.
+- Proofs: the sample FIFO proof (32 steps, PDR did not converge in 18
+  minutes), the DMA no-loss proof with three rings (38 cycles) and the
+  engine's prompt walk (11 steps) stay bounded. The engine half of "no dump
+  mixes configurations" is unbounded on the selection logic, but the
+  prompt compare falling on the switch sample rests on the NCO arithmetic
+  and is proved only by the prompt walk over a burst's first three groups
+  without a chip-rate change, and asserted in simulation (`a_bank_split`).
+  The setup stage's code-word multiples beyond lane 1 are checked by value
+  in simulation only (`a_sample_code_word`).
+- The scheduler commit proof's cover task needs about 18 minutes alone and
+  ran past 20 minutes beside the coverage and simulator runs, so its limit
+  is 40 minutes.
+- Release 1.0 arms a commit four periods late when its bit start lies 1 to
+  15 periods (20-period integrations) or 1 to 5 periods (10-period) ahead of
+  its first period and the count from the bit start wraps modulo 2^32
+  before the target (`chan_sched_commit_bit_start_ahead`, a known failure on
+  the release). Fixed on `main` after the tag, not yet through `make pnr`.
+- Two-bit samples and gain control are specified and modeled but have no
+  RTL. The specification keeps the 24-bit accumulators of the requirements
+  and makes them saturate, because with the engines' wipe table a two-bit
+  product reaches 51 and a 10 ms period could sum past 2^23 (review row
+  R4-1), where the plan had assumed 12.
 
 Weaknesses found by review or by running the model:
 
@@ -268,11 +291,25 @@ Weaknesses found by review or by running the model:
 - The sequencer serves requests in order, with only rollbacks ahead. Many
   software snapshots queued ahead of a guard snapshot delay the commit's
   channel, which is held meanwhile (by reasoning, not tested).
-- Band lost as the halt of a pending commit (abort cause 4) cannot be made
-  at the ports and has no test, and neither has a halt while a rollback or
-  a guard snapshot is with the sequencer. The failed guard snapshot is
-  tested at the scheduler bench only, because the model has no sequencer
-  errors.
+- Band lost (abort cause 4) cannot be made at the ports, because the ring
+  writer pulses band lost only together with time lost, which is the first
+  cause. The scheduler bench drives it alone (`chan_sched_band_lost_commit`,
+  `chan_sched_band_lost_guard`, `chan_sched_band_lost_prefetch`). A halt
+  while a rollback or a guard snapshot is with the sequencer has no test.
+  The failed guard snapshot is tested at the scheduler bench only, because
+  the model has no sequencer errors.
+- A burst issued before a halt keeps an aborted commit's switch, so the
+  halted channel's last dumps and its context can be of the new bank while
+  the old bank stays active, and a snapshot of that halted channel would
+  record the mix (by reasoning, not tested). The stop, time lost and
+  overrun halts behave like band lost here; only band lost has a test.
+- The code generator's specification says a fill takes the same time while
+  a seek runs, and the acquisition unit's says up to about 2,300 cycles
+  when the third generator is busy with a seek. The two texts disagree and
+  neither has been measured against the other.
+- `top_rcfg_dump_cycle_reduced` places the first of its commits 5 cycles
+  from the dump write-back while the bench learns the latency; the other
+  three land on it.
 - A lost dump shows up in the top-level bench as missing records, not as a
   wrong dump count, because the dump-count check runs at the next latch and
   a channel that lost a dump delivers none.
@@ -283,10 +320,12 @@ Weaknesses found by review or by running the model:
   up to 0.0025 cycles, by calculation.
 - The full-load runs (`make throughput`, `make throughput-fast`,
   `make ordering-full`, `make isolation`, `make snap-stall`,
-  `make acq-speed`) take from 3 to 22 minutes each and run outside CI.
+  `make acq-speed`) take from 4 to 33 minutes each on a loaded machine and
+  run outside CI.
 - Rows of the planted-fault table are anchored by line number, so after an
   RTL edit `python3 dv/mutants/draw.py --reanchor` must run before `make
-  mutants`. The re-pipelined logic has had no draw of its own, and the code
-  generator's fill path has no checker assertions and no planted faults.
+  mutants`. Row m76 on the fill path is killed only by a checker assertion
+  on the first window's start state, not by anything seen at the fill
+  port.
 - The platform's fast-corner libraries have no timing arcs from A to Y for
   the XOR2 and XNOR2 cells, so hold through those pins is not timed at BC.

@@ -279,12 +279,12 @@ row whose test does not exist yet says so.
        cycle ahead, byte products, split adds and registered selects. No
        port-visible timing changed except the register answer times given
        in the specification.
-     - ``make synth``: the layout estimate met with 12 ps to spare, and the
+     - ``make synth``: the layout estimate met with 29 ps to spare, and the
        paths still worse than -100 ps in the ideal-clock report listed with
        their reasons in ``syn/README.rst``. ``make pnr``: the released
-       reduced netlist routed with +202.1 ps of setup slack at WC and
-       +7.5 ps of hold slack at BC. Every unit's own tests and the
-       top-level tests against the model.
+       reduced netlist, assembled from units synthesized alone, routed with
+       +165.2 ps of setup slack at WC and +8.0 ps of hold slack at BC. Every
+       unit's own tests and the top-level tests against the model.
 
 Two-bit samples and gain control
 --------------------------------

@@ -184,8 +184,8 @@ build unless the row says otherwise. Every test of `make test` passes on
 | Size | | Full build 901,963 cells and 191,550 registers, 211,764 um2 with macros. Reduced build 535,374 cells and 124,722 registers. By unit in `syn/README.rst` | `make synth`, `make synth-reduced`, `make synth-units` |
 | Layout, reduced build, 450 MHz | Every net routed, no DRC violation, no negative setup slack at WC or hold slack at BC | Released netlist assembled from units synthesized alone (534,408 cells, 125,794 registers): routed with 0 DRC violations, setup +165.2 ps at WC (no negative slack), hold +8.0 ps at BC, 604,437 cells with fill and taps, 103 macros, core 305,228 um2 at 41.7%, clock tree skew 31.3 ps on `clk`, GDS merged | `make pnr` (`make synth-pnr`, `make layout`, `make layout-report`) |
 | Layout, full build | Run once, outside CI | Stopped after 90 minutes in the clock tree step (floorplan, placement and its repair done), no routed figures, see the known issues | `make pnr-full` |
-| Equivalence, routed reduced netlist against the RTL | Proved, unit by unit where needed | Proved as a chain: each of the twelve unit instances of the assembled netlist against its RTL with its own synthesis stages (23 s for the time unit to 851 s for the loop processor), the glue with the units as boxes, and the routed netlist against the assembled one with 124,975 registers paired. Table in `syn/README.rst` | `make equivalence` |
-| Gate level, routed reduced netlist from unknown values | One top-level test passes, every control output known after reset | Routed released netlist: `top_gate_regs` (identity, reset values, PSLVERR on unmapped addresses, every control output known after reset), `top_gate_one_channel` (one channel from the sample port to an epoch record over AXI, against the model, 2,161 s), `top_gate_commit` (a loop bandwidth commit on one tracking channel, the record after it against the model, 2,159 s) and `top_gate_windows` (every word of the windows above the last built channel) pass | `make gate` |
+| Equivalence, routed reduced netlist against the RTL | Proved, unit by unit where needed | Proved as a chain in one run of about 17 minutes: each of the twelve unit instances of the assembled netlist against its RTL with its own synthesis stages (8 s for the register block to 231 s for the loop processor), the glue with the units as boxes, and the routed netlist against the assembled one with 124,975 registers paired. Table in `syn/README.rst` | `make equivalence` |
+| Gate level, routed reduced netlist from unknown values | One top-level test passes, every control output known after reset | Routed released netlist, assembled from units: `top_gate_regs` (identity, reset values, PSLVERR on unmapped addresses, every control output known after reset), `top_gate_one_channel` (one channel from the sample port to an epoch record over AXI, against the model, 2,042 s), `top_gate_commit` (a loop bandwidth commit on one tracking channel, the record after it against the model, 2,086 s) and `top_gate_windows` (every word of the windows above the last built channel) pass | `make gate` |
 | Snapshots in a 5 ms AXI stall, 96 channels at 1 kHz | No overrun, drops counted, observable ring whole | Nine requests, seven records written, two dropped and counted as the model predicts, no overrun, every epoch whole | `make snap-stall` |
 | Coverage, every unit | 90% of lines and of branches, every cover point hit | COVERAGE_PLACEHOLDER | `make coverage` |
 | Planted faults | Each killed by its test, at most two waived | 62 rows across every unit: 60 killed by their tests, 2 waived with their reasons (m36, m51). The latest draw added nine rows on lines changed since the timing work began and two on the code generator's fill path, drawn and committed before any run; three of them survived their first test and were set to a stronger one | `make mutants` |
@@ -215,12 +215,13 @@ Failing checks and misses:
   (Full-size runs) gives their reasons. The margins by
   the estimate are small, the ideal-clock report moves by up to 260 ps from
   run to run, and the full build's layout did not finish (below).
-- Units synthesized alone (`make synth-unit`) meet the estimate except the
-  scheduler (99 ps short, the combinational read port of the context
-  interface, which the unit constraints leave 20% of the period) and the
-  code generator (102 ps short, paths from the reset input straight to the
-  ready and acknowledge outputs). In the whole block these ports meet other
-  units, and there the estimate, which times them in place, is met.
+- Units synthesized alone for layout (`make synth-pnr`, each with its
+  border budgets) miss their own estimate in four cases: the code
+  generator by 121 ps, the loop processor by 40 ps, the scheduler by 6 ps
+  and the engines by 0 ps. The assembled netlist meets every layout target
+  all the same, because the budgets at the borders are a split of the
+  period and not the paths' real delays. `make synth-unit` now takes the
+  same budgets and has not been run again since.
 - Layout: the reduced build's hold margin at BC is thin (+8.0 ps after
   route, `make pnr`). `make pnr` was run as its four steps on one tree
   (`make synth-pnr`, `make layout`, `make layout-report`, `make

@@ -37,8 +37,9 @@ all: lint test elab
 
 # Every check of CI. The proofs, the coverage runs and the simulator runs share
 # nothing but the machine, so they run side by side, each with its share of the
-# cores, and each target's output is printed whole once it ends. The proofs come
-# first, because the cover task of the scheduler commit proof is the longest job.
+# cores. Their lines interleave in the log, since make does not hold back the
+# output of a recursive call. The proofs come first, because the cover task of
+# the scheduler commit proof is the longest job.
 CORES         := $(shell nproc)
 FORMAL_SHARE  ?= 2
 COVERAGE_SHARE ?= $(if $(filter 1 2 3 4 5 6 7,$(CORES)),1,2)

@@ -84,7 +84,9 @@ make check
 
 It runs `make lint test elab mutants` in that order beside `make formal`
 and `make coverage`, each with its share of the cores, and fails if any of
-them fails.
+them fails. On a clean clone on 8 cores `.ci/run` took 63 minutes
+(3,782 s), with 236 simulator runs, 62 planted faults, 10 proofs and 211
+coverage runs.
 
 | Target | What it does |
 |---|---|
@@ -187,7 +189,7 @@ build unless the row says otherwise. Every test of `make test` passes on
 | Equivalence, routed reduced netlist against the RTL | Proved, unit by unit where needed | Proved as a chain in one run of about 17 minutes: each of the twelve unit instances of the assembled netlist against its RTL with its own synthesis stages (8 s for the register block to 231 s for the loop processor), the glue with the units as boxes, and the routed netlist against the assembled one with 124,975 registers paired. Table in `syn/README.rst` | `make equivalence` |
 | Gate level, routed reduced netlist from unknown values | One top-level test passes, every control output known after reset | Routed released netlist, assembled from units: `top_gate_regs` (identity, reset values, PSLVERR on unmapped addresses, every control output known after reset), `top_gate_one_channel` (one channel from the sample port to an epoch record over AXI, against the model, 2,042 s), `top_gate_commit` (a loop bandwidth commit on one tracking channel, the record after it against the model, 2,086 s) and `top_gate_windows` (every word of the windows above the last built channel) pass | `make gate` |
 | Snapshots in a 5 ms AXI stall, 96 channels at 1 kHz | No overrun, drops counted, observable ring whole | Nine requests, seven records written, two dropped and counted as the model predicts, no overrun, every epoch whole | `make snap-stall` |
-| Coverage, every unit | 90% of lines and of branches, every cover point hit | COVERAGE_PLACEHOLDER | `make coverage` |
+| Coverage, every unit | 90% of lines and of branches, every cover point hit | Lines 95.0% (loop processor) to 100%, branches 93.2% (loop processor) to 100%, in every unit, over 211 runs in CI; all 56 cover points hit, `c_commit_on_dump` 3 times. 24 top-level traffic tests are not run under coverage (known issues) | `make coverage` |
 | Planted faults | Each killed by its test, at most two waived | 62 rows across every unit: 60 killed by their tests, 2 waived with their reasons (m36, m51). The latest draw added nine rows on lines changed since the timing work began and two on the code generator's fill path, drawn and committed before any run; three of them survived their first test and were set to a stronger one | `make mutants` |
 | Proofs | Complete where possible, a bounded proof states its depth | Complete by k-induction: the ring writer (k = 12), the scheduler service bound (k = 6) and commit state (k = 8), the epoch latch with halts (k = 2) and its record stream (k = 2), the engine half of "no dump mixes configurations" on the engine's selection logic with its arithmetic cut out, chip-rate changes, spacing and BOC included (k = 2, taps and replicas at k = 1 on its invariants), and the engine's setup constants from each bank's own fields (k = 2). Bounded: the sample FIFO at any clock ratio (32 steps), DMA records neither lost nor duplicated with three rings (38 cycles), the engine's prompt walk over the first three groups of a burst (11 steps). Every proof passes at its depth | `make formal` |
 
@@ -251,8 +253,10 @@ Failing checks and misses:
   functions, so 49 lines of the loop processor's register functions count
   as missed although they run, and the default arms of 16 state machines
   that no state reaches count as missed too.
-- CI time: `.ci/run` with coverage beside the proofs and the simulator
-  runs took CI_TIME_PLACEHOLDER against the aim of 60 minutes.
+- CI time: `.ci/run` on a clean clone, with coverage beside the proofs and
+  the simulator runs, took 63 minutes (3,782 s) on 8 cores against the aim
+  of 60 minutes. Coverage on its two jobs was the last to end, about 20
+  minutes after the simulator runs, so its share of the cores is too small.
 - Proofs: the sample FIFO proof (32 steps, PDR did not converge in 18
   minutes), the DMA no-loss proof with three rings (38 cycles) and the
   engine's prompt walk (11 steps) stay bounded. The engine half of "no dump

@@ -829,15 +829,13 @@ measured rates, and none of these tests was run to its end in Verilator.
 Results
 ~~~~~~~
 
-The figures below come from one complete ``make coverage JOBS=4`` on a
-shared machine (1,658 s), which passed. They cover 201 runs of the tests
-that are run under coverage, each with a data file, and every one of those
-runs passed. The top-level traffic tests were not run then, and the units'
-figures rest on their own benches and on the four register tests at the top
-level. Since that run ``top_rcfg_commit_reduced`` and
-``top_rcfg_dump_cycle_reduced`` run under coverage too (Top-level tests,
-above), and the 24 traffic tests in ``dv/tests/not_under_coverage.txt`` are
-still left out.
+The figures below come from the ``make coverage`` of one ``.ci/run`` on a
+clean clone (two jobs, 3,771 s), which passed. They cover 211 runs of the
+tests that are run under coverage, each with a data file, and every one of
+those runs passed. They include ``top_rcfg_commit_reduced`` and
+``top_rcfg_dump_cycle_reduced`` at the top level (Top-level tests, above),
+and the 24 traffic tests in ``dv/tests/not_under_coverage.txt`` are left
+out. All 56 cover points were hit, ``c_commit_on_dump`` three times.
 
 .. list-table::
    :header-rows: 1
@@ -849,8 +847,8 @@ still left out.
      - 522 of 548 (95.3%)
      - 335 of 348 (96.3%)
    * - chan_sched
-     - 526 of 530 (99.2%)
-     - 289 of 294 (98.3%)
+     - 528 of 530 (99.6%)
+     - 290 of 294 (98.6%)
    * - code_gen
      - 399 of 401 (99.5%)
      - 348 of 354 (98.3%)
@@ -870,14 +868,14 @@ still left out.
      - 418 of 427 (97.9%)
      - 265 of 274 (96.7%)
    * - reconfig
-     - 285 of 299 (95.3%)
-     - 175 of 184 (95.1%)
+     - 288 of 302 (95.4%)
+     - 177 of 186 (95.2%)
    * - regs
      - 81 of 81 (100%)
      - 47 of 48 (97.9%)
    * - sample_in
      - 106 of 107 (99.1%)
-     - 67 of 68 (98.5%)
+     - 68 of 68 (100%)
    * - time
      - 92 of 93 (98.9%)
      - 56 of 56 (100%)
@@ -894,7 +892,7 @@ loop processor 49 of the 54 missed lines are still ``return`` arms, in the
 register read and legality functions of ``lfg_loop_cfg.sv`` and the length
 functions of ``lfg_loop_pkg.sv``.
 
-Five cover points had no hit in that run. We ran their tests again on their
+Five cover points had no hit in an earlier complete run. We ran their tests again on their
 own with the two steps of ``make coverage`` (``python3 dv/run.py --coverage
 TEST``, then ``python3 dv/coverage_report.py``), on the seeds of each
 ``test.cfg``, and every one of the five is now hit:

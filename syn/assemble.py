@@ -5,33 +5,12 @@ import argparse
 import re
 import sys
 
+from eq_netlist import read_modules
+
 MODULE = re.compile(r"^\s*module\s+(\\\S+|[A-Za-z_][\w$]*)")
 HEAD = re.compile(r"^(\s*)(\\\S+|[A-Za-z_][\w$]*)\s*(#\s*\(.*\))?\s+(\\\S+\s|[A-Za-z_][\w$]*)\s*\($")
 PIN = re.compile(r"^\s*\.(\\\S+\s|[A-Za-z_][\w$]*)\s*\(")
 PORT = re.compile(r"^\s*(input|output|inout)\s+(\[[^\]]*\]\s*)?(\\\S+\s|[A-Za-z_][\w$]*)\s*;")
-
-
-def read_modules(path):
-    modules = {}
-    order = []
-    name = None
-    with open(path) as handle:
-        for line in handle:
-            if name is None:
-                match = MODULE.match(line)
-                if match:
-                    name = match.group(1).strip()
-                    if name in modules:
-                        sys.exit(f"assemble: module {name} twice in {path}")
-                    modules[name] = [line]
-                    order.append(name)
-                continue
-            modules[name].append(line)
-            if line.strip().startswith("endmodule"):
-                name = None
-    if name is not None:
-        sys.exit(f"assemble: {path} ends inside module {name}")
-    return modules, order
 
 
 def ports(lines):
@@ -64,14 +43,14 @@ def main():
     parser.add_argument("--unit", action="append", default=[], metavar="INSTANCE=MODULE=NETLIST")
     args = parser.parse_args()
 
-    glue, glue_order = read_modules(args.glue)
+    glue, glue_order = read_modules(args.glue, unique=True)
     if args.top not in glue:
         sys.exit(f"assemble: no module {args.top} in {args.glue}")
 
     units = []
     for entry in args.unit:
         instance, module, path = entry.split("=", 2)
-        modules, order = read_modules(path)
+        modules, order = read_modules(path, unique=True)
         if module not in modules:
             sys.exit(f"assemble: no module {module} in {path}")
         units.append((instance, module, modules, order))

@@ -27,12 +27,9 @@ def nets(text):
     return [re.sub(r"\s+", "", word) for word in NET.findall(text)]
 
 
-def read(path, top):
-    ports = {}
+def module_lines(path, top):
+    """Lines of module top after its header, up to its endmodule."""
     inside = False
-    cell = None
-    pins = {}
-    edges = defaultdict(set)
     with open(path) as handle:
         for line in handle:
             if not inside:
@@ -40,37 +37,52 @@ def read(path, top):
                 inside = bool(match) and match.group(1).strip() == top
                 continue
             if line.strip().startswith("endmodule"):
-                break
-            match = PORT.match(line)
+                return
+            yield line
+
+
+def cell_io(pins):
+    """Input and output nets of a cell, by its pin names."""
+    outputs = [net for pin, value in pins.items() if pin in OUTPUT_PINS for net in value]
+    inputs = [net for pin, value in pins.items() if pin not in OUTPUT_PINS for net in value]
+    return inputs, outputs
+
+
+def read(path, top):
+    ports = {}
+    cell = None
+    pins = {}
+    edges = defaultdict(set)
+    for line in module_lines(path, top):
+        match = PORT.match(line)
+        if match:
+            kind, high, low, name = match.groups()
+            name = name.strip()
+            bits = [name] if high is None else [f"{name}[{bit}]" for bit in range(int(low), int(high) + 1)]
+            for bit in bits:
+                ports[bit] = kind
+            continue
+        match = ASSIGN.match(line)
+        if match:
+            left, right = nets(match.group(1)), nets(match.group(2))
+            for target, source in zip(left, right):
+                edges[source].add(target)
+            continue
+        match = HEAD.match(line)
+        if match:
+            cell = match.group(1)
+            pins = {}
+            continue
+        if cell is not None:
+            match = PIN.match(line)
             if match:
-                kind, high, low, name = match.groups()
-                name = name.strip()
-                bits = [name] if high is None else [f"{name}[{bit}]" for bit in range(int(low), int(high) + 1)]
-                for bit in bits:
-                    ports[bit] = kind
-                continue
-            match = ASSIGN.match(line)
-            if match:
-                left, right = nets(match.group(1)), nets(match.group(2))
-                for target, source in zip(left, right):
-                    edges[source].add(target)
-                continue
-            match = HEAD.match(line)
-            if match:
-                cell = match.group(1)
-                pins = {}
-                continue
-            if cell is not None:
-                match = PIN.match(line)
-                if match:
-                    pins[match.group(1).strip()] = nets(match.group(2))
-                elif line.strip().startswith(");"):
-                    if not STATE.match(cell):
-                        outputs = [net for pin, value in pins.items() if pin in OUTPUT_PINS for net in value]
-                        inputs = [net for pin, value in pins.items() if pin not in OUTPUT_PINS for net in value]
-                        for source in inputs:
-                            edges[source].update(outputs)
-                    cell = None
+                pins[match.group(1).strip()] = nets(match.group(2))
+            elif line.strip().startswith(");"):
+                if not STATE.match(cell):
+                    inputs, outputs = cell_io(pins)
+                    for source in inputs:
+                        edges[source].update(outputs)
+                cell = None
     if not ports:
         sys.exit(f"border_paths: no module {top} with ports in {path}")
     return ports, edges
@@ -108,42 +120,33 @@ def glue_drivers(path, top, units):
     """Map each unit input bit to the unit output bits that drive it through the glue."""
     pin_of = defaultdict(list)
     cells = []
-    inside = False
     cell = instance = None
     pins = {}
-    with open(path) as handle:
-        for line in handle:
-            if not inside:
-                match = MODULE.match(line)
-                inside = bool(match) and match.group(1).strip() == top
-                continue
-            if line.strip().startswith("endmodule"):
-                break
-            match = HEAD.match(line)
-            if match:
-                cell, instance, pins = match.group(1), match.group(2).strip(), {}
-                continue
-            if cell is None:
-                continue
-            match = PIN.match(line)
-            if match:
-                pins[match.group(1).strip()] = nets(match.group(2))
-            elif line.strip().startswith(");"):
-                if instance in units:
-                    unit_ports = units[instance]
-                    for pin, value in pins.items():
-                        for bit, net in zip(bits(unit_ports, pin), value):
-                            pin_of[net].append((instance, bit, unit_ports[bit]))
-                else:
-                    cells.append((cell, pins))
-                cell = None
+    for line in module_lines(path, top):
+        match = HEAD.match(line)
+        if match:
+            cell, instance, pins = match.group(1), match.group(2).strip(), {}
+            continue
+        if cell is None:
+            continue
+        match = PIN.match(line)
+        if match:
+            pins[match.group(1).strip()] = nets(match.group(2))
+        elif line.strip().startswith(");"):
+            if instance in units:
+                unit_ports = units[instance]
+                for pin, value in pins.items():
+                    for bit, net in zip(bits(unit_ports, pin), value):
+                        pin_of[net].append((instance, bit, unit_ports[bit]))
+            else:
+                cells.append((cell, pins))
+            cell = None
     # Glue logic between units is followed backwards to unit outputs
     driven_by = defaultdict(set)
     for cell, pins in cells:
         if STATE.match(cell):
             continue
-        outputs = [net for pin, value in pins.items() if pin in OUTPUT_PINS for net in value]
-        inputs = [net for pin, value in pins.items() if pin not in OUTPUT_PINS for net in value]
+        inputs, outputs = cell_io(pins)
         for net in outputs:
             driven_by[net].update(inputs)
     sources = defaultdict(set)

@@ -9,7 +9,8 @@ MODULE = re.compile(r"^\s*module\s+(\\\S+|[A-Za-z_][\w$]*)")
 INSTANCE = re.compile(r"^(\s*)(\\\S+|[A-Za-z_][\w$]*)(\s+)(\\\S+\s|[A-Za-z_][\w$]*)(\s*\(.*)$")
 
 
-def read_modules(path):
+def read_modules(path, unique=False):
+    """Lines of each module of a netlist by name, and the names in file order."""
     modules = {}
     order = []
     name = None
@@ -19,6 +20,8 @@ def read_modules(path):
                 match = MODULE.match(line)
                 if match:
                     name = match.group(1).strip()
+                    if unique and name in modules:
+                        sys.exit(f"{path}: module {name} twice")
                     modules[name] = [line]
                     order.append(name)
                 continue
@@ -26,7 +29,7 @@ def read_modules(path):
             if line.strip().startswith("endmodule"):
                 name = None
     if name is not None:
-        sys.exit(f"eq_netlist: {path} ends inside module {name}")
+        sys.exit(f"{path} ends inside module {name}")
     return modules, order
 
 

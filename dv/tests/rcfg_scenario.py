@@ -46,6 +46,7 @@ class Scenario:
     refused: list = field(default_factory=list)
     header_only: bool = False
     apb_gap: int = 2
+    on_dump: bool = False
 
 
 def bank_of(plan, **changes):
@@ -167,7 +168,11 @@ def write_script(path, scenario, chain, plans, last_tick, truth, with_commits, r
                 script.write(regs.channel(chan, GUARD_CFG), item.guard_len | (int(item.guard_to_ring) << 8))
             if with_commits:
                 command = CMD_GUARDED if item.guarded else CMD_COMMIT
-                script.add("CB", chan, command, block & BLOCK_MASK, scenario.delays.get((chan, index), 0))
+                if scenario.on_dump:
+                    # The bench waits for the dump burst's write-back instead of a delay into the block
+                    script.add("CW", chan, command, block & BLOCK_MASK, 0)
+                else:
+                    script.add("CB", chan, command, block & BLOCK_MASK, scenario.delays.get((chan, index), 0))
         elif kind == 0 and with_commits:
             script.add("B", (block - 1) & BLOCK_MASK, 0, 7)
             script.add("E", regs.channel(chan, regs.CMD), item.command)

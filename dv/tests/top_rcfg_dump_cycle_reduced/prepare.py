@@ -29,7 +29,7 @@ def scenario(words, truth):
         dumps = [block for block, _, _ in reference[plan.chan].dumps if block > 50]
         commits[plan.chan] = [CommitPlan(dumps[2 * index] + 2, bank_of(plan, spacing=SPACINGS[index % 2]))
                               for index in range(COMMITS)]
-    return Scenario(grid, plans, EPOCHS, commits)
+    return Scenario(grid, plans, EPOCHS, commits, on_dump=True)
 
 
 def main():
@@ -37,13 +37,10 @@ def main():
     words, truth = make_samples(args.out / "with", args.seed, 7.0)
     build(args.out, args.seed, scenario(words, truth), runs=("with",))
 
-    # Each commit waits for its dump burst instead of a delay into the block
-    script = args.out / "with" / "script.txt"
-    lines = script.read_text().splitlines()
-    commits = sum(line.startswith("CB ") for line in lines)
+    script = (args.out / "with" / "script.txt").read_text().splitlines()
+    commits = sum(line.startswith("CW ") for line in script)
     if commits != 2 * COMMITS:
-        raise SystemExit(f"script holds {commits} commits, planned {2 * COMMITS}")
-    script.write_text("\n".join("CW" + line[2:] if line.startswith("CB ") else line for line in lines) + "\n")
+        raise SystemExit(f"script holds {commits} commits on a dump, planned {2 * COMMITS}")
 
 
 if __name__ == "__main__":

@@ -19,7 +19,8 @@ package lfg_pkg;
   // Time base
   localparam int unsigned TickW = 48;
   localparam int unsigned SamplesPerWord = 64;
-  localparam int unsigned WordW = 2 * SamplesPerWord;
+  localparam int unsigned SignWordW = 2 * SamplesPerWord;
+  localparam int unsigned WordW = 2 * SignWordW;
   localparam int unsigned WordsPerBlock = 8;
   localparam int unsigned WordInBlockW = 3;
   localparam int unsigned SamplesPerBlock = 512;
@@ -233,6 +234,7 @@ package lfg_pkg;
     logic                      sw_boc;
     logic [FreqW-1:0]          sw_code_fw;
     rate_change_e              sw_rate;
+    logic                      two_bit;
   } burst_desc_t;
 
   typedef logic [WordsPerBlock-1:0][WordW-1:0] burst_samples_t;
@@ -250,6 +252,7 @@ package lfg_pkg;
     logic [PeriodW-1:0]           period;
     logic                         partial;
     logic [NumSums-1:0][AccW-1:0] sums;
+    logic                         two_bit;
   } dump_evt_t;
 
   localparam int unsigned DumpEvtW = $bits(dump_evt_t);

@@ -2,8 +2,8 @@
 //
 // The fifth stage wipes the eight samples and multiplies them by the five
 // replicas, the sixth finishes the adder trees and the seventh adds the sums
-// into the accumulators. A period that ends inside a group is split exactly at
-// the dump sample.
+// into the accumulators, which saturate. A period that ends inside a group is
+// split exactly at the dump sample.
 module lfg_corr_accum
   import lfg_pkg::*;
   import lfg_corr_pkg::*;
@@ -58,7 +58,13 @@ module lfg_corr_accum
     old_pair5 = '0;
     new_pair5 = '0;
     for (int lane = 0; lane < SamplesPerCycle; lane++) begin
-      wiped[lane] = wipe(s5_samples[2*lane], s5_samples[2*lane+1], s5_wipe[lane]);
+      wiped[lane] = wipe(
+        s5_samples[2*lane],
+        s5_samples[2*lane+1],
+        s5_samples[GroupSignW+2*lane],
+        s5_samples[GroupSignW+2*lane+1],
+        s5_wipe[lane]
+      );
       for (int sum = 0; sum < NumSums; sum++) begin
         product = s5_replica[lane][sum/2] ? -$signed(wiped[lane][sum%2]) :
             $signed(wiped[lane][sum%2]);
@@ -166,14 +172,23 @@ module lfg_corr_accum
   // are loaded while its first group is in stage 6, so no select sits in
   // front of the 24-bit adds. The group then in stage 7 belongs to an earlier
   // burst, and its sums leave through the outputs only.
+  //
+  // An add overflows only when both operands have one sign and the result
+  // the other, and the result then takes the limit of the operands' sign. A
+  // group sum never exceeds 408, so the sum after a dump needs no limit.
   logic [NumSums-1:0][AccW-1:0] acc_q;
+  logic [NumSums-1:0][AccW-1:0] raw_total;
+  logic [NumSums-1:0]           overflow;
   logic [NumSums-1:0][AccW-1:0] old_total;
   logic [NumSums-1:0][AccW-1:0] acc_next;
 
   always_comb begin
     for (int sum = 0; sum < NumSums; sum++) begin
-      old_total[sum] = acc_q[sum] + AccW'($signed(s7_old_sum_q[sum]));
-      acc_next[sum]  = s7_dump_q ? AccW'($signed(s7_new_sum_q[sum])) : old_total[sum];
+      raw_total[sum] = acc_q[sum] + AccW'($signed(s7_old_sum_q[sum]));
+      overflow[sum] = (acc_q[sum][AccW-1] == s7_old_sum_q[sum][GroupSumW-1]) &&
+          (raw_total[sum][AccW-1] != acc_q[sum][AccW-1]);
+      old_total[sum] = !overflow[sum] ? raw_total[sum] : (acc_q[sum][AccW-1] ? AccMin : AccMax);
+      acc_next[sum] = s7_dump_q ? AccW'($signed(s7_new_sum_q[sum])) : old_total[sum];
     end
   end
 

@@ -97,6 +97,7 @@ module lfg_corr_engine
         !burst.desc.window.sw_sample[SampleInBlockW];
     incoming.sw_sample = burst.desc.window.switched ? burst.desc.window.sw_sample :
         (SampleInBlockW + 1)'(SamplesPerBlock);
+    incoming.two_bit = burst.desc.two_bit;
   end
 
   always_ff @(posedge clk) begin

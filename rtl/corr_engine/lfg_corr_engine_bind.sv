@@ -39,5 +39,14 @@ bind lfg_corr_engine lfg_corr_engine_checker #(
     .chip_tap_hi    (u_front.s4_tap_hi_q),
     .chip_tap_carry (u_front.s4_tap_carry_q),
     .chip_half      (u_front.s4_half_q),
-    .replica        (u_front.replica4)
+    .replica        (u_front.replica4),
+    .samples        (burst.samples),
+    .wipe_valid     (u_accum.s5_valid),
+    .wipe_first     (u_accum.s5_first),
+    .wipe_two_bit   (slot_q[u_accum.s5_tag].two_bit),
+    .wiped          (u_accum.wiped),
+    .sum_two_bit    (slot_q[u_accum.s7_tag_q].two_bit),
+    .old_sum        (u_accum.s7_old_sum_q),
+    .new_sum        (u_accum.s7_new_sum_q),
+    .overflow       (u_accum.overflow)
 );

@@ -50,7 +50,18 @@ module lfg_corr_engine_checker
     input logic [SamplesPerCycle-1:0][NumOffsets-1:0][PosIntW-1:0] chip_tap_hi,
     input logic [SamplesPerCycle-1:0][NumOffsets-1:0]              chip_tap_carry,
     input logic [SamplesPerCycle-1:0][   NumTaps-1:0]              chip_half,
-    input logic [SamplesPerCycle-1:0][   NumTaps-1:0]              replica
+    input logic [SamplesPerCycle-1:0][   NumTaps-1:0]              replica,
+
+    // Samples, wiped parts in stage 5 and group sums in stage 7
+    input burst_samples_t                                                 samples,
+    input logic                                                           wipe_valid,
+    input logic                                                           wipe_first,
+    input logic                                                           wipe_two_bit,
+    input logic           [SamplesPerCycle-1:0][          1:0][ProdW-1:0] wiped,
+    input logic                                                           sum_two_bit,
+    input logic           [        NumSums-1:0][GroupSumW-1:0]            old_sum,
+    input logic           [        NumSums-1:0][GroupSumW-1:0]            new_sum,
+    input logic           [        NumSums-1:0]                           overflow
 );
 
   localparam int unsigned Depth = 2;
@@ -60,6 +71,10 @@ module lfg_corr_engine_checker
   localparam int unsigned AgeW = 9;
   localparam int unsigned RunW = 8;
   localparam int unsigned FracShift = 32;
+  localparam int unsigned ProdMaxOneBit = 17;
+  localparam int unsigned ProdMaxTwoBit = 51;
+  localparam int unsigned GroupSumMaxOneBit = SamplesPerCycle * ProdMaxOneBit;
+  localparam int unsigned GroupSumMaxTwoBit = SamplesPerCycle * ProdMaxTwoBit;
 
   // Sample whose prompt chip reaches the flagged period start while the
   // previous sample's did not, with P(-1) = P(0) - code_fw
@@ -137,6 +152,7 @@ module lfg_corr_engine_checker
   logic [       Depth-1:0]                     old_next_q;
   logic [       Depth-1:0]                     new_prev_q;
   logic [       Depth-1:0][          AgeW-1:0] age_q;
+  logic [       Depth-1:0]                     two_bit_q;
   logic                                        head_q;
   logic                                        tail_q;
   logic [        RunW-1:0]                     busy_run_q;
@@ -216,6 +232,7 @@ module lfg_corr_engine_checker
         old_next_q[tail_q] <= desc.window.old_next;
         new_prev_q[tail_q] <= desc.window.new_prev;
         latch_at_q[tail_q] <= desc.latch_off;
+        two_bit_q[tail_q] <= desc.two_bit;
         seen_dump_q[tail_q] <= 1'b0;
         seen_latch_q[tail_q] <= 1'b0;
         age_q[tail_q] <= '0;
@@ -382,6 +399,87 @@ module lfg_corr_engine_checker
       evt_valid && owned && evt.kind == EVT_DUMP && want_latch_q[owner]
           && {1'b0, latch_at_q[owner]} < dump_at_q[owner] |-> seen_latch_q[owner])
   else $error("engine %0d: dump ahead of an earlier latch", EngineId);
+
+  // Sample width. A one-bit block has no magnitude set, every wiped part of
+  // a group belongs to its burst's width, and only a two-bit sum can reach
+  // the accumulator limits.
+  logic accept_magnitudes;
+  logic burst_two_bit_q;
+
+  always_comb begin
+    accept_magnitudes = 1'b0;
+    for (int word = 0; word < WordsPerBlock; word++) begin
+      accept_magnitudes |= |samples[word][WordW-1:SignWordW];
+    end
+  end
+
+  function automatic logic wiped_allowed(input logic [ProdW-1:0] value, input logic two_bit);
+    logic [ProdW-1:0] size;
+    size = value[ProdW-1] ? -value : value;
+    case (size)
+      ProdW'(7), ProdW'(17): wiped_allowed = 1'b1;
+      ProdW'(3), ProdW'(21), ProdW'(27), ProdW'(31), ProdW'(41), ProdW'(51):
+      wiped_allowed = two_bit;
+      default: wiped_allowed = 1'b0;
+    endcase
+  endfunction
+
+  function automatic logic sum_allowed(input logic [GroupSumW-1:0] value, input logic two_bit);
+    int signed_value;
+    int limit;
+    signed_value = int'($signed(value));
+    limit = two_bit ? int'(GroupSumMaxTwoBit) : int'(GroupSumMaxOneBit);
+    sum_allowed = (signed_value <= limit) && (signed_value >= -limit);
+  endfunction
+
+  logic [SamplesPerCycle-1:0][1:0] wiped_ok;
+  logic [        NumSums-1:0]      sums_ok;
+
+  always_comb begin
+    for (int lane = 0; lane < SamplesPerCycle; lane++) begin
+      for (int part = 0; part < 2; part++) begin
+        wiped_ok[lane][part] = wiped_allowed(wiped[lane][part], wipe_two_bit);
+      end
+    end
+    for (int sum = 0; sum < NumSums; sum++) begin
+      sums_ok[sum] = sum_allowed(old_sum[sum], sum_two_bit) &&
+          sum_allowed(new_sum[sum], sum_two_bit);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (wipe_valid && wipe_first) begin
+      burst_two_bit_q <= wipe_two_bit;
+    end
+  end
+
+  a_one_bit_magnitudes :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      accept && !desc.two_bit |-> !accept_magnitudes)
+  else $error("engine %0d: magnitude bits set in a one-bit block", EngineId);
+
+  a_two_bit_burst :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      wipe_valid && !wipe_first |-> wipe_two_bit == burst_two_bit_q)
+  else $error("engine %0d: sample width changed inside a burst", EngineId);
+
+  a_wiped_bound :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) wipe_valid |-> &wiped_ok)
+  else $error("engine %0d: wiped sample outside the table for its width", EngineId);
+
+  a_group_sum_bound :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) acc_step |-> &sums_ok)
+  else $error("engine %0d: group sum beyond eight products of its width", EngineId);
+
+  a_saturate_two_bit :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      acc_step && (overflow != '0) |-> sum_two_bit)
+  else $error("engine %0d: accumulator limit reached on a one-bit block", EngineId);
+
+  a_dump_two_bit :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      evt_valid && owned && evt.kind == EVT_DUMP |-> evt.p.dump.two_bit == two_bit_q[owner])
+  else $error("engine %0d: dump width differs from its descriptor's", EngineId);
 
   // Busy: 64 cycles per burst, and a waiting burst starts within four idle cycles
   a_busy_run :
@@ -602,5 +700,14 @@ module lfg_corr_engine_checker
       group_valid && group_switched && (group_new != '0) && !group_new[0]
           && (spacing_q[view_entry[ChipStage]] != sw_spacing_q[view_entry[ChipStage]])
           && (boc_q[view_entry[ChipStage]] != sw_boc_q[view_entry[ChipStage]]));
+  c_wiped_largest :
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      wipe_valid && (wiped[0][0] == ProdW'(ProdMaxTwoBit)));
+  c_saturate_high :
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      acc_step && overflow[0] && !old_sum[0][GroupSumW-1]);
+  c_saturate_low :
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      acc_step && overflow[0] && old_sum[0][GroupSumW-1]);
 
 endmodule

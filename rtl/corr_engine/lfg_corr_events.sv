@@ -58,6 +58,7 @@ module lfg_corr_events
     dump_evt.p.dump.sums = s7_dump_sums;
     dump_evt.p.dump.sw = slots[s7_tag].switched;
     dump_evt.p.dump.rate = slots[s7_tag].sw_rate;
+    dump_evt.p.dump.two_bit = slots[s7_tag].two_bit;
 
     latch_evt = '0;
     latch_evt.kind = EVT_LATCH;

@@ -61,6 +61,8 @@ module lfg_corr_front
   logic      [           MulHiW:0]           car_step_hi;
   logic      [           NcoW-1:0]           code_fw1;
   logic      [    SampleBitsW-1:0]           samples1;
+  logic      [   WordInBlockW-1:0]           group_word1;
+  logic      [   GroupInWordW-1:0]           group_lane1;
 
   // Chip-rate change. In the burst that makes the switch dump, the group step
   // and the lane offsets change to the second code word after the switch
@@ -173,6 +175,10 @@ module lfg_corr_front
   assign car_step_hi = {car_fw1[NcoW-1], car_fw1[NcoW-1-:MulHiW]} + (MulHiW + 1)'(car_carry_q);
   assign samples1 = samples[s1_tag];
 
+  // A group's signs and magnitudes lie in the two halves of one ring word
+  assign group_word1 = s1_group[GroupW-1:GroupInWordW];
+  assign group_lane1 = s1_group[GroupInWordW-1:0];
+
   always_ff @(posedge clk) begin
     if (start) begin
       car_phase_q  <= slots[start_tag].car_phase;
@@ -251,7 +257,10 @@ module lfg_corr_front
       s2_group_q <= s1_group;
       s2_phase_q <= car_phase_q;
       s2_frac_q <= code_frac_q;
-      s2_samples_q <= samples1[GroupBitsW*s1_group+:GroupBitsW];
+      s2_samples_q <= {
+        samples1[WordW*group_word1+SignWordW+GroupSignW*group_lane1+:GroupSignW],
+        samples1[WordW*group_word1+GroupSignW*group_lane1+:GroupSignW]
+      };
       s2_lane_lo_q <= lane_lo1;
       s2_lane_hi_q <= lane_hi1;
     end

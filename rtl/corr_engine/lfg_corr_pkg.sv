@@ -5,7 +5,9 @@ package lfg_corr_pkg;
   localparam int unsigned NumSlots = 2;
   localparam int unsigned GroupW = $clog2(GroupsPerBurst);
   localparam int unsigned LaneW = $clog2(SamplesPerCycle);
-  localparam int unsigned GroupBitsW = 2 * SamplesPerCycle;
+  localparam int unsigned GroupSignW = 2 * SamplesPerCycle;
+  localparam int unsigned GroupBitsW = 2 * GroupSignW;
+  localparam int unsigned GroupInWordW = $clog2(SamplesPerWord / SamplesPerCycle);
   localparam int unsigned SampleBitsW = WordsPerBlock * WordW;
   localparam logic [GroupW-1:0] LastGroup = GroupW'(GroupsPerBurst - 1);
 
@@ -27,12 +29,19 @@ package lfg_corr_pkg;
   localparam int unsigned OffVeryLate = 3;
 
   // Product and partial sum widths of the eight-sample adder trees. A wiped
-  // part is 7 or 17 in magnitude, and eight of them stay within 136.
-  localparam int unsigned ProdW = 6;
+  // part is at most 51 in magnitude with two-bit samples (17 with one-bit),
+  // and eight of them stay within 408.
+  localparam int unsigned ProdW = 7;
   localparam logic signed [ProdW-1:0] WipeLarge = ProdW'(12);
   localparam logic signed [ProdW-1:0] WipeSmall = ProdW'(5);
+  localparam logic signed [ProdW-1:0] WipeLargeMag = ProdW'(36);
+  localparam logic signed [ProdW-1:0] WipeSmallMag = ProdW'(15);
   localparam int unsigned PairW = ProdW + 1;
   localparam int unsigned GroupSumW = ProdW + 3;
+
+  // Accumulator limits
+  localparam logic [AccW-1:0] AccMax = {1'b0, {(AccW - 1) {1'b1}}};
+  localparam logic [AccW-1:0] AccMin = {1'b1, {(AccW - 1) {1'b0}}};
 
   // Descriptor fields kept for the burst
   typedef struct packed {
@@ -65,6 +74,7 @@ package lfg_corr_pkg;
     rate_change_e                 sw_rate;
     logic                         rate_sw;
     logic [SampleInBlockW:0]      sw_sample;
+    logic                         two_bit;
   } slot_t;
 
   // Per-burst constants made by the setup stages
@@ -267,57 +277,40 @@ package lfg_corr_pkg;
     hi[7] = word[FreqW-1-:MulHiW] + {MulHiW{1'b1}} + MulHiW'(carry[2]);
   endfunction
 
-  // Wiped sample for one carrier phase eighth, cos and sin of its centre times 13
+  // One term of the wipe, a table value with its sign, weighed by 3 when the
+  // sample's magnitude bit is set
+  function automatic logic signed [ProdW-1:0] wipe_term(
+      input logic large_entry, input logic negative, input logic magnitude);
+    logic signed [ProdW-1:0] size;
+    case ({
+      large_entry, magnitude
+    })
+      2'b00:   size = WipeSmall;
+      2'b01:   size = WipeSmallMag;
+      2'b10:   size = WipeLarge;
+      default: size = WipeLargeMag;
+    endcase
+    return negative ? -size : size;
+  endfunction
+
+  // Wiped sample for one carrier phase eighth, cos and sin of its centre
+  // times 13. The terms are constants of the index, signs and magnitudes, so
+  // the one add is the only arithmetic.
   function automatic logic [1:0][ProdW-1:0] wipe(input logic sign_i, input logic sign_q,
+                                                 input logic mag_i, input logic mag_q,
                                                  input logic [WipeIdxW-1:0] index);
-    logic signed [ProdW-1:0] cos_v;
-    logic signed [ProdW-1:0] sin_v;
-    logic signed [ProdW-1:0] i_cos;
-    logic signed [ProdW-1:0] i_sin;
-    logic signed [ProdW-1:0] q_cos;
-    logic signed [ProdW-1:0] q_sin;
+    logic                    cos_large;
+    logic                    cos_negative;
+    logic                    sin_negative;
     logic signed [ProdW-1:0] wiped_i;
     logic signed [ProdW-1:0] wiped_q;
-    case (index)
-      3'd0: begin
-        cos_v = WipeLarge;
-        sin_v = WipeSmall;
-      end
-      3'd1: begin
-        cos_v = WipeSmall;
-        sin_v = WipeLarge;
-      end
-      3'd2: begin
-        cos_v = -WipeSmall;
-        sin_v = WipeLarge;
-      end
-      3'd3: begin
-        cos_v = -WipeLarge;
-        sin_v = WipeSmall;
-      end
-      3'd4: begin
-        cos_v = -WipeLarge;
-        sin_v = -WipeSmall;
-      end
-      3'd5: begin
-        cos_v = -WipeSmall;
-        sin_v = -WipeLarge;
-      end
-      3'd6: begin
-        cos_v = WipeSmall;
-        sin_v = -WipeLarge;
-      end
-      default: begin
-        cos_v = WipeLarge;
-        sin_v = -WipeSmall;
-      end
-    endcase
-    i_cos   = sign_i ? -cos_v : cos_v;
-    i_sin   = sign_i ? -sin_v : sin_v;
-    q_cos   = sign_q ? -cos_v : cos_v;
-    q_sin   = sign_q ? -sin_v : sin_v;
-    wiped_i = i_cos + q_sin;
-    wiped_q = q_cos - i_sin;
+    cos_large = index[1] == index[0];
+    cos_negative = index[2] != index[1];
+    sin_negative = index[2];
+    wiped_i = wipe_term(cos_large, cos_negative ^ sign_i, mag_i) +
+        wipe_term(!cos_large, sin_negative ^ sign_q, mag_q);
+    wiped_q = wipe_term(cos_large, cos_negative ^ sign_q, mag_q) -
+        wipe_term(!cos_large, sin_negative ^ sign_i, mag_i);
     return {wiped_q, wiped_i};
   endfunction
 

@@ -29,6 +29,8 @@ bind lfg_chan_sched lfg_chan_sched_checker u_checker (
     .ring_req      ({rd1.req, rd0.req}),
     .ring_gnt      ({rd1.gnt, rd0.gnt}),
     .ring_addr     ({rd1.addr, rd0.addr}),
+    .ring_rvalid   ({rd1.rvalid, rd0.rvalid}),
+    .ring_two_bit  ({rd1.two_bit, rd0.two_bit}),
     .stamp_req     (ctx.stamp_req),
     .stamp_ack     (ctx.stamp_ack),
     .wr_req        (ctx.wr_req),

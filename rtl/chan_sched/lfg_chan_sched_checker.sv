@@ -38,6 +38,8 @@ module lfg_chan_sched_checker
     input logic      [NumEngines-1:0]                ring_req,
     input logic      [NumEngines-1:0]                ring_gnt,
     input logic      [NumEngines-1:0][RingAddrW-1:0] ring_addr,
+    input logic      [NumEngines-1:0]                ring_rvalid,
+    input logic      [NumEngines-1:0]                ring_two_bit,
 
     // Sequencer and register bus
     input logic stamp_req,
@@ -207,6 +209,34 @@ module lfg_chan_sched_checker
     else begin
       failures++;
       $error("engine %0d ring address out of the ring", engine);
+    end
+
+    // Width of a block, shared by its eight words and copied to the descriptor
+    logic [WordInBlockW-1:0] ring_word;
+    logic                    block_two_bit;
+    always_ff @(posedge clk) begin
+      if (rst_n !== 1'b1) begin
+        ring_word <= '0;
+      end else if (ring_rvalid[engine]) begin
+        ring_word <= ring_word + 1'b1;
+      end
+      if (ring_rvalid[engine] && (ring_word == '0)) begin
+        block_two_bit <= ring_two_bit[engine];
+      end
+    end
+
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+        ring_rvalid[engine] && (ring_word != '0) |-> ring_two_bit[engine] == block_two_bit)
+    else begin
+      failures++;
+      $error("engine %0d ring words of one block differ in width", engine);
+    end
+
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+        desc_valid[engine] |-> desc[engine].two_bit == block_two_bit)
+    else begin
+      failures++;
+      $error("engine %0d descriptor width differs from its block's", engine);
     end
 
     logic [1:0] chip_outstanding;

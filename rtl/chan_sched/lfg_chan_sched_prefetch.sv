@@ -55,6 +55,7 @@ module lfg_chan_sched_prefetch
     input  logic                 ring_gnt,
     input  logic                 ring_rvalid,
     input  logic [    WordW-1:0] ring_rdata,
+    input  logic                 ring_two_bit,
 
     // Epoch table
     input epoch_entry_t [OpenEpochs-1:0] epochs,
@@ -119,6 +120,7 @@ module lfg_chan_sched_prefetch
   logic           [    WordCountW-1:0] word_sent_q;
   logic           [    WordCountW-1:0] word_recv_q;
   burst_samples_t                      samples_q;
+  logic                                two_bit_q;
 
   // Latch
   logic                                latch_done_q;
@@ -395,9 +397,13 @@ module lfg_chan_sched_prefetch
     end
   end
 
+  // Every word of a block carries its slot's width, so the first one sets it
   always_ff @(posedge clk) begin
     if (ring_rvalid) begin
       samples_q[word_recv_q[WordInBlockW-1:0]] <= ring_rdata;
+    end
+    if (ring_rvalid && (word_recv_q == '0)) begin
+      two_bit_q <= ring_two_bit;
     end
   end
 
@@ -454,6 +460,7 @@ module lfg_chan_sched_prefetch
     desc.sw         = sw_field;
     desc.sw_rate    = sw_rate_q;
     desc.sw_code_fw = sw_code_fw;
+    desc.two_bit    = two_bit_q;
     if (sw_q) begin
       desc.sw_spacing = sw_spacing_q;
       desc.sw_boc     = sw_boc_q;

@@ -46,6 +46,7 @@ bind lfg_corr_engine lfg_corr_engine_checker #(
     .wipe_two_bit   (slot_q[u_accum.s5_tag].two_bit),
     .wiped          (u_accum.wiped),
     .sum_two_bit    (slot_q[u_accum.s7_tag_q].two_bit),
+    .sum_start_acc  (slot_q[u_accum.s7_tag_q].acc),
     .old_sum        (u_accum.s7_old_sum_q),
     .new_sum        (u_accum.s7_new_sum_q),
     .overflow       (u_accum.overflow)

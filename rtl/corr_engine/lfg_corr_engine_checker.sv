@@ -59,6 +59,7 @@ module lfg_corr_engine_checker
     input logic                                                           wipe_two_bit,
     input logic           [SamplesPerCycle-1:0][          1:0][ProdW-1:0] wiped,
     input logic                                                           sum_two_bit,
+    input logic           [        NumSums-1:0][     AccW-1:0]            sum_start_acc,
     input logic           [        NumSums-1:0][GroupSumW-1:0]            old_sum,
     input logic           [        NumSums-1:0][GroupSumW-1:0]            new_sum,
     input logic           [        NumSums-1:0]                           overflow
@@ -75,6 +76,8 @@ module lfg_corr_engine_checker
   localparam int unsigned ProdMaxTwoBit = 51;
   localparam int unsigned GroupSumMaxOneBit = SamplesPerCycle * ProdMaxOneBit;
   localparam int unsigned GroupSumMaxTwoBit = SamplesPerCycle * ProdMaxTwoBit;
+  localparam int OneBitBurstReach = SamplesPerBlock * ProdMaxOneBit;
+  localparam int AccLimit = (1 << (AccW - 1)) - 1;
 
   // Sample whose prompt chip reaches the flagged period start while the
   // previous sample's did not, with P(-1) = P(0) - code_fw
@@ -471,9 +474,21 @@ module lfg_corr_engine_checker
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1) acc_step |-> &sums_ok)
   else $error("engine %0d: group sum beyond eight products of its width", EngineId);
 
+  // A one-bit period never reaches the limits, but a period that had
+  // two-bit blocks before a width switch can, so a one-bit burst may only
+  // saturate a sum that started within its reach of the limit.
+  logic [NumSums-1:0] start_near_limit;
+
+  always_comb begin
+    for (int sum = 0; sum < NumSums; sum++) begin
+      start_near_limit[sum] = (int'($signed(sum_start_acc[sum])) > AccLimit - OneBitBurstReach) ||
+          (int'($signed(sum_start_acc[sum])) < OneBitBurstReach - AccLimit - 1);
+    end
+  end
+
   a_saturate_two_bit :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-      acc_step && (overflow != '0) |-> sum_two_bit)
+      acc_step && (overflow != '0) && !sum_two_bit |-> (overflow & ~start_near_limit) == '0)
   else $error("engine %0d: accumulator limit reached on a one-bit block", EngineId);
 
   a_dump_two_bit :

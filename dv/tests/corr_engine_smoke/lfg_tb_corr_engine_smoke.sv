@@ -7,6 +7,7 @@ module lfg_tb_corr_engine_smoke;
   localparam int unsigned Watchdog = 200_000;
   localparam int unsigned StallLimit = 400;
   localparam int unsigned FracShift = 32;
+  localparam int AccLimit = (1 << (AccW - 1)) - 1;
 
   logic clk;
   logic rst_n;
@@ -122,7 +123,8 @@ module lfg_tb_corr_engine_smoke;
     logic [63:0] tap_pos;
     logic [63:0] spacing_step;
     logic [7:0] prompt_chip;
-    logic signed [23:0] sums[NumSums];
+    int sums[NumSums];
+    int group_sums[NumSums];
     int i_value;
     int q_value;
     int wiped_i;
@@ -145,7 +147,10 @@ module lfg_tb_corr_engine_smoke;
           >> FracShift) < 64'(d.window.wrap_off));
     switch_prompt = (64'(WindowLead) << FracShift) + 64'(d.st.code_frac)
         + 64'(switch_at) * 64'(d.words.code_fw);
-    for (int k = 0; k < NumSums; k++) sums[k] = d.st.acc[k];
+    for (int k = 0; k < NumSums; k++) begin
+      sums[k] = int'($signed(d.st.acc[k]));
+      group_sums[k] = 0;
+    end
     dumped = 0;
     events = 0;
     last_group = -1;
@@ -164,6 +169,14 @@ module lfg_tb_corr_engine_smoke;
       prompt_chip = 8'(prompt >> FracShift);
       fresh = d.window.switched && (prompt_chip >= d.window.wrap_off);
 
+      // The accumulators take each group of eight whole and saturate
+      if (n % SamplesPerCycle == 0) begin
+        for (int k = 0; k < NumSums; k++) begin
+          sums[k] = saturate(sums[k] + group_sums[k]);
+          group_sums[k] = 0;
+        end
+      end
+
       // Dump where the prompt crosses the period start, P(-1) being P(0) - code_fw
       if (d.window.wrap && ((previous >> FracShift) < 64'(d.window.wrap_off))
           && ((prompt >> FracShift) >= 64'(d.window.wrap_off))) begin
@@ -175,13 +188,19 @@ module lfg_tb_corr_engine_smoke;
         e.evt.p.dump.partial = d.st.partial;
         e.evt.p.dump.sw = d.window.switched;
         e.evt.p.dump.rate = d.window.switched ? d.sw_rate : RATE_SAME;
-        for (int k = 0; k < NumSums; k++) e.evt.p.dump.sums[k] = sums[k];
+        e.evt.p.dump.two_bit = d.two_bit;
+        for (int k = 0; k < NumSums; k++) begin
+          e.evt.p.dump.sums[k] = AccW'(saturate(sums[k] + group_sums[k]));
+        end
         e.sample = n;
         e.second = (n / SamplesPerCycle == last_group);
         e.name   = $sformatf("%s dump at sample %0d", job.name, n);
         evts.push_back(e);
         last_group = n / SamplesPerCycle;
-        for (int k = 0; k < NumSums; k++) sums[k] = 0;
+        for (int k = 0; k < NumSums; k++) begin
+          sums[k] = 0;
+          group_sums[k] = 0;
+        end
         dumped = 1;
         events++;
       end
@@ -218,7 +237,7 @@ module lfg_tb_corr_engine_smoke;
       index = int'(dithered[31:29]);
       wiped_i = i_value * wipe_cos(index) + q_value * wipe_sin(index);
       wiped_q = q_value * wipe_cos(index) - i_value * wipe_sin(index);
-      chips   = d.window.chips;
+      chips = d.window.chips;
       for (int tap = 0; tap < NumTaps; tap++) begin
         tap_pos  = prompt + 64'(2 - tap) * (fresh ? new_spacing_step : spacing_step);
         tap_chip = int'(tap_pos >> FracShift);
@@ -231,8 +250,8 @@ module lfg_tb_corr_engine_smoke;
           replica = chips[tap_chip];
         end
         replica = replica ^ ((fresh ? d.sw_boc : d.boc) & tap_pos[31]) ? -1 : 1;
-        sums[2*tap] += 24'(wiped_i * replica);
-        sums[2*tap+1] += 24'(wiped_q * replica);
+        group_sums[2*tap] += wiped_i * replica;
+        group_sums[2*tap+1] += wiped_q * replica;
       end
     end
 
@@ -248,7 +267,7 @@ module lfg_tb_corr_engine_smoke;
     end
     w.wb.sw_dump = d.window.switched && dumped;
     w.wb.st.code = d.window.next;
-    for (int k = 0; k < NumSums; k++) w.wb.st.acc[k] = sums[k];
+    for (int k = 0; k < NumSums; k++) w.wb.st.acc[k] = AccW'(saturate(sums[k] + group_sums[k]));
     w.wb.st.next_epoch = d.st.next_epoch + EpochW'(d.latch);
     w.wb.st.partial = d.st.partial && !dumped;
     w.wb.events = 2'(events);
@@ -332,6 +351,12 @@ module lfg_tb_corr_engine_smoke;
     d.window.next.count_a = ChipW'($urandom);
     d.window.next.count_b = ChipW'($urandom);
     return d;
+  endfunction
+
+  function automatic int saturate(input int value);
+    if (value > AccLimit) return AccLimit;
+    if (value < -AccLimit - 1) return -AccLimit - 1;
+    return value;
   endfunction
 
   function automatic burst_samples_t random_samples();

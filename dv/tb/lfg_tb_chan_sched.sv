@@ -229,6 +229,11 @@ module lfg_tb_chan_sched;
       $error("channel %0d block %0d issued before it was complete", chan, block);
       errors++;
     end
+    if (desc.two_bit !== u_ring.block_two_bit(chan_band[chan], block)) begin
+      $error("channel %0d block %0d width %0d, expected %0d", chan, block, desc.two_bit,
+             u_ring.block_two_bit(chan_band[chan], block));
+      errors++;
+    end
     for (int word = 0; word < WordsPerBlock; word++) begin
       if (samples[word] !== u_ring.pattern(chan_band[chan], block * WordsPerBlock + word)) begin
         $error("channel %0d block %0d word %0d wrong samples", chan, block, word);

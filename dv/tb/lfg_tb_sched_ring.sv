@@ -26,6 +26,7 @@ module lfg_tb_sched_ring
   int unsigned slot;
   int unsigned ring_word;
   logic [WordW-1:0] ring[NumBands][RingWords];
+  logic ring_two_bit[NumBands][RingBlocks];
 
   logic stall_free0;
   logic stall_free1;
@@ -36,9 +37,17 @@ module lfg_tb_sched_ring
   logic band_pipe0[2];
   logic band_pipe1[2];
 
-  // Word contents name the band and the absolute word number
+  // Width of each block: the bands switch every second block, out of step
+  function automatic logic block_two_bit(input int band, input longint unsigned block);
+    return 1'(block >> 1) ^ 1'(band);
+  endfunction
+
+  // Word contents name the band and the absolute word number, and a two-bit
+  // block has its magnitude half set as well
   function automatic logic [WordW-1:0] pattern(input int band, input longint unsigned word);
-    return {32'hc0de_0000 | 32'(band), 32'(word >> 32), 32'(word), 32'(word * 32'h9e37_79b9)};
+    logic [SignWordW-1:0] signs;
+    signs = {32'hc0de_0000 | 32'(band), 32'(word >> 32), 32'(word), 32'(word * 32'h9e37_79b9)};
+    return {block_two_bit(band, word / WordsPerBlock) ? ~signs : '0, signs};
   endfunction
 
   task automatic time_lost_pulse(input logic [NumBands-1:0] bands);
@@ -80,6 +89,7 @@ module lfg_tb_sched_ring
         word_timer <= 0;
         for (int band = 0; band < NumBands; band++) begin
           ring[band][ring_word] <= pattern(band, words_written);
+          ring_two_bit[band][slot] <= block_two_bit(band, words_written / WordsPerBlock);
         end
         status.word_done <= 1'b1;
         status.wr_tick   <= TickW'((words_written + 1) * SamplesPerWord);
@@ -128,10 +138,12 @@ module lfg_tb_sched_ring
   end
 
   always_comb begin
-    rd0.rvalid = gnt_pipe0[1];
-    rd1.rvalid = gnt_pipe1[1];
-    rd0.rdata  = ring[band_pipe0[1]][addr_pipe0[1]];
-    rd1.rdata  = ring[band_pipe1[1]][addr_pipe1[1]];
+    rd0.rvalid  = gnt_pipe0[1];
+    rd1.rvalid  = gnt_pipe1[1];
+    rd0.rdata   = ring[band_pipe0[1]][addr_pipe0[1]];
+    rd1.rdata   = ring[band_pipe1[1]][addr_pipe1[1]];
+    rd0.two_bit = ring_two_bit[band_pipe0[1]][addr_pipe0[1]/WordsPerBlock];
+    rd1.two_bit = ring_two_bit[band_pipe1[1]][addr_pipe1[1]/WordsPerBlock];
   end
 
 endmodule

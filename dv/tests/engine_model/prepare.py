@@ -3,7 +3,9 @@
 
 With --switch the channels commit a new code bank, spacing, BOC flag or chip rate in mid-run, and with --sweep
 one channel a sample commits a code change whose target period starts on each of the last 80 samples of a
-block."""
+block. With --two-bit the bands carry two-bit samples from the bench front end's quantizer, each band switching
+width every five blocks, and with --saturate two channels on a 10 ms code take a two-bit input matched to their
+replica, so that their prompt sums reach the accumulator limits."""
 
 import argparse
 import os
@@ -17,12 +19,13 @@ sys.path.insert(0, str(REPO / "dv" / "model"))
 sys.path.insert(0, str(REPO / "dv" / "gen"))
 
 import lfg_samples  # noqa: E402
-from lfg_model import codes  # noqa: E402
+from lfg_model import codes, frontend  # noqa: E402
 from lfg_model.code import (RATE_DOWN, RATE_SAME, RATE_UP, BankSwitch, CodeGenerator, CodeRam,  # noqa: E402
                             convert_code_word, period_before, switch_advance, switched_window, target_sec)
-from lfg_model.engine import (CODE_WORD_MAX, DUMP, MASK32, Burst, BurstSwitch, chips_advanced,  # noqa: E402
-                              dump_sample, run_burst, start_state)
-from lfg_model.ring import pack_words  # noqa: E402
+from lfg_model.engine import (ACC_MAX, ACC_MASK, ACC_MIN, CODE_WORD_MAX, DUMP, MASK32, TAP_P,  # noqa: E402
+                              WIPE_COS, WIPE_SIN, Burst, BurstSwitch, chips_advanced, dump_sample, run_burst,
+                              sample_positions, sample_values, sign_extend_64, start_state, wipe_index)
+from lfg_model.ring import SIGN_MASK, pack_two_bit_words, pack_words  # noqa: E402
 from lfg_model.tbfiles import Setup, memory_words, state_fields  # noqa: E402
 
 BANK = 1
@@ -31,6 +34,11 @@ STREAM_BLOCKS = 100
 NO_SAMPLE = 512
 LATE_SAMPLES = 80
 SWEEP_BURSTS = 5
+WIDTH_RUN = 5
+SAT_BURSTS = 804
+SAT_CODE_WORD = 0x0666_6666
+SAT_MAGNITUDE = 0.8
+PRODUCT_MAX = 51
 
 
 class PendingSwitch:
@@ -66,6 +74,11 @@ class Channel:
         self.pending_latch = None
         self.bank = BANK
         self.switch = None
+        self.widths = None
+        self.word_source = None
+
+    def two_bit(self):
+        return self.widths(self.band, self.block) if self.widths else 0
 
     def burst(self, words, latch_off=None):
         advance = chips_advanced(self.state.code_frac, self.code_fw)
@@ -73,7 +86,7 @@ class Channel:
         if switch is None:
             window = self.generator.window(self.state.code, advance)
             return Burst(self.chan, self.bank, self.block, self.state, self.car_fw, self.code_fw, self.spacing,
-                         self.boc, latch_off is not None, latch_off or 0, window, words)
+                         self.boc, latch_off is not None, latch_off or 0, window, words, two_bit=self.two_bit())
 
         # The base lies before the target period: a switched window, with the advance of E at a rate change
         rate = RATE_SAME if switch.dumped else switch.rate
@@ -81,7 +94,7 @@ class Channel:
         window = switched_window(self.generator, switch.generator, self.state.code, advance, switch.target)
         burst = Burst(self.chan, self.bank, self.block, self.state, self.car_fw, self.code_fw, self.spacing,
                       self.boc, latch_off is not None, latch_off or 0, window, words,
-                      BurstSwitch(NEW_BANK, switch.spacing, switch.boc, rate, word2))
+                      BurstSwitch(NEW_BANK, switch.spacing, switch.boc, rate, word2), self.two_bit())
         split = dump_sample(burst)
         if window.switched and rate != RATE_SAME and split >= 0:
             _, advance = switch_advance(self.state.code_frac, self.code_fw, word2, split)
@@ -102,8 +115,11 @@ class Channel:
 
     def step(self, streams, latch=None):
         """latch is None, a sample offset, or 'dump', 'after' or 'before' for the samples at and around the dump."""
-        words = tuple(streams[self.band][8 * self.block:8 * self.block + 8])
         self.complete_switch()
+        if self.word_source:
+            words = self.word_source(self)
+        else:
+            words = tuple(streams[self.band][8 * self.block:8 * self.block + 8])
         if self.pending_latch is not None:
             latch, self.pending_latch = self.pending_latch, None
         if latch in ("dump", "after", "before"):
@@ -239,7 +255,8 @@ def write_files(channels, order, setup):
             " ".join(f"{value:x}" for value in st.acc),
             f"{st.next_epoch:x} {int(st.partial)} {burst.car_fw:x} {burst.code_fw:x} {burst.spacing:x}",
             f"{int(burst.boc)} {int(burst.latch)} {burst.latch_off:x} {chips_advanced(st.code_frac, burst.code_fw):x}",
-            " ".join(f"{word:032x}" for word in burst.samples), switch_fields(burst, target)]))
+            " ".join(f"{word:064x}" for word in burst.samples), switch_fields(burst, target),
+            f"{burst.two_bit}"]))
         window = burst.window
         advance = window.advance if window.switched else chips_advanced(st.code_frac, burst.code_fw)
         windows.append(f"{index:x} {window.chips:040x} {int(window.wrap)} {window.wrap_off:x} "
@@ -249,7 +266,7 @@ def write_files(channels, order, setup):
             if event.kind == DUMP:
                 events.append(f"D {index:x} {result.dump_sample:x} {event.chan:x} {event.bank:x} {event.period:x} "
                               f"{int(event.partial)} " + " ".join(f"{value:x}" for value in event.sums)
-                              + f" {int(event.switch)} {event.rate:x}")
+                              + f" {int(event.switch)} {event.rate:x} {event.two_bit}")
             else:
                 events.append(f"L {index:x} {burst.latch_off:x} {event.chan:x} {event.bank:x} {event.epoch:x} "
                               f"{event.car_cycles:x} "
@@ -417,12 +434,108 @@ def sweep_channels(rng, ram):
     return channels
 
 
+def block_two_bit(band, block):
+    """Width of a block in the two-bit runs: each band switches every five blocks, the two out of step."""
+    return int((block // WIDTH_RUN + band) % 2 == 0)
+
+
+def two_bit_streams(satellites, ram, samples, seed):
+    """Ring words of both bands with two-bit samples at the nominal gain word, magnitudes cleared in every
+    one-bit block as the ring writer stores them."""
+    signs, levels = lfg_samples.generate_streams(satellites, ram, samples, seed)
+    streams = []
+    for band, ((sign_i, sign_q), (values_i, values_q)) in enumerate(zip(signs, levels)):
+        _, mag_i = frontend.quantize(values_i, frontend.GAIN_NOMINAL)
+        _, mag_q = frontend.quantize(values_q, frontend.GAIN_NOMINAL)
+        words = pack_two_bit_words(sign_i, mag_i, sign_q, mag_q)
+        streams.append([word if block_two_bit(band, index // 8) else word & SIGN_MASK
+                        for index, word in enumerate(words)])
+    return streams
+
+
+def wiped_largest(burst):
+    """Largest magnitude of the burst's wiped I and Q parts, as the model forms them."""
+    samples = np.arange(512, dtype=np.uint64)
+    i_values, q_values = sample_values(burst.samples)
+    carrier = np.uint64(burst.state.carrier) + samples * np.uint64(sign_extend_64(burst.car_fw))
+    index = wipe_index(carrier, samples)
+    cos = np.array(WIPE_COS)[index]
+    sin = np.array(WIPE_SIN)[index]
+    return int(max(np.abs(i_values * cos + q_values * sin).max(), np.abs(q_values * cos - i_values * sin).max()))
+
+
+def two_bit_coverage(channels):
+    """Widths the two-bit runs must contain: bursts and dumps of each width, a period summed over both widths,
+    and the largest wiped part."""
+    hit = {key: False for key in ("one-bit burst", "two-bit burst", "one-bit dump", "two-bit dump",
+                                  "period of both widths", "wiped part 51")}
+    for channel in channels:
+        period_widths = set()
+        for burst, result in channel.runs:
+            name = "two-bit" if burst.two_bit else "one-bit"
+            hit[f"{name} burst"] = True
+            hit["wiped part 51"] |= wiped_largest(burst) == PRODUCT_MAX
+            if result.dump_sample >= 0:
+                hit[f"{name} dump"] = True
+                hit["period of both widths"] |= len(period_widths | {burst.two_bit}) == 2
+                period_widths = set()
+            period_widths.add(burst.two_bit)
+    return hit
+
+
+def matched_words(channel, rng):
+    """Two-bit words whose signs follow the prompt chip of each sample, with random magnitudes."""
+    probe = channel.burst((0,) * 8)
+    offsets = sample_positions(probe, -1) >> 32
+    chips = np.array([probe.window.chip(int(offset)) for offset in offsets], dtype=np.uint8)
+    mag_i = (rng.random(512) < SAT_MAGNITUDE).astype(np.uint8)
+    mag_q = (rng.random(512) < SAT_MAGNITUDE).astype(np.uint8)
+    return tuple(pack_two_bit_words(chips, mag_i, chips, mag_q))
+
+
+def saturate_channels(rng, ram):
+    """Two channels on a 10,230-chip code at 1.023 Mchip/s with a two-bit input matched to the replica. The
+    carrier stays in table bin 0 for one and bin 4 for the other (no Doppler, the phase at the bin centre, so
+    the dither never leaves it), so the prompt I products average about 44 and the sums run into the upper
+    and the lower limit before the period ends. Each period starts inside a group of eight."""
+    config = codes.truncated_config(rng, 14, 10230, 10230, 9000, galois=True)
+    channels = []
+    for chan, phase_bin, cross_sample in ((40, 0, 3), (41, 4, 260)):
+        generator = CodeGenerator(config, ram)
+        base, code_frac = place_crossing(generator, 7000 + chan, 1, cross_sample, SAT_CODE_WORD,
+                                         int(rng.integers(0, SAT_CODE_WORD)))
+        carrier = (phase_bin << 29) + (1 << 28)
+        state = start_state(base, code_frac, carrier, next_epoch=chan)
+        channel = Channel(chan, config, ram, 0, 16384, False, state, 0, SAT_CODE_WORD, 0)
+        channel.widths = lambda band, block: 1
+        channel.word_source = lambda channel: matched_words(channel, rng)
+        channel.plan = {1: "after", SAT_BURSTS - 4: "dump"}
+        channels.append(channel)
+    return channels
+
+
+def check_saturation(channels):
+    """The full period's prompt I sum must sit at the limit of its side."""
+    for channel, limit in zip(channels, (ACC_MAX, ACC_MIN)):
+        dumps = [event for _, result in channel.runs for event in result.events if event.kind == DUMP]
+        if len(dumps) != 2:
+            raise SystemExit(f"channel {channel.chan}: {len(dumps)} dumps, expected the start and the end of "
+                             "one period")
+        prompt_i = dumps[1].sums[2 * TAP_P]
+        if prompt_i != limit & ACC_MASK:
+            raise SystemExit(f"channel {channel.chan}: prompt I sum {prompt_i:x} is not at the limit")
+        print(f"channel {channel.chan}: period sums " + " ".join(f"{value:06x}" for value in dumps[1].sums))
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--edge", action="store_true", help="period starts at window offsets 1 and 2")
     parser.add_argument("--switch", action="store_true", help="commits that switch bank in mid-run")
     parser.add_argument("--sweep", action="store_true",
                         help="commits whose target period starts on each of the last 80 samples of a block")
+    parser.add_argument("--two-bit", action="store_true", help="two-bit samples, widths switching by block")
+    parser.add_argument("--saturate", action="store_true",
+                        help="two channels whose prompt sums saturate over a 10 ms period")
     parser.add_argument("--bursts", type=int, default=16)
     args = parser.parse_args()
 
@@ -432,10 +545,16 @@ def main():
     for satellite in satellites:
         satellite["code_phase"] += float(rng.uniform(-40.0, 40.0))
         satellite["doppler"] += float(rng.uniform(-300.0, 300.0))
-    streams = [pack_words(*band) for band in lfg_samples.generate(satellites, ram, 512 * STREAM_BLOCKS, seed)]
+    if args.two_bit:
+        streams = two_bit_streams(satellites, ram, 512 * STREAM_BLOCKS, seed)
+    else:
+        streams = [pack_words(*band) for band in lfg_samples.generate(satellites, ram, 512 * STREAM_BLOCKS, seed)]
     truth = lfg_samples.truth(satellites, ram)
     ram = CodeRam() if args.edge else ram
-    if args.sweep:
+    if args.saturate:
+        channels = saturate_channels(rng, ram)
+        args.bursts = SAT_BURSTS
+    elif args.sweep:
         channels = sweep_channels(rng, ram)
         args.bursts = SWEEP_BURSTS
     elif args.switch:
@@ -445,6 +564,9 @@ def main():
     else:
         channels = main_channels(rng, satellites, truth, ram, streams)
     new_configs = {channel.chan: channel.switch.config for channel in channels if channel.switch}
+    if args.two_bit:
+        for channel in channels:
+            channel.widths = block_two_bit
 
     for channel in channels:
         for run_index in range(args.bursts):
@@ -464,10 +586,16 @@ def main():
             raise SystemExit(f"commits of channels {unfinished} did not complete")
         if args.sweep and sorted(sample for _, sample in switches) != list(range(512 - LATE_SAMPLES, 512)):
             raise SystemExit("the switch dumps do not cover each of the last 80 samples once")
+    elif args.saturate:
+        check_saturation(channels)
     elif not args.edge:
         missing = [name for name, hit in corner_coverage(channels).items() if not hit]
         if missing:
             raise SystemExit(f"corners not reached: {', '.join(missing)}")
+    if args.two_bit:
+        missing = [name for name, hit in two_bit_coverage(channels).items() if not hit]
+        if missing:
+            raise SystemExit(f"two-bit cases not reached: {', '.join(missing)}")
 
     setup = Setup()
     words = set()

@@ -137,6 +137,7 @@ module tb_engine;
       item.desc.sw_spacing = u_code_gen.next_hex(fd, "bursts.txt");
       item.desc.sw_boc = u_code_gen.next_hex(fd, "bursts.txt");
       item.desc.sw_code_fw = u_code_gen.next_hex(fd, "bursts.txt");
+      item.desc.two_bit = u_code_gen.next_hex(fd, "bursts.txt");
       if (index != bursts.size()) $fatal(1, "bursts.txt: burst %0d out of order", index);
       bursts.push_back(item);
     end
@@ -178,6 +179,7 @@ module tb_engine;
         dump.sums = next_acc(fd, "events.txt");
         dump.sw = u_code_gen.next_hex(fd, "events.txt");
         dump.rate = rate_change_e'(2'(u_code_gen.next_hex(fd, "events.txt")));
+        dump.two_bit = u_code_gen.next_hex(fd, "events.txt");
         expected.evt.p.dump = dump;
       end else begin
         latch_evt_t latch;
@@ -270,6 +272,8 @@ module tb_engine;
         mismatch(index, "dump sw", expected.evt.p.dump.sw, seen.p.dump.sw);
       if (seen.p.dump.rate !== expected.evt.p.dump.rate)
         mismatch(index, "dump rate", expected.evt.p.dump.rate, seen.p.dump.rate);
+      if (seen.p.dump.two_bit !== expected.evt.p.dump.two_bit)
+        mismatch(index, "dump two_bit", expected.evt.p.dump.two_bit, seen.p.dump.two_bit);
       for (int k = 0; k < NumSums; k++)
       if (seen.p.dump.sums[k] !== expected.evt.p.dump.sums[k])
         mismatch(index, $sformatf("dump sum %0d", k), expected.evt.p.dump.sums[k],

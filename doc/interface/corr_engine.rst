@@ -225,14 +225,19 @@ is added one stage after its low word, from the registered carry. The full
        split only when the burst may dump), latch cycle count, chip and
        period
    * - 5
-     - Wipe, 80 products (6 bits, magnitude 7 or 17), split at the dump
-       sample, first adder level (7-bit pair sums)
+     - Wipe, 80 products (7 bits, magnitude at most 51), split at the dump
+       sample, first adder level (8-bit pair sums)
    * - 6
-     - Rest of the 20 adder trees (9-bit sums, magnitude at most 136)
+     - Rest of the 20 adder trees (10-bit sums, magnitude at most 408)
    * - 7
-     - 24-bit accumulators and dump sums
+     - 24-bit saturating accumulators and dump sums
    * - Output
      - Event register and hold register, write-back register
+
+The widths of stages 5 to 7 are those of release 1.1, which takes two-bit
+samples (`Correlator arithmetic with two-bit samples`_). On a one-bit block
+every product is 7 or 17 in magnitude and a group sum at most 136, as in
+release 1.0, and the accumulators never reach their limits.
 
 Reset
 ~~~~~
@@ -256,3 +261,11 @@ switch sample worked out from the descriptor, that the window's ``advance``
 equals the chips the burst moves, that a dump carries ``sw`` exactly in a
 switched burst, and that ``sw_dump`` is set exactly when a switched burst
 dumped (so at most one switch dump per burst).
+
+For the sample width it asserts that a one-bit block has no magnitude bit
+set, that every group of a burst has the width of its descriptor and the
+dump carries it, that each wiped part has a magnitude of the table for its
+width and each group sum at most eight times the largest, and that a sum
+saturates on a one-bit block only when it started the burst within 8,704
+(512 x 17) of the limit, which a period takes only from two-bit blocks
+before a width switch.

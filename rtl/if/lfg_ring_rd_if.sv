@@ -8,7 +8,24 @@ interface lfg_ring_rd_if;
   logic                 gnt;
   logic                 rvalid;
   logic [    WordW-1:0] rdata;
+  logic                 two_bit;
 
-  modport requester(output req, output band, output addr, input gnt, input rvalid, input rdata);
-  modport ring(input req, input band, input addr, output gnt, output rvalid, output rdata);
+  modport requester(
+      output req,
+      output band,
+      output addr,
+      input gnt,
+      input rvalid,
+      input rdata,
+      input two_bit
+  );
+  modport ring(
+      input req,
+      input band,
+      input addr,
+      output gnt,
+      output rvalid,
+      output rdata,
+      output two_bit
+  );
 endinterface

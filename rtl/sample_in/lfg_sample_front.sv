@@ -8,6 +8,8 @@ module lfg_sample_front
     input  logic                                 smp_rst_n,
     input  logic [NumBands-1:0]                  sign_i,
     input  logic [NumBands-1:0]                  sign_q,
+    input  logic [NumBands-1:0]                  mag_i,
+    input  logic [NumBands-1:0]                  mag_q,
     output logic [NumBands-1:0]                  push,
     output logic [NumBands-1:0][SampleFifoW-1:0] push_data,
     output logic [   TickW-1:0]                  tick
@@ -20,19 +22,24 @@ module lfg_sample_front
     $error("TickStart must be a whole word");
   end
 
-  logic [NumBands-1:0]            sign_i_q;
-  logic [NumBands-1:0]            sign_q_q;
-  logic [   TickW-1:0]            tick_q;
-  logic [NumBands-1:0][WordW-1:0] shift_q;
-  logic [NumBands-1:0]            push_q;
-  logic [NumBands-1:0][WordW-1:0] word_q;
-  logic [   TickW-1:0]            tag_q;
-  logic                           word_end;
+  logic [NumBands-1:0]                sign_i_q;
+  logic [NumBands-1:0]                sign_q_q;
+  logic [NumBands-1:0]                mag_i_q;
+  logic [NumBands-1:0]                mag_q_q;
+  logic [   TickW-1:0]                tick_q;
+  logic [NumBands-1:0][SignWordW-1:0] sign_shift_q;
+  logic [NumBands-1:0][SignWordW-1:0] mag_shift_q;
+  logic [NumBands-1:0]                push_q;
+  logic [NumBands-1:0][    WordW-1:0] word_q;
+  logic [   TickW-1:0]                tag_q;
+  logic                               word_end;
 
   // Input capture
   always_ff @(posedge smp_clk) begin
     sign_i_q <= sign_i;
     sign_q_q <= sign_q;
+    mag_i_q  <= mag_i;
+    mag_q_q  <= mag_q;
   end
 
   // Receiver time
@@ -49,14 +56,22 @@ module lfg_sample_front
   end
 
   // Packers
-  // Sample k of a word ends at bits 2k and 2k+1 once 64 samples have shifted
-  // in from the top. A reset needs no flush because a word is only pushed at
-  // tick 63 of a word, after 64 fresh samples.
+  // Sample k of a word ends at bits 2k and 2k+1 of each half once 64 samples
+  // have shifted in from the top. A reset needs no flush because a word is
+  // only pushed at tick 63 of a word, after 64 fresh samples.
   for (genvar band = 0; band < NumBands; band++) begin : g_band
     always_ff @(posedge smp_clk) begin
-      shift_q[band] <= {sign_q_q[band], sign_i_q[band], shift_q[band][WordW-1:2]};
+      sign_shift_q[band] <= {sign_q_q[band], sign_i_q[band], sign_shift_q[band][SignWordW-1:2]};
+      mag_shift_q[band]  <= {mag_q_q[band], mag_i_q[band], mag_shift_q[band][SignWordW-1:2]};
       if (word_end) begin
-        word_q[band] <= {sign_q_q[band], sign_i_q[band], shift_q[band][WordW-1:2]};
+        word_q[band] <= {
+          mag_q_q[band],
+          mag_i_q[band],
+          mag_shift_q[band][SignWordW-1:2],
+          sign_q_q[band],
+          sign_i_q[band],
+          sign_shift_q[band][SignWordW-1:2]
+        };
       end
     end
 

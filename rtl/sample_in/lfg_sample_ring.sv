@@ -3,7 +3,8 @@
 // The writer takes both rings in its cycle and no read is granted then.
 // Otherwise each ring serves one read a cycle, so reads of different bands
 // are granted together and two reads of one band alternate between the
-// engines. Read data leaves a register two cycles after the grant.
+// engines. Read data leaves a register two cycles after the grant, with the
+// width that the writer recorded for the word's ring slot.
 module lfg_sample_ring
   import lfg_pkg::*;
 (
@@ -13,6 +14,7 @@ module lfg_sample_ring
     input logic                            wr_en,
     input logic [RingAddrW-1:0]            wr_addr,
     input logic [ NumBands-1:0][WordW-1:0] wr_data,
+    input logic [ NumBands-1:0]            wr_two_bit,
 
     lfg_ring_rd_if.ring rd0,
     lfg_ring_rd_if.ring rd1
@@ -20,21 +22,25 @@ module lfg_sample_ring
 
   localparam int unsigned NumPorts = 2;
 
-  logic [NumPorts-1:0]                req;
-  logic [NumPorts-1:0]                band;
-  logic [NumPorts-1:0][RingAddrW-1:0] addr;
-  logic [NumPorts-1:0]                gnt;
-  logic                               conflict;
-  logic                               second_first_q;
+  logic [NumPorts-1:0]                 req;
+  logic [NumPorts-1:0]                 band;
+  logic [NumPorts-1:0][ RingAddrW-1:0] addr;
+  logic [NumPorts-1:0]                 gnt;
+  logic                                conflict;
+  logic                                second_first_q;
 
-  logic [NumBands-1:0]                ram_req;
-  logic [NumBands-1:0][RingAddrW-1:0] ram_addr;
-  logic [NumBands-1:0][    WordW-1:0] ram_rdata;
+  logic [NumBands-1:0]                 ram_req;
+  logic [NumBands-1:0][ RingAddrW-1:0] ram_addr;
+  logic [NumBands-1:0][     WordW-1:0] ram_rdata;
 
-  logic [NumPorts-1:0]                read_q;
-  logic [NumPorts-1:0]                read_band_q;
-  logic [NumPorts-1:0]                rvalid_q;
-  logic [NumPorts-1:0][    WordW-1:0] rdata_q;
+  logic [NumPorts-1:0]                 read_q;
+  logic [NumPorts-1:0]                 read_band_q;
+  logic [NumPorts-1:0]                 rvalid_q;
+  logic [NumPorts-1:0][     WordW-1:0] rdata_q;
+
+  logic [NumBands-1:0][RingBlocks-1:0] slot_two_bit_q;
+  logic [NumPorts-1:0]                 read_two_bit_q;
+  logic [NumPorts-1:0]                 two_bit_q;
 
   assign req = {rd1.req, rd0.req};
   assign band = {rd1.band, rd0.band};
@@ -89,6 +95,17 @@ module lfg_sample_ring
     );
   end
 
+  // Slot widths
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slot_two_bit_q <= '0;
+    end else if (wr_en) begin
+      for (int ring = 0; ring < NumBands; ring++) begin
+        slot_two_bit_q[ring][wr_addr[RingAddrW-1:WordInBlockW]] <= wr_two_bit[ring];
+      end
+    end
+  end
+
   // Read return
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -103,15 +120,21 @@ module lfg_sample_ring
   always_ff @(posedge clk) begin
     read_band_q <= band;
     for (int port = 0; port < NumPorts; port++) begin
+      if (gnt[port]) begin
+        read_two_bit_q[port] <= slot_two_bit_q[band[port]][addr[port][RingAddrW-1:WordInBlockW]];
+      end
       if (read_q[port]) begin
-        rdata_q[port] <= ram_rdata[read_band_q[port]];
+        rdata_q[port]   <= ram_rdata[read_band_q[port]];
+        two_bit_q[port] <= read_two_bit_q[port];
       end
     end
   end
 
-  assign rd0.rvalid = rvalid_q[0];
-  assign rd1.rvalid = rvalid_q[1];
-  assign rd0.rdata  = rdata_q[0];
-  assign rd1.rdata  = rdata_q[1];
+  assign rd0.rvalid  = rvalid_q[0];
+  assign rd1.rvalid  = rvalid_q[1];
+  assign rd0.rdata   = rdata_q[0];
+  assign rd1.rdata   = rdata_q[1];
+  assign rd0.two_bit = two_bit_q[0];
+  assign rd1.two_bit = two_bit_q[1];
 
 endmodule

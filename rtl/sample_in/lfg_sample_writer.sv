@@ -19,6 +19,8 @@ module lfg_sample_writer
     output logic                            ring_we,
     output logic [RingAddrW-1:0]            ring_addr,
     output logic [ NumBands-1:0][WordW-1:0] ring_wdata,
+    output logic [    TickW-1:0]            ring_tick,
+    output logic                            ring_restart,
 
     // Progress and faults
     output logic                 time_valid,
@@ -177,9 +179,11 @@ module lfg_sample_writer
 
   // Ring write
   assign word_index = hold_tag_q[0][SampleInBlockW-1:SampleInWordW];
-  assign ring_we    = state_q == ST_WRITE;
-  assign ring_addr  = {slot_q, word_index};
-  assign ring_wdata = hold_word_q;
+  assign ring_we      = state_q == ST_WRITE;
+  assign ring_addr    = {slot_q, word_index};
+  assign ring_wdata   = hold_word_q;
+  assign ring_tick    = hold_tag_q[0];
+  assign ring_restart = !synced_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

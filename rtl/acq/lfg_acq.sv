@@ -11,13 +11,13 @@ module lfg_acq
     input logic clk,
     input logic rst_n,
 
-    input logic                                            tap_valid,
-    input logic                  [NumBands-1:0][WordW-1:0] tap_words,
-          lfg_ring_status_if.dst                           status,
-          lfg_fill_if.acq                                  fill,
-          lfg_rec_if.producer                              rec,
-          lfg_reg_if.unit                                  reg_bus,
-          lfg_handover_if.acq                              handover,
+    input logic                                                tap_valid,
+    input logic                  [NumBands-1:0][SignWordW-1:0] tap_words,
+          lfg_ring_status_if.dst                               status,
+          lfg_fill_if.acq                                      fill,
+          lfg_rec_if.producer                                  rec,
+          lfg_reg_if.unit                                      reg_bus,
+          lfg_handover_if.acq                                  handover,
 
     output logic [31:0] irq_set
 );

@@ -11,10 +11,10 @@ module lfg_acq_snapshot
     input logic clk,
     input logic rst_n,
 
-    input logic                                            start,
-    input logic                                            tap_valid,
-    input logic                  [NumBands-1:0][WordW-1:0] tap_words,
-          lfg_ring_status_if.dst                           status,
+    input logic                                                start,
+    input logic                                                tap_valid,
+    input logic                  [NumBands-1:0][SignWordW-1:0] tap_words,
+          lfg_ring_status_if.dst                               status,
 
     output logic                capturing,
     output logic                snap_valid,
@@ -40,7 +40,7 @@ module lfg_acq_snapshot
 
   cap_state_e                                  state_q;
   logic       [SnapWordsW-1:0]                 word_q;
-  logic       [  NumBands-1:0][     WordW-1:0] even_q;
+  logic       [  NumBands-1:0][ SignWordW-1:0] even_q;
   logic                                        valid_q;
   logic                                        stale_q;
   logic       [  SnapNumW-1:0]                 num_q;

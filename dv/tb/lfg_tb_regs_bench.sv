@@ -9,8 +9,8 @@ module lfg_tb_regs_bench;
   localparam int TargetLocal = 9;
   localparam int TargetNone = 10;
   localparam int PendingWords = 3;
-  localparam logic [RegW-1:0] IdValue = 32'h4c46_4710;
-  localparam logic [5:0][RegW-1:0] ClassBits = {32'h3f, 32'h07, 32'h01, 32'h7f, 32'h1f, 32'h07};
+  localparam logic [RegW-1:0] IdValue = 32'h4c46_4711;
+  localparam logic [5:0][RegW-1:0] ClassBits = {32'hff, 32'h07, 32'h01, 32'h7f, 32'h1f, 32'h07};
   localparam int ClassChannel = 3;
 
   logic clk = 1'b0;

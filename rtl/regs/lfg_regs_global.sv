@@ -40,14 +40,14 @@ module lfg_regs_global
   localparam int unsigned PaddedW = 4 * RegW;
   localparam int unsigned TickHighW = TickW - RegW;
 
-  localparam logic [RegW-1:0] IdValue = 32'h4c46_4710;
+  localparam logic [RegW-1:0] IdValue = 32'h4c46_4711;
   localparam logic [RegW-1:0] BuildValue = {
     12'h000, 4'(AcqSnapshotMs), 8'(AcqLanes / 8), 8'(NumChannels)
   };
 
   // Implemented status bits per class
   localparam logic [NumIrqClasses-1:0][RegW-1:0] ClassBits = {
-    32'h0000_003f,  // error
+    32'h0000_00ff,  // error
     32'h0000_0007,  // time
     32'h0000_0001,  // channel (enable only)
     32'h0000_007f,  // acquisition

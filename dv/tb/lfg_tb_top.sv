@@ -7,7 +7,7 @@ module lfg_tb_top;
 
   localparam realtime ClkHalf = 1.111ns;
   localparam realtime SmpHalf = 12.219ns;
-  localparam int unsigned IdValue = 32'h4c46_4710;
+  localparam int unsigned IdValue = 32'h4c46_4711;
 
   // Reset value of the tick counter. A test of the 48-bit wrap starts it the
   // number of blocks before the wrap that LFG_TB_WRAP_BLOCKS gives.
@@ -43,6 +43,8 @@ module lfg_tb_top;
   logic l1_q;
   logic l5_i;
   logic l5_q;
+  logic [7:0] l1_gain;
+  logic [7:0] l5_gain;
   logic pps_in = 1'b0;
   logic pps_out;
   logic [ApbAddrW-1:0] paddr;
@@ -111,6 +113,12 @@ module lfg_tb_top;
       .l1_q        (l1_q),
       .l5_i        (l5_i),
       .l5_q        (l5_q),
+      .l1_i_mag    (1'b0),
+      .l1_q_mag    (1'b0),
+      .l5_i_mag    (1'b0),
+      .l5_q_mag    (1'b0),
+      .l1_gain     (l1_gain),
+      .l5_gain     (l5_gain),
       .pps_in      (pps_in),
       .pps_out     (pps_out),
       .paddr       (paddr),

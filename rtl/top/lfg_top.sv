@@ -13,6 +13,12 @@ module lfg_top #(
     input  logic                           l1_q,
     input  logic                           l5_i,
     input  logic                           l5_q,
+    input  logic                           l1_i_mag,
+    input  logic                           l1_q_mag,
+    input  logic                           l5_i_mag,
+    input  logic                           l5_q_mag,
+    output logic [                    7:0] l1_gain,
+    output logic [                    7:0] l5_gain,
     input  logic                           pps_in,
     output logic                           pps_out,
     input  logic [  lfg_pkg::ApbAddrW-1:0] paddr,
@@ -99,29 +105,29 @@ module lfg_top #(
   lfg_sched_rcfg_if sched_rcfg ();
   lfg_code_query_if code_query ();
 
-  logic [            2:0]            sample_err_set;
-  logic [      TickW-1:0]            smp_tick;
-  logic [NumChannels-1:0]            chan_irq_set;
-  logic                              lock_lost_valid;
-  logic [      ChanW-1:0]            lock_lost_chan;
-  logic [           31:0]            epoch_irq_set;
-  logic [           31:0]            snap_irq_set;
-  logic [   NumRings-1:0]            ring_published;
-  logic [   NumRings-1:0]            ring_threshold;
-  logic [   NumRings-1:0]            ring_dropped;
-  logic [   NumRings-1:0]            ring_axi_err;
-  logic [           31:0]            epoch_set;
-  logic [           31:0]            snap_set;
-  logic [           31:0]            acq_set;
-  logic [           31:0]            time_set;
-  logic [           31:0]            err_set;
-  logic                              epoch_fix_valid;
-  logic [     EpochW-1:0]            epoch_fix_index;
-  logic [      TickW-1:0]            epoch_fix_tick;
-  logic [           31:0]            time_irq_set;
-  logic                              tap_valid;
-  logic [   NumBands-1:0][WordW-1:0] tap_words;
-  logic [           31:0]            acq_irq_set;
+  logic [            4:0]                sample_err_set;
+  logic [      TickW-1:0]                smp_tick;
+  logic [NumChannels-1:0]                chan_irq_set;
+  logic                                  lock_lost_valid;
+  logic [      ChanW-1:0]                lock_lost_chan;
+  logic [           31:0]                epoch_irq_set;
+  logic [           31:0]                snap_irq_set;
+  logic [   NumRings-1:0]                ring_published;
+  logic [   NumRings-1:0]                ring_threshold;
+  logic [   NumRings-1:0]                ring_dropped;
+  logic [   NumRings-1:0]                ring_axi_err;
+  logic [           31:0]                epoch_set;
+  logic [           31:0]                snap_set;
+  logic [           31:0]                acq_set;
+  logic [           31:0]                time_set;
+  logic [           31:0]                err_set;
+  logic                                  epoch_fix_valid;
+  logic [     EpochW-1:0]                epoch_fix_index;
+  logic [      TickW-1:0]                epoch_fix_tick;
+  logic [           31:0]                time_irq_set;
+  logic                                  tap_valid;
+  logic [   NumBands-1:0][SignWordW-1:0] tap_words;
+  logic [           31:0]                acq_irq_set;
 
   // Sample input and rings
   lfg_sample_in #(
@@ -135,12 +141,18 @@ module lfg_top #(
       .l1_q     (l1_q),
       .l5_i     (l5_i),
       .l5_q     (l5_q),
+      .l1_i_mag (l1_i_mag),
+      .l1_q_mag (l1_q_mag),
+      .l5_i_mag (l5_i_mag),
+      .l5_q_mag (l5_q_mag),
       .rd0      (ring_rd0),
       .rd1      (ring_rd1),
       .status   (ring_status),
       .reg_bus  (sample_reg),
       .err_set  (sample_err_set),
       .smp_tick (smp_tick),
+      .l1_gain  (l1_gain),
+      .l5_gain  (l5_gain),
       .tap_valid(tap_valid),
       .tap_words(tap_words)
   );
@@ -331,8 +343,9 @@ module lfg_top #(
     acq_set[2]   = acq_irq_set[2] | ring_threshold[RING_ACQ];
     time_set     = time_irq_set;
     err_set      = '0;
-    err_set[2:0] = sample_err_set;
+    err_set[2:0] = sample_err_set[2:0];
     err_set[5:3] = ring_axi_err;
+    err_set[7:6] = sample_err_set[4:3];
   end
 
   // The observable and acquisition rings report their records from the

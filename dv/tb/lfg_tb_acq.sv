@@ -46,9 +46,9 @@ module lfg_tb_acq;
   lfg_reg_if reg_bus ();
   lfg_handover_if handover ();
 
-  logic                           tap_valid;
-  logic [NumBands-1:0][WordW-1:0] tap_words;
-  logic [        31:0]            irq_set;
+  logic                               tap_valid;
+  logic [NumBands-1:0][SignWordW-1:0] tap_words;
+  logic [        31:0]                irq_set;
 
   lfg_acq u_dut (
       .clk      (clk),
@@ -69,8 +69,8 @@ module lfg_tb_acq;
   );
 
   // Case files
-  logic [WordW-1:0] words0[MaxWords];
-  logic [WordW-1:0] words1[MaxWords];
+  logic [SignWordW-1:0] words0[MaxWords];
+  logic [SignWordW-1:0] words1[MaxWords];
   logic [7:0] code_words[MaxCodeWords];
   logic [7:0] code1_words[MaxCodeWords];
   int unsigned band;

@@ -96,10 +96,10 @@ module lfg_sample_ring
   end
 
   // Slot widths
+  // They are kept through a core reset like the words in the rings, so a slot
+  // read after the reset returns the width its word was written with.
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      slot_two_bit_q <= '0;
-    end else if (wr_en) begin
+    if (wr_en) begin
       for (int ring = 0; ring < NumBands; ring++) begin
         slot_two_bit_q[ring][wr_addr[RingAddrW-1:WordInBlockW]] <= wr_two_bit[ring];
       end

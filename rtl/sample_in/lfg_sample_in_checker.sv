@@ -1,4 +1,4 @@
-// Assertions on the sample input: FIFO heads, ring ports and the tag sequence
+// Assertions on the sample input: FIFO heads, ring ports, the tag sequence and the width modes
 module lfg_sample_in_checker
   import lfg_pkg::*;
 (
@@ -38,6 +38,14 @@ module lfg_sample_in_checker
     input logic                 time_lost,
     input logic [ NumBands-1:0] band_lost,
 
+    // Width modes
+    input logic [NumBands-1:0]             ring_two_bit,
+    input logic [NumBands-1:0][ WordW-1:0] ring_wdata,
+    input logic [NumBands-1:0]             width_take,
+    input logic [NumBands-1:0][BlockW-1:0] width_stamp,
+    input logic                            stamp_ok,
+    input logic [  BlockW-1:0]             stamp_blk,
+
     // Register bus
     input logic reg_req,
     input logic reg_ack
@@ -54,8 +62,17 @@ module lfg_sample_in_checker
   logic [     TickW-1:0] written_tag_q;
   logic                  restarted_q;
 
+  localparam int unsigned SinceW = 10;
+  localparam logic [SinceW-1:0] SpacingBlocks = SinceW'(799);
+
+  logic [NumBands-1:0]             block_width_valid_q;
+  logic [NumBands-1:0]             block_width_q;
+  logic [NumBands-1:0]             prev_two_bit_q;
+  logic [NumBands-1:0]             switched_q;
+  logic [NumBands-1:0][SinceW-1:0] blocks_since_q;
+
   // Set after a whole reset cycle. The initial value is for simulation only.
-  logic                  was_in_reset_q = 1'b0;
+  logic                            was_in_reset_q = 1'b0;
 
   always_ff @(posedge clk) was_in_reset_q <= !rst_n;
 
@@ -131,6 +148,32 @@ module lfg_sample_in_checker
   a_blk_num_next :
   assert property (blk_done && slot_seen_q && !restarted_q |-> blk_num == last_blk_q + 1'b1);
 
+  // Width modes
+  for (genvar band = 0; band < NumBands; band++) begin : g_width
+    a_width_at_block :
+    assert property (ring_we && ring_addr[WordInBlockW-1:0] != '0 && block_width_valid_q[band]
+                     |-> ring_two_bit[band] == block_width_q[band]);
+    a_width_changes_at_block :
+    assert property ($changed(
+        ring_two_bit[band]
+    ) |-> $past(
+        blk_done || time_lost || width_take[band]
+    ));
+    a_one_bit_zeros :
+    assert property (ring_we && !ring_two_bit[band] |-> ring_wdata[band][WordW-1:SignWordW] == '0);
+    a_width_stamp :
+    assert property (width_take[band] |=> width_stamp[band] == $past(stamp_blk));
+    a_switch_spacing :
+    assert property ($changed(
+        ring_two_bit[band]
+    ) && switched_q[band] |-> blocks_since_q[band] >= SpacingBlocks);
+  end
+
+  a_take_needs_stamp :
+  assert property (width_take != '0 |-> stamp_ok);
+  a_stamp_rule :
+  assert property (stamp_ok |-> stamp_blk == last_blk_q + BlockW'(2) && slot_seen_q && !time_lost);
+
   // Register bus
   a_ack_req :
   assert property (reg_ack |-> reg_req);
@@ -141,6 +184,32 @@ module lfg_sample_in_checker
   a_reset_quiet :
   assert property (@(posedge clk) disable iff (1'b0)
                    !rst_n && was_in_reset_q |-> !rd0_gnt && !rd1_gnt && !reg_ack);
+
+  // Width of each block at its first word, and blocks between switches
+  always_ff @(posedge clk) begin
+    if (rst_n !== 1'b1) begin
+      block_width_valid_q <= '0;
+      prev_two_bit_q      <= '0;
+      switched_q          <= '0;
+      blocks_since_q      <= '0;
+    end else begin
+      for (int band = 0; band < NumBands; band++) begin
+        if (time_lost) begin
+          block_width_valid_q[band] <= 1'b0;
+        end else if (ring_we && ring_addr[WordInBlockW-1:0] == '0) begin
+          block_width_valid_q[band] <= 1'b1;
+          block_width_q[band]       <= ring_two_bit[band];
+        end
+        prev_two_bit_q[band] <= ring_two_bit[band];
+        if (ring_two_bit[band] != prev_two_bit_q[band]) begin
+          switched_q[band]     <= 1'b1;
+          blocks_since_q[band] <= '0;
+        end else if (blk_done && blocks_since_q[band] < SpacingBlocks) begin
+          blocks_since_q[band] <= blocks_since_q[band] + 1'b1;
+        end
+      end
+    end
+  end
 
   // Reference counters
   always_ff @(posedge clk) begin

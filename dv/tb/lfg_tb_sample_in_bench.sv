@@ -1,4 +1,5 @@
-// Sample input testbench: random samples in, ring contents read back through both ports
+// Sample input testbench: random samples in, ring contents read back through both ports, and the
+// width registers against a reference of the stamp rules kept in the bench
 `timescale 1ps / 1ps
 module lfg_tb_sample_in_bench
   import lfg_pkg::*;
@@ -20,6 +21,16 @@ module lfg_tb_sample_in_bench
   localparam logic [ApbAddrW-1:0] BalIL5 = RegBase + 'h10;
   localparam logic [ApbAddrW-1:0] BalQL5 = RegBase + 'h14;
   localparam logic [ApbAddrW-1:0] WordLost = RegBase + 'h18;
+  localparam logic [ApbAddrW-1:0] BandPage = RegBase + 'h40;
+  localparam int unsigned BandStride = 'h40;
+  localparam int unsigned OffWidth = 'h00;
+  localparam int unsigned OffWidthStatus = 'h04;
+  localparam int unsigned OffStampLo = 'h08;
+  localparam int unsigned OffStampHi = 'h0c;
+  localparam int unsigned OffGainCfg = 'h10;
+  localparam logic [RegW-1:0] GainCfgReset = 32'h5555_0560;
+  localparam int SwitchSpacing = 799;
+  localparam logic [7:0] GainReset = 8'd128;
 
   // Clocks and resets
   logic clk = 1'b0;
@@ -32,11 +43,14 @@ module lfg_tb_sample_in_bench
 
   initial forever #(ClkHalf) clk = ~clk;
 
+  // Runs of many blocks take a sample clock close to the core clock
   initial begin
     int phase;
-    phase = $urandom_range(0, 2 * SmpHalf - 1);
+    int half;
+    if (!$value$plusargs("smp_half=%d", half)) half = SmpHalf;
+    phase = $urandom_range(0, 2 * half - 1);
     #(phase);
-    forever #(SmpHalf) smp_clk = ~smp_clk;
+    forever #(half) smp_clk = ~smp_clk;
   end
 
   always @(posedge clk) begin
@@ -50,7 +64,9 @@ module lfg_tb_sample_in_bench
 
   // Device
   logic l1_i, l1_q, l5_i, l5_q;
-  logic [2:0] err_set;
+  logic l1_i_mag, l1_q_mag, l5_i_mag, l5_q_mag;
+  logic [7:0] l1_gain, l5_gain;
+  logic [4:0] err_set;
   logic [TickW-1:0] smp_tick;
   lfg_ring_rd_if rd0 ();
   lfg_ring_rd_if rd1 ();
@@ -68,31 +84,49 @@ module lfg_tb_sample_in_bench
       .l1_q     (l1_q),
       .l5_i     (l5_i),
       .l5_q     (l5_q),
+      .l1_i_mag (l1_i_mag),
+      .l1_q_mag (l1_q_mag),
+      .l5_i_mag (l5_i_mag),
+      .l5_q_mag (l5_q_mag),
       .rd0      (rd0),
       .rd1      (rd1),
       .status   (status),
       .reg_bus  (reg_bus),
       .err_set  (err_set),
-      .smp_tick (smp_tick)
+      .smp_tick (smp_tick),
+      .l1_gain  (l1_gain),
+      .l5_gain  (l5_gain),
+      // The acquisition tap is checked at the top level
+      /* verilator lint_off PINCONNECTEMPTY */
+      .tap_valid(),
+      .tap_words()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  // Front-end model: random signs, one history entry per sampling position
-  bit [3:0] history[$];
+  // Front-end model: random signs and magnitudes, one history entry per
+  // sampling position, signs in bits 3:0 and magnitudes in bits 7:4
+  bit [7:0] history[$];
   int smp_release_edge[$];
 
   always @(negedge smp_clk) begin
-    {l5_q, l5_i, l1_q, l1_i} <= 4'($urandom);
+    {l5_q_mag, l5_i_mag, l1_q_mag, l1_i_mag, l5_q, l5_i, l1_q, l1_i} <= 8'($urandom);
   end
 
   always @(posedge smp_clk) begin
-    history.push_back({l5_q, l5_i, l1_q, l1_i});
+    history.push_back({l5_q_mag, l5_i_mag, l1_q_mag, l1_i_mag, l5_q, l5_i, l1_q, l1_i});
   end
 
-  function automatic logic [WordW-1:0] expected_word(int position, int band);
+  // A one-bit slot holds zeros in the magnitude half
+  function automatic logic [WordW-1:0] expected_word(int position, int band, bit two_bit);
     logic [WordW-1:0] word;
+    word = '0;
     for (int k = 0; k < SamplesPerWord; k++) begin
       word[2*k]   = history[position+k][2*band];
       word[2*k+1] = history[position+k][2*band+1];
+      if (two_bit) begin
+        word[SignWordW+2*k]   = history[position+k][4+2*band];
+        word[SignWordW+2*k+1] = history[position+k][4+2*band+1];
+      end
     end
     return word;
   endfunction
@@ -106,7 +140,7 @@ module lfg_tb_sample_in_bench
     int last;
     last = history.size() - SamplesPerWord;
     for (int position = last; position >= 0 && position > last - SearchSpan; position--) begin
-      if (expected_word(position, band) == data) begin
+      if (expected_word(position, band, 1'b0) == {{SignWordW{1'b0}}, data[SignWordW-1:0]}) begin
         return position;
       end
     end
@@ -114,7 +148,7 @@ module lfg_tb_sample_in_bench
   endfunction
 
   function automatic void check_word(int run, int band, logic [TickW-1:0] tag,
-                                     logic [WordW-1:0] data, string where);
+                                     logic [WordW-1:0] data, bit two_bit, string where);
     int position;
     logic [TickW-1:0] position_tick;
     if (!edge_offset.exists(run)) begin
@@ -133,9 +167,9 @@ module lfg_tb_sample_in_bench
     if (position < 0 || position + SamplesPerWord > history.size()) begin
       $error("%s: band %0d tag %h outside the history", where, band, tag);
       errors++;
-    end else if (expected_word(position, band) != data) begin
-      $error("%s: band %0d tag %h data %h expected %h", where, band, tag, data, expected_word(
-             position, band));
+    end else if (expected_word(position, band, two_bit) != data) begin
+      $error("%s: band %0d tag %h width %0d data %h expected %h", where, band, tag, two_bit + 1,
+             data, expected_word(position, band, two_bit));
       errors++;
     end
   endfunction
@@ -145,6 +179,7 @@ module lfg_tb_sample_in_bench
     int                   run;
     logic [BlockW-1:0]    num;
     logic [RingSlotW-1:0] slot;
+    bit [1:0]             two_bit;
   } block_t;
 
   typedef struct {
@@ -152,6 +187,7 @@ module lfg_tb_sample_in_bench
     bit                   band;
     logic [RingAddrW-1:0] addr;
     logic [TickW-1:0]     tag;
+    bit                   two_bit;
     longint               due;
   } read_t;
 
@@ -164,6 +200,7 @@ module lfg_tb_sample_in_bench
   int band_lost_count[2] = '{0, 0};
   int err_set_count[3] = '{0, 0, 0};
   int reads_checked = 0;
+  int two_bit_reads = 0;
   int wraps_seen = 0;
   bit restart_seen = 1'b1;
   bit block_seen = 1'b0;
@@ -174,13 +211,134 @@ module lfg_tb_sample_in_bench
   logic [TickW-1:0] restart_tag;
   logic [TickW-1:0] written_tags[$];
 
+  // Width reference. It follows the register accesses and the ring writer's
+  // progress cycle by cycle and decides, independently of the design, the
+  // answer of each width-page access and the width of each block.
+  bit ref_two_bit[2];
+  bit ref_written[2];
+  bit ref_pending[2];
+  bit ref_switched[2];
+  int ref_since[2];
+  logic [BlockW-1:0] ref_pend_blk[2];
+  logic [BlockW-1:0] ref_stamp[2];
+  bit ref_blk_seen;
+  logic [BlockW-1:0] ref_last_blk;
+  bit access_taken = 1'b0;
+  bit ref_known;
+  bit ref_err;
+  logic [RegW-1:0] ref_rdata;
+  int switches = 0;
+  int width_refusals = 0;
+  int width_accepts = 0;
+
+  function automatic void ref_reset();
+    for (int band = 0; band < NumBands; band++) begin
+      ref_two_bit[band]  = 1'b0;
+      ref_written[band]  = 1'b0;
+      ref_pending[band]  = 1'b0;
+      ref_switched[band] = 1'b0;
+      ref_since[band]    = 0;
+      ref_stamp[band]    = '0;
+    end
+    ref_blk_seen = 1'b0;
+    ref_last_blk = '0;
+  endfunction
+
+  function automatic bit ref_settle(int band);
+    ref_pending[band] = 1'b0;
+    if (ref_written[band] != ref_two_bit[band]) begin
+      ref_two_bit[band]  = ref_written[band];
+      ref_switched[band] = 1'b1;
+      ref_since[band]    = 0;
+      switches++;
+      $display("cycle %0d: band %0d switches to %0d bits at block %h", cycle, band,
+               ref_two_bit[band] + 1, ref_pend_blk[band]);
+      return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Answer of a width-page access taken in this cycle, before this cycle's
+  // block completion or time lost
+  function automatic void ref_access();
+    int band;
+    int offset;
+    bit value;
+    ref_known = 1'b0;
+    ref_err   = 1'b0;
+    ref_rdata = '0;
+    if (reg_bus.addr < BandPage || reg_bus.addr >= BandPage + 2 * BandStride) return;
+    band   = (reg_bus.addr - BandPage) / BandStride;
+    offset = (reg_bus.addr - BandPage) % BandStride;
+    if (offset >= OffGainCfg) return;
+    ref_known = 1'b1;
+    if (reg_bus.write) begin
+      ref_err = offset != OffWidth;
+      if (offset != OffWidth) return;
+      value = reg_bus.wstrb[0] ? reg_bus.wdata[0] : ref_written[band];
+      if (!ref_blk_seen || status.time_lost) begin
+        ref_err = 1'b1;
+      end else if (ref_switched[band] && ref_since[band] < SwitchSpacing) begin
+        ref_err = 1'b1;
+      end else begin
+        ref_written[band]  = value;
+        ref_pending[band]  = 1'b1;
+        ref_pend_blk[band] = ref_last_blk + 2;
+        ref_stamp[band]    = ref_last_blk + 2;
+      end
+      if (ref_err) width_refusals++;
+      else width_accepts++;
+      return;
+    end
+    case (offset)
+      OffWidth: ref_rdata = RegW'(ref_written[band]);
+      OffWidthStatus:
+      ref_rdata = RegW'({
+        ref_switched[band] && ref_since[band] < SwitchSpacing, ref_pending[band], ref_two_bit[band]
+      });
+      OffStampLo: ref_rdata = ref_stamp[band][31:0];
+      OffStampHi: ref_rdata = RegW'(ref_stamp[band][BlockW-1:32]);
+      default: ref_err = 1'b1;
+    endcase
+  endfunction
+
+  function automatic void ref_block_done(logic [BlockW-1:0] num);
+    for (int band = 0; band < NumBands; band++) begin
+      bit switched;
+      switched = 1'b0;
+      if (ref_pending[band]) begin
+        if (num + 1 != ref_pend_blk[band]) begin
+          $error("band %0d: block %h completes with a write pending for block %h", band, num,
+                 ref_pend_blk[band]);
+          errors++;
+        end
+        switched = ref_settle(band);
+      end
+      if (!switched && ref_since[band] < SwitchSpacing) ref_since[band]++;
+    end
+    ref_last_blk = num;
+    ref_blk_seen = 1'b1;
+  endfunction
+
   always @(posedge clk) begin
     if (!rst_n) begin
       restart_seen = 1'b1;
       tick_seen    = 1'b0;
       next_slot    = '0;
+      access_taken = 1'b0;
+      ref_reset();
     end else begin
+      if (reg_bus.req && !access_taken) begin
+        access_taken = 1'b1;
+        ref_access();
+      end else if (!reg_bus.req) begin
+        access_taken = 1'b0;
+      end
       if (status.time_lost) begin
+        for (int band = 0; band < NumBands; band++) begin
+          if (ref_pending[band]) void'(ref_settle(band));
+        end
+        ref_blk_seen = 1'b0;
         time_lost_count++;
         restart_seen = 1'b1;
         if (status.time_valid) begin
@@ -194,7 +352,7 @@ module lfg_tb_sample_in_bench
       for (int bit_index = 0; bit_index < 3; bit_index++) begin
         if (err_set[bit_index]) err_set_count[bit_index]++;
       end
-      if (err_set != {status.band_lost, status.time_lost}) begin
+      if (err_set[2:0] != {status.band_lost, status.time_lost}) begin
         $error("err_set %b does not follow the status pulses", err_set);
         errors++;
       end
@@ -248,13 +406,15 @@ module lfg_tb_sample_in_bench
           $error("block slot %0d, expected %0d", status.blk_slot, next_slot);
           errors++;
         end
-        next_slot  = (status.blk_slot == RingSlotW'(RingBlocks - 1)) ? '0 : status.blk_slot + 1'b1;
+        next_slot = (status.blk_slot == RingSlotW'(RingBlocks - 1)) ? '0 : status.blk_slot + 1'b1;
         last_block = status.blk_num;
         block_seen = 1'b1;
-        block.run  = run_id;
-        block.num  = status.blk_num;
+        block.run = run_id;
+        block.num = status.blk_num;
         block.slot = status.blk_slot;
+        block.two_bit = {ref_two_bit[1], ref_two_bit[0]};
         queue_block(block);
+        ref_block_done(status.blk_num);
       end
     end
   end
@@ -268,6 +428,7 @@ module lfg_tb_sample_in_bench
         job.band = band[0];
         job.addr = {block.slot, 3'(word)};
         job.tag = {block.num, 9'd0} + TickW'(word * SamplesPerWord);
+        job.two_bit = block.two_bit[band];
         port = $urandom_range(0, 1);
         read_jobs[port].push_back(job);
       end
@@ -320,7 +481,14 @@ module lfg_tb_sample_in_bench
             $error("port %0d: data at cycle %0d, due %0d", port, cycle, done.due);
             errors++;
           end
-          check_word(done.run, done.band, done.tag, bus.rdata, $sformatf("port %0d", port));
+          check_word(done.run, done.band, done.tag, bus.rdata, done.two_bit, $sformatf(
+                     "port %0d", port));
+          if (bus.two_bit !== done.two_bit) begin
+            $error("port %0d: band %0d tag %h two_bit %b, expected %b", port, done.band, done.tag,
+                   bus.two_bit, done.two_bit);
+            errors++;
+          end
+          if (done.two_bit) two_bit_reads++;
           reads_checked++;
         end
       end
@@ -354,11 +522,15 @@ module lfg_tb_sample_in_bench
 
   // Register bus
   // Testbench drivers work on the falling edge, clear of the design's updates
+  // With sync set the request waits for the cycle of a block completion (1)
+  // or of a time lost (2), so the unit takes it in that cycle.
   task automatic reg_access(input bit write, input logic [ApbAddrW-1:0] addr,
                             input logic [RegW-1:0] wdata, input logic [3:0] wstrb,
-                            output logic [RegW-1:0] rdata, output logic err);
+                            output logic [RegW-1:0] rdata, output logic err, input int sync = 0);
     int wait_cycles;
     @(negedge clk);
+    if (sync == 1) while (!status.blk_done) @(negedge clk);
+    if (sync == 2) while (!status.time_lost) @(negedge clk);
     reg_bus.req   = 1'b1;
     reg_bus.write = write;
     reg_bus.addr  = addr;
@@ -414,6 +586,47 @@ module lfg_tb_sample_in_bench
       $error("read %h: no error", addr);
       errors++;
     end
+  endtask
+
+  // Width page accesses, checked against the width reference
+  task automatic width_access(input bit write, input int band, input int offset,
+                              input logic [RegW-1:0] wdata = '0, input logic [3:0] wstrb = 4'b1111,
+                              input int sync = 0);
+    logic [RegW-1:0] rdata;
+    logic err;
+    logic [ApbAddrW-1:0] addr;
+    addr = BandPage + ApbAddrW'(band * BandStride + offset);
+    reg_access(write, addr, wdata, wstrb, rdata, err, sync);
+    if (!ref_known) begin
+      $error("%h is not a width register", addr);
+      errors++;
+    end else if (err !== ref_err || (!write && !err && rdata !== ref_rdata)) begin
+      $error("%s %h: data %h err %b, expected %h err %b", write ? "write" : "read", addr, rdata,
+             err, write ? '0 : ref_rdata, ref_err);
+      errors++;
+    end
+  endtask
+
+  task automatic width_write(input int band, input bit value, input bit want_err,
+                             input int sync = 0);
+    width_access(1'b1, band, OffWidth, RegW'(value), 4'b0001, sync);
+    if (ref_err !== want_err) begin
+      $error("band %0d WIDTH write of %0d: reference err %b, the scenario expects %b", band, value,
+             ref_err, want_err);
+      errors++;
+    end
+  endtask
+
+  task automatic width_status(input int band);
+    width_access(1'b0, band, OffWidth);
+    width_access(1'b0, band, OffWidthStatus);
+    width_access(1'b0, band, OffStampLo);
+    width_access(1'b0, band, OffStampHi);
+  endtask
+
+  task automatic after_block();
+    @(negedge clk);
+    while (!status.blk_done) @(negedge clk);
   endtask
 
   // Steps
@@ -478,6 +691,39 @@ module lfg_tb_sample_in_bench
     if (!reg_bus.ack || reg_bus.err || reg_bus.rdata != 32'd10) begin
       $error("first access after core reset: ack %b err %b data %h", reg_bus.ack, reg_bus.err,
              reg_bus.rdata);
+      errors++;
+    end
+    @(negedge clk);
+    reg_bus.req = 1'b0;
+  endtask
+
+  // Core reset with an access in the first cycle after it ends. Width-page
+  // answers come from the reference, others are given.
+  task automatic core_reset_then(input bit write, input logic [ApbAddrW-1:0] addr,
+                                 input logic [RegW-1:0] wdata, input logic [RegW-1:0] want_data,
+                                 input bit want_err);
+    int wait_cycles;
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (CoreResetCycles + $urandom_range(0, 100)) @(negedge clk);
+    rst_n         = 1'b1;
+    reg_bus.req   = 1'b1;
+    reg_bus.write = write;
+    reg_bus.addr  = addr;
+    reg_bus.wdata = wdata;
+    reg_bus.wstrb = 4'b1111;
+    wait_cycles   = 0;
+    do begin
+      @(negedge clk);
+      wait_cycles++;
+    end while (!reg_bus.ack && wait_cycles < 64);
+    if (ref_known) begin
+      want_err  = ref_err;
+      want_data = write ? '0 : ref_rdata;
+    end
+    if (!reg_bus.ack || reg_bus.err !== want_err || reg_bus.rdata !== want_data) begin
+      $error("first access to %h after core reset: ack %b err %b data %h, expected err %b data %h",
+             addr, reg_bus.ack, reg_bus.err, reg_bus.rdata, want_err, want_data);
       errors++;
     end
     @(negedge clk);
@@ -581,7 +827,7 @@ module lfg_tb_sample_in_bench
         expect_write(BalSeq, 32'd1, 4'b1111, 1'b1);
         expect_write(WordLost, 32'd1, 4'b1111, 1'b1);
         expect_read_err(RegBase + 'h1c);
-        expect_read_err(RegBase + 'h80);
+        expect_read_err(RegBase + 'hc0);
         expect_read_err(RegBase + 'hfc);
         wait_blocks(3);
         check_balance(1);
@@ -637,6 +883,156 @@ module lfg_tb_sample_in_bench
           errors++;
         end
       end
+      "two_bit": begin
+        // Writes that leave the width as it is, then both bands to two bits
+        wait_blocks(2);
+        width_access(1'b1, 0, OffWidth, 32'h0000_0001, 4'b0000);
+        width_access(1'b1, 1, OffWidth, 32'hffff_fffe, 4'b1111);
+        width_status(0);
+        width_status(1);
+        wait_blocks(3);
+        width_write(0, 1'b1, 1'b0);
+        width_write(1, 1'b1, 1'b0);
+        width_status(0);
+        width_status(1);
+        wait_blocks(3);
+        width_status(0);
+        width_status(1);
+        wait_blocks(12);
+        if (switches != 2) begin
+          $error("%0d switches, expected 2", switches);
+          errors++;
+        end
+      end
+      "width_switch": begin
+        wait_blocks(3);
+        // Two writes in one block, the last one applies and leaves band 1 as it is
+        after_block();
+        width_write(1, 1'b1, 1'b0);
+        width_write(1, 1'b0, 1'b0);
+        width_status(1);
+        // Band 0 mid-block
+        wait_word();
+        wait_word();
+        width_write(0, 1'b1, 1'b0);
+        width_status(0);
+        wait_blocks(3);
+        width_status(0);
+        // Band 1 in the cycle that completes a block
+        width_write(1, 1'b1, 1'b0, 1);
+        width_status(1);
+        wait_blocks(6);
+        width_status(1);
+        if (switches != 2) begin
+          $error("%0d switches, expected 2", switches);
+          errors++;
+        end
+      end
+      "width_errors": begin
+        // Nothing completed since the core reset
+        width_write(0, 1'b1, 1'b1);
+        width_write(1, 1'b1, 1'b1);
+        width_access(1'b1, 0, OffWidthStatus, 32'h1);
+        width_access(1'b1, 1, OffStampLo, 32'h1);
+        width_access(1'b1, 0, OffStampHi, 32'h1);
+        expect_read_err(RegBase + 'h1c);
+        expect_read_err(RegBase + 'h3c);
+        expect_write(RegBase + 'h20, 32'h1, 4'b1111, 1'b1);
+        expect_read_err(RegBase + 'h74);
+        expect_read_err(RegBase + 'h7c);
+        expect_read_err(RegBase + 'hb4);
+        expect_read_err(RegBase + 'hbc);
+        expect_read_err(RegBase + 'hc0);
+        expect_read_err(RegBase + 'hfc);
+        expect_read(BandPage + OffGainCfg, GainCfgReset);
+        expect_read(BandPage + BandStride + OffGainCfg, GainCfgReset);
+        wait_blocks(2);
+        // First switch, then the spacing rule
+        width_write(0, 1'b1, 1'b0);
+        wait_blocks(2);
+        width_write(0, 1'b0, 1'b1);
+        width_write(0, 1'b1, 1'b1);
+        width_status(0);
+        // Time lost in the write's cycle, then before a block completes
+        fork
+          lose_word(2'b10);
+          width_write(1, 1'b1, 1'b1, 2);
+        join
+        expected_lost++;
+        expected_band_lost[1]++;
+        width_write(1, 1'b1, 1'b1);
+        width_status(1);
+        wait_blocks(2);
+        width_write(1, 1'b1, 1'b0);
+        // 799 blocks after band 0's switch, the last completing in the write's cycle
+        while (ref_since[0] < SwitchSpacing - 1) @(posedge clk);
+        width_status(0);
+        width_write(0, 1'b0, 1'b1);
+        width_write(0, 1'b0, 1'b1, 1);
+        width_status(0);
+        width_write(0, 1'b0, 1'b0);
+        width_status(0);
+        wait_blocks(3);
+        width_status(0);
+        width_write(0, 1'b1, 1'b1);
+        if (switches != 3) begin
+          $error("%0d switches, expected 3", switches);
+          errors++;
+        end
+      end
+      "width_lost": begin
+        // A pending write takes force at the time lost
+        wait_blocks(3);
+        after_block();
+        width_write(0, 1'b1, 1'b0);
+        width_status(0);
+        lose_word(2'b01);
+        expected_lost++;
+        expected_band_lost[0]++;
+        while (time_lost_count < 1) @(posedge clk);
+        width_status(0);
+        wait_blocks(4);
+        width_status(0);
+        after_block();
+        width_write(1, 1'b1, 1'b0);
+        lose_word(2'b11);
+        expected_lost++;
+        while (time_lost_count < 2) @(posedge clk);
+        width_status(1);
+        wait_blocks(4);
+        if (switches != 2) begin
+          $error("%0d switches, expected 2", switches);
+          errors++;
+        end
+      end
+      "width_resets": begin
+        wait_blocks(2);
+        width_write(0, 1'b1, 1'b0);
+        wait_blocks(3);
+        // Core reset alone: a write in the first cycle after it is refused
+        core_reset_then(1'b1, BandPage + OffWidth, 32'h1, '0, 1'b1);
+        width_status(0);
+        wait_blocks(3);
+        core_reset_then(1'b0, BandPage + BandStride + OffGainCfg, '0, GainCfgReset, 1'b0);
+        wait_blocks(3);
+        core_reset_then(1'b0, BandPage + OffWidthStatus, '0, '0, 1'b0);
+        wait_blocks(3);
+        // Sample-domain reset alone with a write pending
+        after_block();
+        width_write(1, 1'b1, 1'b0);
+        sample_reset();
+        width_status(1);
+        expected_lost++;
+        repeat (8) @(posedge smp_clk);
+        if (l1_gain !== GainReset || l5_gain !== GainReset) begin
+          $error("gain ports %h %h after a sample-domain reset", l1_gain, l5_gain);
+          errors++;
+        end
+        while (time_lost_count < 1) @(posedge clk);
+        width_status(1);
+        wait_blocks(5);
+        width_status(1);
+      end
       "wrap": begin
         wait_blocks(40);
         if (wraps_seen != 1) begin
@@ -666,9 +1062,16 @@ module lfg_tb_sample_in_bench
       $error("only %0d ring reads checked", reads_checked);
       errors++;
     end
+    if (scenario != "stream" && scenario != "lost" && scenario != "resets" && scenario != "wrap"
+        && scenario != "width_errors" && two_bit_reads == 0) begin
+      $error("no two-bit slot read");
+      errors++;
+    end
     $display(
         "%0d blocks, %0d words, %0d ring reads checked, %0d shared-ring conflicts, %0d time lost",
         blocks_done, words_done, reads_checked, conflicts, time_lost_count);
+    $display("%0d two-bit reads, %0d switches, %0d WIDTH writes taken, %0d refused", two_bit_reads,
+             switches, width_accepts, width_refusals);
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin

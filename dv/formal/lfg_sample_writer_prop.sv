@@ -27,6 +27,8 @@ module lfg_sample_writer_prop
   logic                             ring_we;
   logic [ RingAddrW-1:0]            ring_addr;
   logic [  NumBands-1:0][WordW-1:0] ring_wdata;
+  logic [     TickW-1:0]            ring_tick;
+  logic                             ring_restart;
   logic                             time_valid;
   logic                             word_done;
   logic                             blk_done;
@@ -44,22 +46,24 @@ module lfg_sample_writer_prop
   assign rst_n = started_q && rst_in;
 
   lfg_sample_writer u_writer (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .head_valid(head_valid),
-      .head_pop  (head_pop),
-      .head_data (head_data),
-      .ring_we   (ring_we),
-      .ring_addr (ring_addr),
-      .ring_wdata(ring_wdata),
-      .time_valid(time_valid),
-      .word_done (word_done),
-      .blk_done  (blk_done),
-      .blk_num   (blk_num),
-      .blk_slot  (blk_slot),
-      .wr_tick   (wr_tick),
-      .time_lost (time_lost),
-      .band_lost (band_lost)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .head_valid  (head_valid),
+      .head_pop    (head_pop),
+      .head_data   (head_data),
+      .ring_we     (ring_we),
+      .ring_addr   (ring_addr),
+      .ring_wdata  (ring_wdata),
+      .ring_tick   (ring_tick),
+      .ring_restart(ring_restart),
+      .time_valid  (time_valid),
+      .word_done   (word_done),
+      .blk_done    (blk_done),
+      .blk_num     (blk_num),
+      .blk_slot    (blk_slot),
+      .wr_tick     (wr_tick),
+      .time_lost   (time_lost),
+      .band_lost   (band_lost)
   );
 
   // Words since the last restart
@@ -91,6 +95,9 @@ module lfg_sample_writer_prop
       assert (word_done == written_q);
       assert (!word_done || wr_tick == written_tag_q + WordTicks);
       assert (!word_done || blk_done == (words_at_write_q == (WordInBlockW + 1)'(WordsPerBlock - 1)));
+      assert (!ring_we || ring_tick == u_writer.hold_tag_q[0]);
+      assert (!ring_we || ring_restart == !u_writer.synced_q);
+      assert (!ring_we || ring_wdata[0] == u_writer.hold_word_q[0]);
       assert (!head_pop[0] || head_valid[0]);
       assert (!head_pop[1] || head_valid[1]);
 

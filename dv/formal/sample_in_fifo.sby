@@ -1,6 +1,7 @@
-# The sample FIFOs are lfg_async_fifo at depth 8, which async_fifo.sby proves
-# at that depth (the data width does not enter the control logic). Here the
-# ring writer behind them is proved with free FIFO heads, unbounded by
+# The sample FIFOs are lfg_async_fifo at depth 8 with 304-bit entries (the
+# 256-bit word and its tag). async_fifo.sby proves the FIFO at that depth and
+# width 4, since the data width does not enter the control logic. Here the
+# ring writer behind them is proved with free 304-bit FIFO heads, unbounded by
 # k-induction of depth 12.
 [options]
 mode prove

@@ -24,7 +24,7 @@
 
 /* Global registers */
 #define LFG_ID                   0x00000u /* RO */
-#define LFG_ID_VALUE             0x4c464710u
+#define LFG_ID_VALUE             0x4c464711u
 #define LFG_ID_MAJOR(id)         (((id) >> 4) & 0xfu)
 #define LFG_ID_MINOR(id)         ((id) & 0xfu)
 #define LFG_BUILD                0x00004u /* RO */
@@ -82,6 +82,8 @@
 #define LFG_IRQ_ERROR_OBS_AXI    (1u << 3)
 #define LFG_IRQ_ERROR_SNAP_AXI   (1u << 4)
 #define LFG_IRQ_ERROR_ACQ_AXI    (1u << 5)
+#define LFG_IRQ_ERROR_BAND0_GAIN (1u << 6)
+#define LFG_IRQ_ERROR_BAND1_GAIN (1u << 7)
 #define LFG_IRQ_CHAN_PENDING(w)  (0x00140u + 4u * (unsigned)(w)) /* W1C */
 #define LFG_IRQ_CHAN_MASK(w)     (0x00150u + 4u * (unsigned)(w)) /* RW */
 #define LFG_IRQ_CHAN_WORDS       3u
@@ -102,6 +104,59 @@
 #define LFG_WORD_LOST_L1_MASK    0x0000ffffu
 #define LFG_WORD_LOST_L5_SHIFT   16
 #define LFG_WORD_LOST_L5_MASK    0xffff0000u
+
+/* Width and gain page of band b, offsets below added to LFG_BAND_REG(b, 0) */
+#define LFG_BAND_PAGE_BASE       0x00240u
+#define LFG_BAND_PAGE_STRIDE     0x40u
+#define LFG_BAND_REG(b, off)     (LFG_BAND_PAGE_BASE + LFG_BAND_PAGE_STRIDE * (unsigned)(b) + (unsigned)(off))
+#define LFG_WIDTH                0x00u /* RW, stamped, reset 0 */
+#define LFG_WIDTH_TWO_BIT        (1u << 0)
+#define LFG_WIDTH_STATUS         0x04u /* RO */
+#define LFG_WIDTH_STATUS_TWO_BIT (1u << 0)
+#define LFG_WIDTH_STATUS_PENDING (1u << 1)
+#define LFG_WIDTH_STATUS_SPACING (1u << 2)
+#define LFG_WIDTH_STAMP_LO       0x08u /* RO */
+#define LFG_WIDTH_STAMP_HI       0x0cu /* RO */
+#define LFG_WIDTH_STAMP_HI_MASK  0x0000007fu
+#define LFG_WIDTH_SPACING_BLOCKS 799u
+#define LFG_GAIN_CFG             0x10u /* RW, stamped, reset 0x55550560 */
+#define LFG_GAIN_CFG_RESET       0x55550560u
+#define LFG_GAIN_CFG_MODE_MASK   0x00000003u
+#define LFG_GAIN_MODE_MANUAL     0u
+#define LFG_GAIN_MODE_AUTO       1u
+#define LFG_GAIN_MODE_FROZEN     2u
+#define LFG_GAIN_CFG_WINDOW_SHIFT 4
+#define LFG_GAIN_CFG_WINDOW_MASK 0x000000f0u
+#define LFG_GAIN_CFG_WINDOW_MAX  9u
+#define LFG_GAIN_CFG_SHIFT_SHIFT 8
+#define LFG_GAIN_CFG_SHIFT_MASK  0x00000f00u
+#define LFG_GAIN_CFG_TARGET_SHIFT 16
+#define LFG_GAIN_CFG_TARGET_MASK 0xffff0000u
+#define LFG_GAIN_LIMIT           0x14u /* RW, stamped, reset 0x0000ff00 */
+#define LFG_GAIN_LIMIT_RESET     0x0000ff00u
+#define LFG_GAIN_LIMIT_MIN_MASK  0x000000ffu
+#define LFG_GAIN_LIMIT_MAX_SHIFT 8
+#define LFG_GAIN_LIMIT_MAX_MASK  0x0000ff00u
+#define LFG_GAIN_MANUAL          0x18u /* RW, stamped, reset 0x80 */
+#define LFG_GAIN_MANUAL_MASK     0x000000ffu
+#define LFG_GAIN_STATUS          0x1cu /* RO with W1C bits 18:16, reset 0x80 */
+#define LFG_GAIN_STATUS_WORD_MASK 0x000000ffu
+#define LFG_GAIN_STATUS_MODE_SHIFT 8
+#define LFG_GAIN_STATUS_MODE_MASK 0x00000300u
+#define LFG_GAIN_STATUS_PENDING  (1u << 10)
+#define LFG_GAIN_STATUS_LATE     (1u << 16)
+#define LFG_GAIN_STATUS_AT_MIN   (1u << 17)
+#define LFG_GAIN_STATUS_AT_MAX   (1u << 18)
+#define LFG_GAIN_COUNT           0x20u /* RO */
+#define LFG_GAIN_COUNT_M_MASK    0x0001ffffu
+#define LFG_GAIN_COUNT_SEQ_SHIFT 24
+#define LFG_GAIN_COUNT_SEQ_MASK  0xff000000u
+#define LFG_GAIN_STAMP_LO        0x24u /* RO */
+#define LFG_GAIN_STAMP_HI        0x28u /* RO */
+#define LFG_GAIN_STAMP_HI_MASK   0x0000007fu
+#define LFG_GAIN_TICK_LO         0x2cu /* RO, a read captures GAIN_TICK_HI */
+#define LFG_GAIN_TICK_HI         0x30u /* RO */
+#define LFG_GAIN_TICK_HI_MASK    0x0000ffffu
 
 /* DMA rings, 0x40 apart */
 #define LFG_RING_OBS             0u

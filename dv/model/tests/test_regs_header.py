@@ -49,6 +49,17 @@ def test_offsets_match_header():
     assert not wrong
 
 
+def test_band_page_registers_match_header():
+    values = header_values()
+    assert values["LFG_BAND_PAGE_BASE"] == regs.BAND_PAGE_BASE
+    assert values["LFG_BAND_PAGE_STRIDE"] == regs.BAND_PAGE_STRIDE
+    for name, offset in regs.BAND_PAGE_REGS.items():
+        assert values[f"LFG_{name}"] == offset
+    shifts = dict(re.findall(r"#define\s+(LFG_\w+)\s+\(1u << (\d+)\)", HEADER.read_text()))
+    for band, bit in enumerate(regs.GAIN_LIMIT_ERROR_BITS):
+        assert int(shifts[f"LFG_IRQ_ERROR_BAND{band}_GAIN"]) == bit
+
+
 def test_ring_registers_match_header():
     values = header_values()
     for name, offset in regs.RING_REGS.items():

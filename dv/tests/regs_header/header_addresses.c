@@ -92,6 +92,17 @@ static void sample_and_dma(void) {
   REG(LFG_BAL_I_L5, SAMPLE, READABLE);
   REG(LFG_BAL_Q_L5, SAMPLE, READABLE);
   REG(LFG_WORD_LOST, SAMPLE, READABLE);
+  for (unsigned band = 0; band < 2; band++) {
+    static const unsigned band_offsets[] = {LFG_WIDTH,        LFG_WIDTH_STATUS, LFG_WIDTH_STAMP_LO, LFG_WIDTH_STAMP_HI,
+                                            LFG_GAIN_CFG,     LFG_GAIN_LIMIT,   LFG_GAIN_MANUAL,    LFG_GAIN_STATUS,
+                                            LFG_GAIN_COUNT,   LFG_GAIN_STAMP_LO, LFG_GAIN_STAMP_HI, LFG_GAIN_TICK_LO,
+                                            LFG_GAIN_TICK_HI};
+    for (unsigned index = 0; index < sizeof band_offsets / sizeof band_offsets[0]; index++) {
+      char name[40];
+      snprintf(name, sizeof name, "LFG_BAND_REG(%u,%02x)", band, band_offsets[index]);
+      entry(name, -1, LFG_BAND_REG(band, band_offsets[index]), SAMPLE, READABLE);
+    }
+  }
   for (unsigned ring = LFG_RING_OBS; ring < LFG_RING_COUNT; ring++) {
     for (unsigned index = 0; index < sizeof offsets / sizeof offsets[0]; index++) {
       char name[40];

@@ -9,10 +9,10 @@ module lfg_tb_front_end (
 );
   import lfg_pkg::*;
 
-  localparam int unsigned WordHexChars = WordW / 4;
+  localparam int unsigned WordHexChars = SignWordW / 4;
 
   // Words of both bands, word w holding samples 64w to 64w + 63
-  logic [WordW-1:0] band_words[NumBands][$];
+  logic [SignWordW-1:0] band_words[NumBands][$];
 
   // Sample 0 is presented for the edge this many edges after the first edge
   // that sees the raw reset released. The specification does not state this
@@ -38,7 +38,7 @@ module lfg_tb_front_end (
       while ($fgets(
           line, file
       )) begin
-        logic [WordW-1:0] word;
+        logic [SignWordW-1:0] word;
         if (line.len() < WordHexChars) continue;
         void'($sscanf(line, "%h", word));
         band_words[band].push_back(word);

@@ -16,8 +16,8 @@ set_clock_uncertainty -setup [expr {0.05 * $sample_period}] [get_clocks smp_clk]
 # Port groups
 set core_inputs [get_ports {paddr* psel penable pwrite pwdata* pstrb* pprot* awready wready bid* bresp* bvalid}]
 set core_outputs [get_ports {prdata* pready pslverr awid* awaddr* awlen* awsize* awburst* awcache* awprot* awvalid wdata* wstrb* wlast wvalid bready irq_*}]
-set sample_inputs [get_ports {l1_i l1_q l5_i l5_q}]
-set sample_outputs [get_ports pps_out]
+set sample_inputs [get_ports {l1_i l1_q l5_i l5_q l1_i_mag l1_q_mag l5_i_mag l5_q_mag}]
+set sample_outputs [get_ports {pps_out l1_gain* l5_gain*}]
 
 # Drive and load at the ports
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [concat $core_inputs $sample_inputs]

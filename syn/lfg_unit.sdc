@@ -25,7 +25,7 @@ if {[llength [get_ports -quiet smp_clk]] > 0} {
 # Port groups
 set async_names {smp_rst_n pps_in}
 set sample_names {}
-foreach port [get_ports -quiet {l1_i l1_q l5_i l5_q smp_tick* pps_out}] {
+foreach port [get_ports -quiet {l1_i l1_q l5_i l5_q *_mag l1_gain* l5_gain* smp_tick* pps_out}] {
   lappend sample_names [get_name $port]
 }
 set core_inputs {}

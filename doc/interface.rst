@@ -286,10 +286,10 @@ pair is written.
 Samples and the ring
 --------------------
 
-Each band's sign bits are registered on ``smp_clk``. The packer collects 64
-samples, tags the word with the tick of its first sample and pushes the
-176-bit entry (304 bits from release 1.1) into the band's asynchronous FIFO
-(eight entries). The core
+Each band's sign and magnitude bits are registered on ``smp_clk``. The packer
+collects 64 samples into a 256-bit word (`Sample format`_), tags it with the
+tick of its first sample and pushes the 304-bit entry into the band's
+asynchronous FIFO (eight entries). The core
 side pops one entry from each band and writes the pair into the rings. A
 word pair arrives every 704 core cycles at the nominal clocks.
 

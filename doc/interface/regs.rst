@@ -30,9 +30,9 @@ Global registers
    * - 0x000
      - ID
      - RO
-     - 0x4c464710
+     - 0x4c464711
      - Bits 31:8 the block identifier 0x4c4647 ("LFG"), bits 7:4 the major
-       and bits 3:0 the minor version (1.0; release 1.1 reads 0x4c464711)
+       and bits 3:0 the minor version (1.1; release 1.0 read 0x4c464710)
    * - 0x004
      - BUILD
      - RO
@@ -108,8 +108,7 @@ whose mask bit is set.
      - ERROR_STATUS / ERROR_ENABLE
      - 0 time lost, 1 band 0 word lost, 2 band 1 word lost, 3 observable ring
        AXI error, 4 snapshot ring AXI error, 5 acquisition ring AXI error,
-       and from release 1.1 6 band 0 gain at a limit, 7 band 1 gain at a
-       limit
+       6 band 0 gain at a limit, 7 band 1 gain at a limit
    * - 0x140-0x148
      - CHAN_PENDING0-2
      - Channel c pending at bit c mod 32 of word c / 32 (W1C)

@@ -1,15 +1,18 @@
 Sample input
 ~~~~~~~~~~~~
 
-The sign bits of both bands are registered on every rising edge of
-``smp_clk``, and the tick counter advances by one per edge. A word is pushed
-into its band's FIFO after its 64th sample, tagged with the tick of its first
-sample, so words always start on a multiple of 64 ticks. After a
+The sign and magnitude bits of both bands are registered on every rising
+edge of ``smp_clk``, and the tick counter advances by one per edge. A word of
+256 bits (`Sample format`_) is pushed into its band's FIFO after its 64th
+sample, tagged with the tick of its first sample, so words always start on a
+multiple of 64 ticks. After a
 sample-domain reset the first word has tag 0. A word that finds its FIFO full,
 or the core side in reset, is lost, and the core sees the gap in the tags.
 
 The ring writer takes one word from each band and writes the pair when both
-tags equal the expected tag, the previous tag plus 64. Word address
+tags equal the expected tag, the previous tag plus 64. A band in one-bit mode
+has the magnitude half of its word written as zeros, and the ring keeps the
+width in force for each slot (`Width mode`_). Word address
 ``8 s + w`` of each ring holds word w of the block in ring slot s, where w is
 bits 8:6 of the tag. The slot counter starts at 0 after a core reset and
 moves on after the eighth word of a block. ``word_done`` pulses in the cycle
@@ -34,9 +37,18 @@ as the first word of the next block, block 0xa.
 
 Each engine reads the rings through its own port. ``gnt`` is given in the
 cycle of the request when the port may go ahead, and ``rdata`` arrives with
-``rvalid`` exactly two cycles after ``gnt``. In a cycle in which the writer
+``rvalid`` exactly two cycles after ``gnt``, together with ``two_bit``, the
+width recorded for the slot of the word read. Slot widths, like the ring
+words, are kept through a core reset. In a cycle in which the writer
 writes, no read is granted. Reads of different rings are granted together,
 and two reads of one ring are granted to the engines in turn.
+
+The word tap to acquisition carries the sign half of each word pair
+written, one cycle after the write. Each band's gain block receives every
+word as captured, before its magnitudes are cleared, with the tick of its
+first sample, a restart flag on the first word after a core reset or a time
+lost, the block completions and the stamp that a register write taken in
+the same cycle gets.
 
 The sign-balance monitor counts, for each band, the samples with a positive
 sign-I (bit 0) and with a positive sign-Q among the words written to the
@@ -92,6 +104,10 @@ before such a write may be left out of both windows.
        pulses, saturating
 
 The four counts of a window change together. Software that needs a
-consistent set reads BAL_SEQ before and after them. Any other offset in
-0x200-0x2ff answers PSLVERR, except the width and gain pages at 0x240-0x273
-and 0x280-0x2b3 that release 1.1 adds (see `Two-bit samples and gain control`_).
+consistent set reads BAL_SEQ before and after them.
+
+The width and gain pages of the two bands follow at 0x240 and 0x280, as
+`Two-bit samples and gain control`_ lists them. The width registers
+at 0x240-0x24f and 0x280-0x28f are answered here, and 0x250-0x27f and
+0x290-0x2bf go to the band's gain block, which answers PSLVERR at 0x274-0x27f
+and 0x2b4-0x2bf. Any other offset in 0x200-0x2ff answers PSLVERR.

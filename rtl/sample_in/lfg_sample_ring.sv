@@ -39,6 +39,7 @@ module lfg_sample_ring
   logic [NumPorts-1:0][     WordW-1:0] rdata_q;
 
   logic [NumBands-1:0][RingBlocks-1:0] slot_two_bit_q;
+  logic [NumPorts-1:0]                 slot_two_bit;
   logic [NumPorts-1:0]                 read_two_bit_q;
   logic [NumPorts-1:0]                 two_bit_q;
 
@@ -106,6 +107,19 @@ module lfg_sample_ring
     end
   end
 
+  // The slot select compares every slot number, because a slot index can
+  // reach past the 160 slots
+  always_comb begin
+    for (int port = 0; port < NumPorts; port++) begin
+      slot_two_bit[port] = 1'b0;
+      for (int slot = 0; slot < RingBlocks; slot++) begin
+        if (addr[port][RingAddrW-1:WordInBlockW] == RingSlotW'(slot)) begin
+          slot_two_bit[port] = slot_two_bit_q[band[port]][slot];
+        end
+      end
+    end
+  end
+
   // Read return
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -121,7 +135,7 @@ module lfg_sample_ring
     read_band_q <= band;
     for (int port = 0; port < NumPorts; port++) begin
       if (gnt[port]) begin
-        read_two_bit_q[port] <= slot_two_bit_q[band[port]][addr[port][RingAddrW-1:WordInBlockW]];
+        read_two_bit_q[port] <= slot_two_bit[port];
       end
       if (read_q[port]) begin
         rdata_q[port]   <= ram_rdata[read_band_q[port]];

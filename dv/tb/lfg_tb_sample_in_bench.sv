@@ -798,6 +798,7 @@ module lfg_tb_sample_in_bench
     logic err;
     int expected_lost;
     int expected_band_lost[2];
+    logic [BlockW-1:0] first_switch;
     expected_lost = 0;
     expected_band_lost = '{0, 0};
     reg_bus.req = 1'b0;
@@ -928,7 +929,7 @@ module lfg_tb_sample_in_bench
           errors++;
         end
       end
-      "width_errors": begin
+      "width": begin
         // Nothing completed since the core reset
         width_write(0, 1'b1, 1'b1);
         width_write(1, 1'b1, 1'b1);
@@ -949,6 +950,7 @@ module lfg_tb_sample_in_bench
         wait_blocks(2);
         // First switch, then the spacing rule
         width_write(0, 1'b1, 1'b0);
+        first_switch = ref_stamp[0];
         wait_blocks(2);
         width_write(0, 1'b0, 1'b1);
         width_write(0, 1'b1, 1'b1);
@@ -971,6 +973,10 @@ module lfg_tb_sample_in_bench
         width_write(0, 1'b0, 1'b1, 1);
         width_status(0);
         width_write(0, 1'b0, 1'b0);
+        if (ref_stamp[0] != first_switch + 800) begin
+          $error("second switch stamped %h, first at %h", ref_stamp[0], first_switch);
+          errors++;
+        end
         width_status(0);
         wait_blocks(3);
         width_status(0);
@@ -1063,7 +1069,7 @@ module lfg_tb_sample_in_bench
       errors++;
     end
     if (scenario != "stream" && scenario != "lost" && scenario != "resets" && scenario != "wrap"
-        && scenario != "width_errors" && two_bit_reads == 0) begin
+        && scenario != "width" && two_bit_reads == 0) begin
       $error("no two-bit slot read");
       errors++;
     end

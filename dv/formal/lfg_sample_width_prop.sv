@@ -1,16 +1,18 @@
 // Proof harness for the width mode of one band with free writes and progress
 //
 // The solver chooses every block completion, time lost, stamp and write. The
-// harness keeps its own copy of the pending write and of the blocks completed
-// since the last switch, and checks that the width in force changes only at a
-// block completion or a time lost, to the last value written, and never within
-// 799 completed blocks of the switch before.
+// harness keeps its own copy of the pending write and of the block at which
+// the last switch took force, and checks that the width in force changes only
+// at a block completion or a time lost, to the last value written, and that no
+// write is taken while fewer than 799 blocks, by number, have completed since
+// the last switch.
 module lfg_sample_width_prop
   import lfg_pkg::*;
 (
     input logic              clk,
     input logic              rst_in,
     input logic              blk_done,
+    input logic [BlockW-1:0] blk_num,
     input logic              time_lost,
     input logic              blk_seen,
     input logic [BlockW-1:0] stamp_blk,
@@ -18,8 +20,7 @@ module lfg_sample_width_prop
     input logic              value
 );
 
-  localparam int unsigned SinceW = 10;
-  localparam logic [SinceW-1:0] SpacingBlocks = SinceW'(799);
+  localparam logic [BlockW-1:0] SpacingBlocks = BlockW'(799);
 
   logic              started_q = 1'b0;
   logic              rst_n;
@@ -41,7 +42,11 @@ module lfg_sample_width_prop
   logic              ref_two_bit_q;
   logic              ref_pending_q;
   logic              ref_switched_q;
-  logic [SinceW-1:0] ref_since_q;
+  logic [BlockW-1:0] ref_switch_blk_q;
+  logic [BlockW-1:0] ref_stamp_q;
+  logic [BlockW-1:0] ref_last_blk_q;
+  logic              ref_spacing;
+  logic              ref_spacing_q;
   logic              ref_settle;
   logic              ref_next;
 
@@ -54,6 +59,7 @@ module lfg_sample_width_prop
       .clk      (clk),
       .rst_n    (rst_n),
       .blk_done (blk_done),
+      .blk_num  (blk_num),
       .time_lost(time_lost),
       .stamp_ok (stamp_ok),
       .stamp_blk(stamp_blk),
@@ -75,7 +81,9 @@ module lfg_sample_width_prop
   // Reference. A pending write, or one taken in the cycle of a block
   // completion, settles at that completion or at a time lost.
   assign ref_settle = (ref_pending_q && (blk_done || time_lost)) || (take && blk_done);
-  assign ref_next   = take ? value : ref_written_q;
+  assign ref_next = take ? value : ref_written_q;
+
+  assign ref_spacing = ref_spacing_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -84,7 +92,10 @@ module lfg_sample_width_prop
       ref_two_bit_q  <= 1'b0;
       ref_pending_q  <= 1'b0;
       ref_switched_q <= 1'b0;
-      ref_since_q    <= '0;
+      ref_switch_blk_q <= '0;
+      ref_stamp_q    <= '0;
+      ref_last_blk_q <= '0;
+      ref_spacing_q  <= 1'b0;
     end else begin
       past_valid_q     <= 1'b1;
       past_settle_q    <= blk_done || time_lost;
@@ -93,6 +104,10 @@ module lfg_sample_width_prop
       past_two_bit_q   <= two_bit;
       if (take) begin
         ref_written_q <= value;
+        ref_stamp_q   <= stamp_blk;
+      end
+      if (blk_done) begin
+        ref_last_blk_q <= blk_num;
       end
       if (ref_settle) begin
         ref_two_bit_q <= ref_next;
@@ -100,11 +115,15 @@ module lfg_sample_width_prop
       end else if (take) begin
         ref_pending_q <= 1'b1;
       end
+      // Blocks completed since the switch at B_eff are n - (B_eff - 1) for the
+      // block n completing, signed in 39 bits. A switch at a time lost counts
+      // from the first block completed after it.
       if (ref_settle && ref_next != ref_two_bit_q) begin
-        ref_switched_q <= 1'b1;
-        ref_since_q    <= '0;
-      end else if (blk_done && ref_since_q < SpacingBlocks) begin
-        ref_since_q <= ref_since_q + 1'b1;
+        ref_switched_q   <= 1'b1;
+        ref_switch_blk_q <= take ? stamp_blk : ref_stamp_q;
+        ref_spacing_q    <= 1'b1;
+      end else if (blk_done && ref_spacing_q) begin
+        ref_spacing_q <= $signed(blk_num + 1'b1 - ref_switch_blk_q) < $signed(SpacingBlocks);
       end
     end
   end
@@ -113,9 +132,9 @@ module lfg_sample_width_prop
     if (rst_n) begin
       // Checks
       assert (!take || stamp_ok);
-      assert (!take || !ref_switched_q || ref_since_q >= SpacingBlocks);
-      assert (refused == (!stamp_ok || (ref_switched_q && ref_since_q < SpacingBlocks)));
-      assert (spacing == (ref_switched_q && ref_since_q < SpacingBlocks));
+      assert (!take || !ref_spacing);
+      assert (refused == (!stamp_ok || ref_spacing));
+      assert (spacing == ref_spacing);
       assert (written == ref_written_q);
       assert (pending == ref_pending_q);
       assert (two_bit == ref_two_bit_q);
@@ -126,9 +145,9 @@ module lfg_sample_width_prop
       end
 
       // Invariants that close the induction
-      assert (u_width.switched_q == ref_switched_q);
-      assert (u_width.since_q == ref_since_q);
-      assert (ref_since_q <= SpacingBlocks);
+      assert (!ref_switched_q || u_width.switch_blk_q == ref_switch_blk_q);
+      assert (u_width.stamp_q == ref_stamp_q);
+      assert (!ref_spacing_q || ref_switched_q);
     end
   end
 

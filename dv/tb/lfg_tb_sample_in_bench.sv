@@ -218,7 +218,7 @@ module lfg_tb_sample_in_bench
   bit ref_written[2];
   bit ref_pending[2];
   bit ref_switched[2];
-  int ref_since[2];
+  logic [BlockW-1:0] ref_switch_blk[2];
   logic [BlockW-1:0] ref_pend_blk[2];
   logic [BlockW-1:0] ref_stamp[2];
   bit ref_blk_seen;
@@ -237,7 +237,7 @@ module lfg_tb_sample_in_bench
       ref_written[band]  = 1'b0;
       ref_pending[band]  = 1'b0;
       ref_switched[band] = 1'b0;
-      ref_since[band]    = 0;
+      ref_switch_blk[band] = '0;
       ref_stamp[band]    = '0;
     end
     ref_blk_seen = 1'b0;
@@ -247,15 +247,25 @@ module lfg_tb_sample_in_bench
   function automatic bit ref_settle(int band);
     ref_pending[band] = 1'b0;
     if (ref_written[band] != ref_two_bit[band]) begin
-      ref_two_bit[band]  = ref_written[band];
+      ref_two_bit[band] = ref_written[band];
       ref_switched[band] = 1'b1;
-      ref_since[band]    = 0;
+      ref_switch_blk[band] = ref_pend_blk[band];
       switches++;
       $display("cycle %0d: band %0d switches to %0d bits at block %h", cycle, band,
                ref_two_bit[band] + 1, ref_pend_blk[band]);
       return 1'b1;
     end
     return 1'b0;
+  endfunction
+
+  // Blocks completed since the last switch took force, by block number as the
+  // model counts them
+  function automatic longint ref_gap(int band);
+    return longint'(ref_last_blk) - (longint'(ref_switch_blk[band]) - 1);
+  endfunction
+
+  function automatic bit ref_spacing(int band);
+    return ref_switched[band] && ref_gap(band) < SwitchSpacing;
   endfunction
 
   // Answer of a width-page access taken in this cycle, before this cycle's
@@ -278,7 +288,7 @@ module lfg_tb_sample_in_bench
       value = reg_bus.wstrb[0] ? reg_bus.wdata[0] : ref_written[band];
       if (!ref_blk_seen || status.time_lost) begin
         ref_err = 1'b1;
-      end else if (ref_switched[band] && ref_since[band] < SwitchSpacing) begin
+      end else if (ref_spacing(band)) begin
         ref_err = 1'b1;
       end else begin
         ref_written[band]  = value;
@@ -292,10 +302,7 @@ module lfg_tb_sample_in_bench
     end
     case (offset)
       OffWidth: ref_rdata = RegW'(ref_written[band]);
-      OffWidthStatus:
-      ref_rdata = RegW'({
-        ref_switched[band] && ref_since[band] < SwitchSpacing, ref_pending[band], ref_two_bit[band]
-      });
+      OffWidthStatus: ref_rdata = RegW'({ref_spacing(band), ref_pending[band], ref_two_bit[band]});
       OffStampLo: ref_rdata = ref_stamp[band][31:0];
       OffStampHi: ref_rdata = RegW'(ref_stamp[band][BlockW-1:32]);
       default: ref_err = 1'b1;
@@ -304,17 +311,14 @@ module lfg_tb_sample_in_bench
 
   function automatic void ref_block_done(logic [BlockW-1:0] num);
     for (int band = 0; band < NumBands; band++) begin
-      bit switched;
-      switched = 1'b0;
       if (ref_pending[band]) begin
         if (num + 1 != ref_pend_blk[band]) begin
           $error("band %0d: block %h completes with a write pending for block %h", band, num,
                  ref_pend_blk[band]);
           errors++;
         end
-        switched = ref_settle(band);
+        void'(ref_settle(band));
       end
-      if (!switched && ref_since[band] < SwitchSpacing) ref_since[band]++;
     end
     ref_last_blk = num;
     ref_blk_seen = 1'b1;
@@ -967,7 +971,7 @@ module lfg_tb_sample_in_bench
         wait_blocks(2);
         width_write(1, 1'b1, 1'b0);
         // 799 blocks after band 0's switch, the last completing in the write's cycle
-        while (ref_since[0] < SwitchSpacing - 1) @(posedge clk);
+        while (ref_gap(0) < SwitchSpacing - 1) @(posedge clk);
         width_status(0);
         width_write(0, 1'b0, 1'b1);
         width_write(0, 1'b0, 1'b1, 1);

@@ -62,14 +62,13 @@ module lfg_sample_in_checker
   logic [     TickW-1:0] written_tag_q;
   logic                  restarted_q;
 
-  localparam int unsigned SinceW = 10;
-  localparam logic [SinceW-1:0] SpacingBlocks = SinceW'(799);
+  localparam logic [BlockW-1:0] SwitchBlocks = BlockW'(800);
 
   logic [NumBands-1:0]             block_width_valid_q;
   logic [NumBands-1:0]             block_width_q;
   logic [NumBands-1:0]             prev_two_bit_q;
   logic [NumBands-1:0]             switched_q;
-  logic [NumBands-1:0][SinceW-1:0] blocks_since_q;
+  logic [NumBands-1:0][BlockW-1:0] switch_done_q;
 
   // Set after a whole reset cycle. The initial value is for simulation only.
   logic                            was_in_reset_q = 1'b0;
@@ -164,9 +163,9 @@ module lfg_sample_in_checker
     a_width_stamp :
     assert property (width_take[band] |=> width_stamp[band] == $past(stamp_blk));
     a_switch_spacing :
-    assert property ($changed(
-        ring_two_bit[band]
-    ) && switched_q[band] |-> blocks_since_q[band] >= SpacingBlocks);
+    assert property (ring_two_bit[band] != prev_two_bit_q[band] && switched_q[band] && $past(
+        blk_done
+    ) |-> last_blk_q - switch_done_q[band] >= SwitchBlocks);
   end
 
   a_take_needs_stamp :
@@ -185,13 +184,12 @@ module lfg_sample_in_checker
   assert property (@(posedge clk) disable iff (1'b0)
                    !rst_n && was_in_reset_q |-> !rd0_gnt && !rd1_gnt && !reg_ack);
 
-  // Width of each block at its first word, and blocks between switches
+  // Width of each block at its first word, and the block of each switch
   always_ff @(posedge clk) begin
     if (rst_n !== 1'b1) begin
       block_width_valid_q <= '0;
       prev_two_bit_q      <= '0;
       switched_q          <= '0;
-      blocks_since_q      <= '0;
     end else begin
       for (int band = 0; band < NumBands; band++) begin
         if (time_lost) begin
@@ -201,11 +199,13 @@ module lfg_sample_in_checker
           block_width_q[band]       <= ring_two_bit[band];
         end
         prev_two_bit_q[band] <= ring_two_bit[band];
-        if (ring_two_bit[band] != prev_two_bit_q[band]) begin
-          switched_q[band]     <= 1'b1;
-          blocks_since_q[band] <= '0;
-        end else if (blk_done && blocks_since_q[band] < SpacingBlocks) begin
-          blocks_since_q[band] <= blocks_since_q[band] + 1'b1;
+        // Switches at block completions, compared by block number while
+        // no time is lost between them
+        if (time_lost) begin
+          switched_q[band] <= 1'b0;
+        end else if (ring_two_bit[band] != prev_two_bit_q[band]) begin
+          switched_q[band]    <= 1'b1;
+          switch_done_q[band] <= last_blk_q;
         end
       end
     end

@@ -3,8 +3,9 @@
 // A write is taken with the stamp B_eff of its cycle and stays pending until
 // the ring writer completes block B_eff - 1, or until time is lost. A write
 // taken in the cycle that completes a block has that block as B_eff - 1, so
-// it takes force at once. Switches must be 799 completed blocks apart, counted
-// from the block completion at which the last one took force.
+// it takes force at once. A write is refused while fewer than 799 blocks, by
+// block number, have completed since the block completion at which the last
+// switch took force.
 module lfg_sample_width
   import lfg_pkg::*;
 (
@@ -13,6 +14,7 @@ module lfg_sample_width
 
     // Ring writer progress
     input logic              blk_done,
+    input logic [BlockW-1:0] blk_num,
     input logic              time_lost,
     input logic              stamp_ok,
     input logic [BlockW-1:0] stamp_blk,
@@ -29,24 +31,22 @@ module lfg_sample_width
     output logic [BlockW-1:0] stamp
 );
 
-  localparam int unsigned SinceW = 10;
-  localparam logic [SinceW-1:0] SpacingBlocks = SinceW'(799);
+  localparam logic [BlockW-1:0] SpacingBlocks = BlockW'(799);
 
-  logic                written_q;
-  logic                two_bit_q;
-  logic                pending_q;
-  logic                switched_q;
-  logic [SinceW-1:0] since_q;
-  logic [  BlockW-1:0] stamp_q;
-  logic                take;
-  logic                settle;
-  logic                next_width;
-  logic                switch_now;
+  logic              written_q;
+  logic              two_bit_q;
+  logic              pending_q;
+  logic              spacing_q;
+  logic [BlockW-1:0] switch_blk_q;
+  logic [BlockW-1:0] stamp_q;
+  logic              take;
+  logic              settle;
+  logic              next_width;
+  logic              switch_now;
 
   // Checks
-  assign spacing = switched_q && (since_q < SpacingBlocks);
-  assign refused = !stamp_ok || spacing;
-  assign take    = write && !refused;
+  assign refused    = !stamp_ok || spacing_q;
+  assign take       = write && !refused;
 
   // Force
   // A pending write settles at the next block completion or time lost, and a
@@ -57,12 +57,12 @@ module lfg_sample_width
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      written_q  <= 1'b0;
-      two_bit_q  <= 1'b0;
-      pending_q  <= 1'b0;
-      switched_q <= 1'b0;
-      since_q    <= '0;
-      stamp_q    <= '0;
+      written_q    <= 1'b0;
+      two_bit_q    <= 1'b0;
+      pending_q    <= 1'b0;
+      spacing_q    <= 1'b0;
+      switch_blk_q <= '0;
+      stamp_q      <= '0;
     end else begin
       if (take) begin
         written_q <= value;
@@ -76,11 +76,15 @@ module lfg_sample_width
         pending_q <= 1'b1;
       end
 
+      // Spacing. Block n completing gives n - (B_eff - 1) blocks since the
+      // switch at B_eff. The difference is signed because block numbers
+      // restart after a sample-domain reset, and a negative count keeps the
+      // rule in force. Until the first switch the rule does not apply.
       if (switch_now) begin
-        switched_q <= 1'b1;
-        since_q    <= '0;
-      end else if (blk_done && since_q < SpacingBlocks) begin
-        since_q <= since_q + 1'b1;
+        spacing_q    <= 1'b1;
+        switch_blk_q <= take ? stamp_blk : stamp_q;
+      end else if (blk_done && spacing_q) begin
+        spacing_q <= $signed(blk_num + 1'b1 - switch_blk_q) < $signed(SpacingBlocks);
       end
     end
   end
@@ -88,6 +92,7 @@ module lfg_sample_width
   assign written = written_q;
   assign two_bit = two_bit_q;
   assign pending = pending_q;
+  assign spacing = spacing_q;
   assign stamp   = stamp_q;
 
 endmodule

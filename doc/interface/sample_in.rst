@@ -106,6 +106,12 @@ before such a write may be left out of both windows.
 The four counts of a window change together. Software that needs a
 consistent set reads BAL_SEQ before and after them.
 
+The 799-block rule of `Width mode`_ counts the blocks completed since a
+switch by block number, n - (B_eff - 1) for the last completed block n, as
+the transaction model does. Blocks that a time lost skips therefore count.
+After a sample-domain reset, which restarts the block numbers, the count is
+negative and the rule stays in force until the count reaches 799.
+
 The width and gain pages of the two bands follow at 0x240 and 0x280, as
 `Two-bit samples and gain control`_ lists them. The width registers
 at 0x240-0x24f and 0x280-0x28f are answered here, and 0x250-0x27f and

@@ -178,7 +178,7 @@ module lfg_sample_writer
   end
 
   // Ring write
-  assign word_index = hold_tag_q[0][SampleInBlockW-1:SampleInWordW];
+  assign word_index   = hold_tag_q[0][SampleInBlockW-1:SampleInWordW];
   assign ring_we      = state_q == ST_WRITE;
   assign ring_addr    = {slot_q, word_index};
   assign ring_wdata   = hold_word_q;

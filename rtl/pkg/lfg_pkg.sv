@@ -250,6 +250,7 @@ package lfg_pkg;
     logic [PeriodW-1:0]           period;
     logic                         partial;
     logic [NumSums-1:0][AccW-1:0] sums;
+    logic                         two_bit;
   } dump_evt_t;
 
   localparam int unsigned DumpEvtW = $bits(dump_evt_t);

@@ -21,6 +21,7 @@ module lfg_loop_front
     output state_a_t               state_next,
     // Discriminator inputs, eight cycles later
     output logic                   complete,
+    output logic                   boundary,
     output logic                   fll_ok,
     output logic                   four_quadrant,
     output logic        [SumW-1:0] prompt_i,
@@ -61,6 +62,7 @@ module lfg_loop_front
     logic [LenCodeW-1:0]          int_code;
     logic [4:0]                   bit_pos;
     logic                         sign;
+    logic [4:0]                   cn0_shift;
     logic [NumSums-1:0][SumW-1:0] acc;
     logic [4:0]                   cnt;
     state_a_t                     old;
@@ -101,6 +103,8 @@ module lfg_loop_front
     s1_d.int_code = int_code;
     s1_d.bit_pos = mod_len(dump.period, cfg.loop.bit_len);
     s1_d.sign = dump.sums[PromptIdx][AccW-1];
+    // A two-bit prompt is about 2.25 times larger, so it takes one more bit of shift
+    s1_d.cn0_shift = 5'(cfg.cn0_shift) + 5'(dump.two_bit);
     for (int k = 0; k < NumSums; k++) begin
       s1_d.acc[k] = split_add(state_raw.acc[k], SumW'($signed(dump.sums[k])), 1'b0);
       if (!state_valid) s1_d.acc[k] = SumW'($signed(dump.sums[k]));
@@ -142,17 +146,17 @@ module lfg_loop_front
   stage2_t s2_q;
 
   always_comb begin
-    logic             boundary;
+    logic             at_boundary;
     logic             count;
     logic [HistW-1:0] bin;
     // p + 1 - S is a multiple of N exactly when p - S leaves N - 1
-    boundary = (mod_len(s1_q.offset, s1_q.int_code) == len_periods(s1_q.int_code) - 5'd1);
+    at_boundary = (mod_len(s1_q.offset, s1_q.int_code) == len_periods(s1_q.int_code) - 5'd1);
 
     s2_d.kind = s1_q.kind;
     s2_d.bank = s1_q.bank;
     s2_d.partial = s1_q.partial;
-    s2_d.boundary = boundary;
-    s2_d.complete = (s1_q.kind == LOOP_DUMP) && boundary && s1_q.old.acc_ok && !s1_q.partial
+    s2_d.boundary = at_boundary;
+    s2_d.complete = (s1_q.kind == LOOP_DUMP) && at_boundary && s1_q.old.acc_ok && !s1_q.partial
         && (s1_q.cnt == len_periods(s1_q.int_code));
     s2_d.fll_ok = s1_q.old.prev_ok && !s1_q.bank_change;
     s2_d.magnitude = '0;
@@ -187,8 +191,8 @@ module lfg_loop_front
     s2_d.sign = s1_q.partial ? s1_q.old.sign : s1_q.sign;
     s2_d.sign_ok = !s1_q.partial;
 
-    s2_d.cn0_i = sat_norm($signed(s1_q.acc[PromptIdx]) >>> s1_q.cfg.cn0_shift);
-    s2_d.cn0_q = sat_norm($signed(s1_q.acc[PromptQIdx]) >>> s1_q.cfg.cn0_shift);
+    s2_d.cn0_i = sat_norm($signed(s1_q.acc[PromptIdx]) >>> s1_q.cn0_shift);
+    s2_d.cn0_q = sat_norm($signed(s1_q.acc[PromptQIdx]) >>> s1_q.cn0_shift);
     s2_d.old = s1_q.old;
     s2_d.comp = s1_q.cfg.loop.comp;
   end
@@ -201,6 +205,7 @@ module lfg_loop_front
   // bits with one shift.
   typedef struct packed {
     logic                          complete;
+    logic                          boundary;
     logic                          fll_ok;
     logic                          four_quadrant;
     logic [NumSums-1:0][NormW-1:0] norm;
@@ -227,6 +232,7 @@ module lfg_loop_front
       s3_d.norm[k] = NormW'($signed(s2_q.acc[k]) >>> scale);
     end
     s3_d.complete = s2_q.complete;
+    s3_d.boundary = (s2_q.kind == LOOP_DUMP) && s2_q.boundary;
     s3_d.fll_ok = s2_q.fll_ok;
     s3_d.four_quadrant = (s2_q.comp == COMP_PILOT);
     s3_d.prev_i = s2_q.old.prev_i;
@@ -290,6 +296,7 @@ module lfg_loop_front
 
   typedef struct packed {
     logic                             complete;
+    logic                             boundary;
     logic                             fll_ok;
     logic                             four_quadrant;
     byte_products_t [NumProducts-1:0] part;
@@ -326,6 +333,7 @@ module lfg_loop_front
       s4b_q.part[p].high_high <= 16'($signed(left[p][15:8]) * $signed(right[p][15:8]));
     end
     s4b_q.complete <= s3_q.complete;
+    s4b_q.boundary <= s3_q.boundary;
     s4b_q.fll_ok <= s3_q.fll_ok;
     s4b_q.four_quadrant <= s3_q.four_quadrant;
     s4b_q.prompt_i <= s3_q.prompt_i;
@@ -335,6 +343,7 @@ module lfg_loop_front
   // Stage 5: the halves of each product, split at the second operand's low byte
   typedef struct packed {
     logic                         complete;
+    logic                         boundary;
     logic                         fll_ok;
     logic                         four_quadrant;
     logic [NumProducts-1:0][23:0] low;
@@ -355,6 +364,7 @@ module lfg_loop_front
       )) <<< 8);
     end
     s4p_q.complete <= s4b_q.complete;
+    s4p_q.boundary <= s4b_q.boundary;
     s4p_q.fll_ok <= s4b_q.fll_ok;
     s4p_q.four_quadrant <= s4b_q.four_quadrant;
     s4p_q.prompt_i <= s4b_q.prompt_i;
@@ -364,6 +374,7 @@ module lfg_loop_front
   // Stage 6: products
   typedef struct packed {
     logic                     complete;
+    logic                     boundary;
     logic                     fll_ok;
     logic                     four_quadrant;
     logic [NumSums-1:0][31:0] square;
@@ -394,6 +405,7 @@ module lfg_loop_front
     s4_q.cn0_ii <= product(s4p_q.low[NumSums+4], s4p_q.high[NumSums+4]);
     s4_q.cn0_qq <= product(s4p_q.low[NumSums+5], s4p_q.high[NumSums+5]);
     s4_q.complete <= s4p_q.complete;
+    s4_q.boundary <= s4p_q.boundary;
     s4_q.fll_ok <= s4p_q.fll_ok;
     s4_q.four_quadrant <= s4p_q.four_quadrant;
     s4_q.prompt_i <= s4p_q.prompt_i;
@@ -403,6 +415,7 @@ module lfg_loop_front
   // Stage 7: powers, cross and dot products
   typedef struct packed {
     logic                     complete;
+    logic                     boundary;
     logic                     fll_ok;
     logic                     four_quadrant;
     logic [NumTaps-1:0][29:0] tap_power;
@@ -423,6 +436,7 @@ module lfg_loop_front
     s5_q.dot_prod <= s4_q.prev_i_cur_i + s4_q.prev_q_cur_q;
     s5_q.cn0_power <= s4_q.cn0_ii + s4_q.cn0_qq;
     s5_q.complete <= s4_q.complete;
+    s5_q.boundary <= s4_q.boundary;
     s5_q.fll_ok <= s4_q.fll_ok;
     s5_q.four_quadrant <= s4_q.four_quadrant;
     s5_q.prompt_i <= s4_q.prompt_i;
@@ -440,6 +454,7 @@ module lfg_loop_front
     side_hit <= (s5_q.tap_power[TAP_VE] > s5_q.tap_power[TAP_P])
         || (s5_q.tap_power[TAP_VL] > s5_q.tap_power[TAP_P]);
     complete <= s5_q.complete;
+    boundary <= s5_q.boundary;
     fll_ok <= s5_q.fll_ok;
     four_quadrant <= s5_q.four_quadrant;
     cross_prod <= s5_q.cross_prod;

@@ -134,6 +134,8 @@ package lfg_loop_pkg;
     logic [S4W-1:0]       s4;
     logic [WinCountW-1:0] n;
     logic [Cn0W-1:0]      cn0;
+    logic                 wid;
+    logic                 cn0_wait;
     logic [FreqW-1:0]     last_car;
     logic [FreqW-1:0]     last_code;
   } state_b_t;
@@ -150,6 +152,8 @@ package lfg_loop_pkg;
     logic [S4W-1:0]       s4;
     logic [WinCountW-1:0] n;
     logic [Cn0W-1:0]      cn0;
+    logic                 wid;
+    logic                 cn0_wait;
   } status_t;
 
   function automatic status_t status_of(input state_b_t b);
@@ -164,7 +168,9 @@ package lfg_loop_pkg;
         s2: b.s2,
         s4: b.s4,
         n: b.n,
-        cn0: b.cn0
+        cn0: b.cn0,
+        wid: b.wid,
+        cn0_wait: b.cn0_wait
     }
     ;
   endfunction
@@ -216,7 +222,10 @@ package lfg_loop_pkg;
 
   // Loop state image words, in the order of the state image
   typedef struct packed {
-    logic [2:0][31:0]               zero;
+    logic [1:0][31:0]               zero;
+    logic [29:0]                    zero_width;
+    logic                           cn0_wait;
+    logic                           wid;
     logic [HistBins-1:0][HistW-1:0] hist;
     logic [31:0]                    s4_low;
     logic [7:0]                     s4_high;
@@ -282,6 +291,8 @@ package lfg_loop_pkg;
     f.s4_high = b.s4[S4W-1:32];
     f.s4_low = b.s4[31:0];
     f.hist = a.hist;
+    f.wid = b.wid;
+    f.cn0_wait = b.cn0_wait;
     return loop_image_t'(f);
   endfunction
 
@@ -322,6 +333,8 @@ package lfg_loop_pkg;
     b.s4 = {f.s4_high, f.s4_low};
     b.n = f.n;
     b.cn0 = f.cn0;
+    b.wid = f.wid;
+    b.cn0_wait = f.cn0_wait;
     return b;
   endfunction
 

@@ -304,6 +304,7 @@ module lfg_loop_proc
 
   // Front: dumps summed into integrations
   logic            complete;
+  logic            boundary;
   logic            fll_ok;
   logic            four_quadrant;
   logic [SumW-1:0] prompt_i;
@@ -328,6 +329,7 @@ module lfg_loop_proc
       .load_image   (init.image),
       .state_next   (state_a_next),
       .complete     (complete),
+      .boundary     (boundary),
       .fll_ok       (fll_ok),
       .four_quadrant(four_quadrant),
       .prompt_i     (prompt_i),
@@ -414,6 +416,7 @@ module lfg_loop_proc
   // Flags and configuration carried to the back stages
   typedef struct packed {
     logic        complete;
+    logic        boundary;
     logic        fll_ok;
     logic [15:0] power;
     logic        side_hit;
@@ -424,7 +427,13 @@ module lfg_loop_proc
   back_cfg_t    front_cfg;
   back_cfg_t    back_cfg;
 
-  assign front_flags = '{complete: complete, fll_ok: fll_ok, power: power, side_hit: side_hit};
+  assign front_flags = '{
+          complete: complete,
+          boundary: boundary,
+          fll_ok: fll_ok,
+          power: power,
+          side_hit: side_hit
+      };
   assign front_cfg = '{
           order: cfg_a.loop.order,
           side_enable: cfg_a.loop.sp_en,
@@ -472,6 +481,18 @@ module lfg_loop_proc
   );
 
   assign rate_back = rate_change_e'(rate_back_bits);
+
+  // Sample width of a dump, carried to the C/N0 restart
+  logic two_bit_back;
+
+  lfg_loop_delay #(
+      .WIDTH(1),
+      .DEPTH(StageBack - StageFront)
+  ) u_width_delay (
+      .clk(clk),
+      .d  ((front_ctl.kind == LOOP_DUMP) && front_payload.dump.two_bit),
+      .q  (two_bit_back)
+  );
 
   // Loop state RAM
   state_b_t state_b_raw;
@@ -535,6 +556,9 @@ module lfg_loop_proc
   lfg_loop_status u_status (
       .clk           (clk),
       .complete      (back_flags.complete),
+      .dump          (ctl_q[StageBack].valid && (ctl_q[StageBack].kind == LOOP_DUMP)),
+      .boundary      (back_flags.boundary),
+      .two_bit       (two_bit_back),
       .err_phase     (phase_angle),
       .power         (back_flags.power),
       .side_hit      (back_flags.side_hit),
@@ -575,6 +599,8 @@ module lfg_loop_proc
         s4: status_next.s4,
         n: status_next.n,
         cn0: status_next.cn0,
+        wid: status_next.wid,
+        cn0_wait: status_next.cn0_wait,
         last_car: car_fw,
         last_code: code_fw
     };

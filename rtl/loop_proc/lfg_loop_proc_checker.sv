@@ -44,6 +44,22 @@ module lfg_loop_proc_checker
     input logic        [      ChanW-1:0] integ_chan,
     input logic                          integ_ack,
 
+    // Loop state of the event at the back stages, and as its retire writes it
+    input logic                 back_dump,
+    input logic                 back_boundary,
+    input logic                 back_complete,
+    input logic                 back_two_bit,
+    input logic                 back_wid,
+    input logic                 back_cn0_wait,
+    input logic [     Cn0W-1:0] back_cn0,
+    input logic                 back_present,
+    input logic                 retire_wid,
+    input logic                 retire_cn0_wait,
+    input logic [     Cn0W-1:0] retire_cn0,
+    input logic                 retire_present,
+    input logic [WinCountW-1:0] retire_n,
+    input logic [      S2W-1:0] retire_s2,
+
     // Cover points only: the issuing event's bank and the configuration RAM writes
     input logic                                 issue_bank,
     input logic                                 cfg_a_wr_en,
@@ -172,6 +188,52 @@ module lfg_loop_proc_checker
 
   a_integ_held :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1) integ_ack |-> integ_req);
+
+  // Width of each dump and the C/N0 restart. The back stages run without a
+  // stall, so an event retires exactly BackLatency cycles after it left them.
+  logic back_switch;
+  logic back_waiting;
+
+  assign back_switch  = back_dump && (back_two_bit != back_wid);
+  assign back_waiting = back_dump && (back_switch || back_cn0_wait);
+
+  a_width_follows :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) dump_retire |-> retire_wid == $past(
+      back_two_bit, BackLatency
+  ));
+
+  a_cn0_held :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) dump_retire && $past(
+      back_waiting, BackLatency
+  ) |-> (retire_cn0 == $past(
+      back_cn0, BackLatency
+  )) && (retire_present == $past(
+      back_present, BackLatency
+  )));
+
+  a_width_restart :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) dump_retire && $past(
+      back_switch && !back_boundary, BackLatency
+  ) |-> retire_cn0_wait && (retire_n == '0) && (retire_s2 == '0));
+
+  a_wait_cleared :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) dump_retire && $past(
+      back_dump && back_boundary, BackLatency
+  ) |-> !retire_cn0_wait);
+
+  a_wait_kept :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) dump_retire && $past(
+      back_waiting && !back_boundary, BackLatency
+  ) |-> retire_cn0_wait);
+
+  c_width_to_two_bit :
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1) back_switch && back_two_bit);
+  c_width_to_one_bit :
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1) back_switch && !back_two_bit);
+  c_cn0_step_skipped :
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1) back_waiting && back_complete);
+  c_width_switch_on_boundary :
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1) back_switch && back_boundary);
 
   // Parked latches never overrun their buffer
   int unsigned parked;

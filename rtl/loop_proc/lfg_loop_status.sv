@@ -11,6 +11,9 @@ module lfg_loop_status
 (
     input  logic                   clk,
     input  logic                   complete,
+    input  logic                   dump,
+    input  logic                   boundary,
+    input  logic                   two_bit,
     input  logic        [ErrW-1:0] err_phase,
     input  logic        [    15:0] power,
     input  logic                   side_hit,
@@ -63,6 +66,7 @@ module lfg_loop_status
   // between old and new by the complete flag, so no stage keeps both
   typedef struct packed {
     logic    complete;
+    logic    cn0_step;
     logic    lost;
     status_t stat;
   } track_t;
@@ -107,8 +111,29 @@ module lfg_loop_status
 
   stage0_t s0_q;
 
+  // A width switch empties the C/N0 window, and the window restarts after the
+  // next integration boundary, so it never mixes the two scales
+  track_t  entry;
+
+  always_comb begin
+    entry = '{complete: complete, cn0_step: 1'b0, lost: 1'b0, stat: state};
+    if (dump && (two_bit != state.wid)) begin
+      entry.stat.s2 = '0;
+      entry.stat.s4 = '0;
+      entry.stat.n = '0;
+      entry.stat.cn0_wait = 1'b1;
+    end
+    if (dump) begin
+      entry.stat.wid = two_bit;
+    end
+    entry.cn0_step = complete && !entry.stat.cn0_wait;
+    if (boundary) begin
+      entry.stat.cn0_wait = 1'b0;
+    end
+  end
+
   always_ff @(posedge clk) begin
-    track_q[0] <= '{complete: complete, lost: 1'b0, stat: state};
+    track_q[0] <= entry;
     s0_q.side_hit <= side_hit;
     s0_q.side_enable <= side_enable;
     s0_q.window <= window;
@@ -148,7 +173,7 @@ module lfg_loop_status
   always_ff @(posedge clk) begin
     logic signed [17:0] pli_diff;
     track_q[1] <= track_q[0];
-    if (track_q[0].complete) begin
+    if (track_q[0].cn0_step) begin
       track_q[1].stat.s2 <= track_q[0].stat.s2 + S2W'(s0_q.power);
       track_q[1].stat.n  <= track_q[0].stat.n + 1'b1;
     end
@@ -183,6 +208,8 @@ module lfg_loop_status
     track_q[2] <= track_q[1];
     if (track_q[1].complete) begin
       track_q[2].stat.pli <= track_q[1].stat.pli + s1_q.pli_step;
+    end
+    if (track_q[1].cn0_step) begin
       track_q[2].stat.s4 <= {
         (S4W - LowW)'(track_q[1].stat.s4[S4W-1:LowW] + (S4W - LowW)'(s1_q.power_sq_high)
             + (S4W - LowW)'(s1_q.low[LowW])),
@@ -617,7 +644,7 @@ module lfg_loop_status
     end
 
     track_q[23] <= track_q[22];
-    if (track_q[22].complete && window_end_late) begin
+    if (track_q[22].cn0_step && window_end_late) begin
       track_q[23].stat.cn0 <= cn0;
       if (track_q[22].stat.present) begin
         track_q[23].stat.present <= !(cn0 < cn0_cfg_late.off);

@@ -3,7 +3,8 @@
 Stimulus lines (numbers in hex unless noted):
 
   B engine chan gap       burst header; gap (decimal) is the least number of cycles since the engine's last burst
-  D off bank period partial s0 .. s9
+  D off bank period partial s0 .. s9 two_bit
+  S off bank period partial rate s0 .. s9 two_bit   switch dump that changes the chip rate
   L off bank epoch car_cycles car_phase code_period chip code_frac car_fw code_fw
   I chan car_fw code_fw   loop init, after the channel's earlier events have retired
   W addr data strobe      register write that must succeed, after every earlier item has finished
@@ -113,8 +114,13 @@ class LoopStream:
             self.events += 1
             if event.kind == 0:
                 sums = " ".join(f"{value & MASK24:06x}" for value in event.sums)
-                self.stimulus.append(f"D {offset:02x} {event.bank} {event.period & MASK32:08x} "
-                                     f"{int(event.partial)} {sums}")
+                width = int(getattr(event, "two_bit", 0))
+                if getattr(event, "switch", False) and event.rate != 0:
+                    self.stimulus.append(f"S {offset:02x} {event.bank} {event.period & MASK32:08x} "
+                                         f"{int(event.partial)} {event.rate:x} {sums} {width}")
+                else:
+                    self.stimulus.append(f"D {offset:02x} {event.bank} {event.period & MASK32:08x} "
+                                         f"{int(event.partial)} {sums} {width}")
                 if outcome.update:
                     self.updates.append(outcome.update)
                     self.expected.append(f"U {chan:02x} {int(outcome.lock_lost)} {outcome.update.car_fw:08x} "

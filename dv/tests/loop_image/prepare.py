@@ -6,7 +6,7 @@ Expected values come from the loop model, which handles the chip-rate change, wi
 specification (loop state image, full init, integration query, lock) written here on top of it. Lines beyond
 the model's stream format:
 
-  S off bank period partial rate s0 .. s9   switch dump (rate 1 up, 2 down), otherwise as D
+  S off bank period partial rate s0 .. s9 two_bit   switch dump (rate 1 up, 2 down), otherwise as D
   M chan w12 .. w31                         image read after every earlier item, expected image words
   J chan car_fw code_fw w12 .. w31          loop init with full set
   T chan S len_old len_new                  integration query after every earlier item, expected answer
@@ -70,6 +70,8 @@ def pack_image(state):
     field_put(words, 23, 0, 32, state.s4)
     for index, count in enumerate(state.hist):
         field_put(words, 24 + index // 4, 8 * (index % 4), 8, count)
+    field_put(words, 29, 0, 1, state.wid)
+    field_put(words, 29, 1, 1, int(state.cn0_wait))
     return words
 
 
@@ -99,6 +101,8 @@ def load_image(words, car_fw, code_fw):
     state.s2 = field_get(words, 22, 0, 24)
     state.s4 = field_get(words, 23, 0, 32) | (field_get(words, 22, 24, 8) << 32)
     state.hist = [field_get(words, 24 + index // 4, 8 * (index % 4), 8) for index in range(20)]
+    state.wid = field_get(words, 29, 0, 1)
+    state.cn0_wait = bool(field_get(words, 29, 1, 1))
     return state
 
 
@@ -156,7 +160,7 @@ class CommitStream(LoopStream):
                 rate = event.rate if event.switch else 0
                 head = f"S {offset:02x} {event.bank} {event.period & MASK32:08x} {int(event.partial)} {rate:x}" \
                     if rate else f"D {offset:02x} {event.bank} {event.period & MASK32:08x} {int(event.partial)}"
-                self.stimulus.append(f"{head} {sums}")
+                self.stimulus.append(f"{head} {sums} {int(getattr(event, 'two_bit', 0))}")
                 state = self.model.states[chan]
                 if outcome.complete:
                     self.updates.append(outcome.update)
@@ -200,7 +204,7 @@ class CommitChannel(Channel):
         """Burst whose dump is a switch dump with the given rate change."""
         values = self.synth.sums(self.period)
         event = DumpEvent(self.chan, self.bank, self.period & MASK32, self.partial,
-                          tuple(v & MASK24 for v in values), switch=True, rate=rate)
+                          tuple(v & MASK24 for v in values), switch=True, rate=rate, two_bit=self.two_bit)
         self.period += 1
         self.partial = False
         events = [(int(self.rng.integers(0, 40)), event)]
@@ -384,6 +388,56 @@ def image(stream, rng):
     assert not stream.write(60, PLL_K1, 0x0003_1234)
     stream.read(60, PLL_K1)
 
+    image_width(stream, rng)
+
+
+def image_width(stream, rng):
+    """Word 29 through image reads and full inits: images taken in two-bit mode while the C/N0 window waits
+    and after it restarted, restored into channels whose next dumps are one-bit or two-bit, and a one-bit
+    channel whose word 29 stays zero."""
+    config = LoopConfig(order=2, component=COMPONENT_PILOT, int_code=2, bit_code=5, pll_k1=(40000, 12),
+                        pll_k2=(30000, 18), cn0_window=1, cn0_on=0x2300, cn0_off=0x1C00)
+    chans = range(64, 70)
+    channels = []
+    for chan in chans:
+        stream.configure(chan, config)
+        channel = CommitChannel(stream, chan, rng, Synthetic(rng, amplitude=3000, noise=450, walk=0.002),
+                                period=4 * chan)
+        channel.start(*random_words(rng))
+        channels.append(channel)
+    run(channels, rng, 6 * 30)
+    waiting, restarted, steady = channels[0], channels[1], channels[2]
+    for channel in (waiting, restarted):
+        channel.two_bit = 1
+        channel.synth.amplitude *= 2.25
+        channel.synth.noise *= 1.9
+    # One two-bit dump leaves the first waiting, a few more restart the second's window
+    waiting.burst(0, "dump")
+    while restarted.period % 4 != 1:
+        restarted.burst(1, "dump")
+    run([restarted], rng, 8)
+    taken = {}
+    for channel in channels:
+        taken[channel.chan] = stream.image(channel.chan)
+    assert field_get(taken[waiting.chan], 29, 0, 2) == 3 and field_get(taken[restarted.chan], 29, 0, 2) == 1
+    assert field_get(taken[steady.chan], 29, 0, 32) == 0
+
+    # Restores: the waiting image onto a one-bit and a two-bit channel, the restarted one onto a one-bit
+    # channel, and a one-bit image onto a channel that then dumps in two-bit mode
+    plan = ((channels[3], waiting.chan, 0), (channels[4], waiting.chan, 1), (channels[5], restarted.chan, 0),
+            (steady, steady.chan, 1), (waiting, restarted.chan, 1))
+    for channel, source, width in plan:
+        stream.init_full(channel.chan, *stream.model.last_words(source), taken[source])
+        stream.image(channel.chan)
+        channel.partial = True
+        if channel.two_bit != width:
+            channel.synth.amplitude *= 2.25 if width else 1 / 2.25
+            channel.synth.noise *= 1.9 if width else 1 / 1.9
+        channel.two_bit = width
+    run(channels, rng, 6 * 40)
+    for channel in channels:
+        stream.image(channel.chan)
+
 
 CASES = {
     "--rate": ("loop_rate_change", rate_change, 5000,
@@ -392,7 +446,8 @@ CASES = {
     "--rate-floor": ("loop_rate_floor", rate_floor, 9000, ("rate up saturated",)),
     "--guard": ("loop_guard", guard, 6000, ("lock lost",)),
     "--integ": ("loop_integ_query", integration_query, 7000, ("bit sync found",)),
-    "--image": ("loop_image", image, 8000, ("bit sync found", "side peak set")),
+    "--image": ("loop_image", image, 8000, ("bit sync found", "side peak set", "width switch to two-bit",
+                                            "width switch to one-bit", "C/N0 step skipped after a width switch")),
 }
 
 

@@ -166,7 +166,7 @@ module lfg_tb_loop_replay;
     item_t item;
     // Scanned into plain words first, because Verilator cannot scan into a
     // field of a packed struct
-    logic [31:0] value[14];
+    logic [31:0] value[15];
     foreach (last_of_chan[c]) last_of_chan[c] = -1;
     fd  = $fopen(stim_path, "r");
     efd = $fopen(exp_path, "r");
@@ -184,34 +184,39 @@ module lfg_tb_loop_replay;
           logic [31:0] rate;
           void'($fscanf(fd, " %h %h %h %h %h", value[0], value[1], value[2], value[3], rate));
           for (int k = 0; k < NumSums; k++) void'($fscanf(fd, " %h", value[4+k]));
+          if ($fscanf(fd, " %h", value[14]) != 1) $fatal(1, "switch dump line without its width");
           evt.kind = EVT_DUMP;
           evt.p.dump.period = value[2];
           evt.p.dump.partial = value[3][0];
+          evt.p.dump.two_bit = value[14][0];
           evt.p.dump.sw = 1'b1;
           evt.p.dump.rate = rate_change_e'(rate[1:0]);
           for (int k = 0; k < NumSums; k++) evt.p.dump.sums[k] = value[4+k][AccW-1:0];
         end else if (kind == "D") begin
-          void'($fscanf(
-              fd,
-              " %h %h %h %h %h %h %h %h %h %h %h %h %h %h",
-              value[0],
-              value[1],
-              value[2],
-              value[3],
-              value[4],
-              value[5],
-              value[6],
-              value[7],
-              value[8],
-              value[9],
-              value[10],
-              value[11],
-              value[12],
-              value[13]
-          ));
+          if ($fscanf(
+                  fd,
+                  " %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h",
+                  value[0],
+                  value[1],
+                  value[2],
+                  value[3],
+                  value[4],
+                  value[5],
+                  value[6],
+                  value[7],
+                  value[8],
+                  value[9],
+                  value[10],
+                  value[11],
+                  value[12],
+                  value[13],
+                  value[14]
+              ) != 15)
+            $fatal(1, "dump line ends early");
           evt.kind = EVT_DUMP;
           evt.p.dump.period = value[2];
           evt.p.dump.partial = value[3][0];
+          evt.p.dump.two_bit = value[14][0];
           for (int k = 0; k < NumSums; k++) evt.p.dump.sums[k] = value[4+k][AccW-1:0];
         end else begin
           void'($fscanf(

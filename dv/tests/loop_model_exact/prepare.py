@@ -31,6 +31,7 @@ REQUIRED_HITS = (
     "partial", "complete N=1", "complete N=2", "complete N=4", "complete N=5",
     "complete N=10", "complete N=20", "side peak set", "side peak cleared",
     "order 1 data", "order 2 data", "order 3 data", "order 1 pilot", "order 2 pilot", "order 3 pilot",
+    "width switch to two-bit", "width switch to one-bit", "C/N0 step skipped after a width switch",
 )
 
 
@@ -85,6 +86,7 @@ class Channel:
         self.period = period
         self.epoch = int(rng.integers(0, 1 << 32))
         self.partial = False
+        self.two_bit = 0
 
     @property
     def bank(self):
@@ -93,7 +95,7 @@ class Channel:
     def dump(self, sums=None):
         values = sums if sums is not None else self.synth.sums(self.period)
         event = DumpEvent(self.chan, self.bank, self.period & 0xFFFF_FFFF, self.partial,
-                          tuple(v & MASK24 for v in values))
+                          tuple(v & MASK24 for v in values), two_bit=self.two_bit)
         self.period += 1
         self.partial = False
         return event
@@ -431,12 +433,110 @@ def cn0_window(stream, rng):
             channel.burst(chan % 2, "dump..latch")
 
 
+def cn0_window_width(stream, rng):
+    """The flip that shrinks the window and a width switch land on one dump, in both directions."""
+    for chan, (old, new) in ((78, (5, 1)), (79, (3, 2))):
+        config = LoopConfig(order=2, component=COMPONENT_PILOT, pll_k1=(40000, 12), pll_k2=(30000, 18),
+                            cn0_window=old)
+        stream.configure(chan, config)
+        channel = Channel(stream, chan, rng, Synthetic(rng, amplitude=3000, noise=450, walk=0.002))
+        channel.start(*random_words(rng))
+        for step in range(4):
+            for _ in range((1 << old) + 3 + step):
+                channel.burst(chan % 2, "dump..latch" if channel.period % 3 == 0 else "dump")
+            stream.stage(chan, LoopConfig(order=2, component=COMPONENT_PILOT, pll_k1=(40000, 12),
+                                          pll_k2=(30000, 18), cn0_window=new if step % 2 == 0 else old))
+            stream.flip(chan)
+            channel.two_bit ^= 1
+            channel.synth.amplitude *= 2.25 if channel.two_bit else 1 / 2.25
+            channel.synth.noise *= 1.9 if channel.two_bit else 1 / 1.9
+        for _ in range(40):
+            channel.burst(chan % 2, "dump..latch")
+
+
+def cn0_window_both(stream, rng):
+    cn0_window(stream, rng)
+    cn0_window_width(stream, rng)
+
+
+def width_example(stream, rng):
+    """The restart of the specification's example: 4-period integrations ending periods 103, 107 and so on,
+    the first two-bit dump at period 101. Returns the checks of the model against the example."""
+    chan = 84
+    config = LoopConfig(order=2, component=COMPONENT_PILOT, int_code=2, bit_code=5, pll_k1=(40000, 12),
+                        pll_k2=(30000, 18), cn0_window=2, cn0_shift=2)
+    stream.configure(chan, config)
+    channel = Channel(stream, chan, rng, Synthetic(rng, amplitude=3000, noise=450, walk=0.002), period=40)
+    channel.start(*random_words(rng))
+    state = stream.model.states[chan]
+    while channel.period < 101:
+        channel.burst(0, "dump..latch" if channel.period % 6 == 0 else "dump")
+    held = (state.cn0, state.signal_present)
+    checks = [(state.n > 0 and not state.cn0_wait and state.wid == 0,
+               f"example: one-bit window open before period 101, n = {state.n}")]
+    channel.two_bit = 1
+    channel.synth.amplitude *= 2.25
+    channel.synth.noise *= 1.9
+    seen = {}
+    while channel.period <= 120:
+        period = channel.period
+        channel.burst(0, "dump+latch")
+        seen[period] = (state.n, state.cn0_wait, state.wid, state.cn0, state.signal_present)
+    checks += [
+        (seen[101][:3] == (0, True, 1), f"example: dump of period 101 clears the window, (n, wait, wid) = "
+                                        f"{seen[101][:3]}"),
+        (seen[102][:2] == (0, True), f"example: dump of period 102 waits, (n, wait) = {seen[102][:2]}"),
+        (seen[103][:2] == (0, False), f"example: dump of period 103 skips its C/N0 step and ends the wait, "
+                                      f"(n, wait) = {seen[103][:2]}"),
+        (seen[107][0] == 1, f"example: integration of periods 104 to 107 is the first of the window, "
+                            f"n = {seen[107][0]}"),
+        (all(seen[p][3:] == held for p in range(101, 119)),
+         f"example: C/N0 and signal present held until the window's fourth integration ends at period 119"),
+        (seen[119][0] == 0, f"example: window of four integrations closed by period 119, C/N0 "
+                            f"{seen[119][3] / 256:.1f} dB-Hz after {held[0] / 256:.1f}"),
+    ]
+    return checks
+
+
+def width_switches(stream, rng):
+    """Width switches in both directions at random periods on channels of every integration length, with
+    partial dumps, latches, switches on boundary dumps and a loop init in each width."""
+    channels = []
+    for chan, int_code in zip(range(85, 92), (0, 1, 2, 3, 4, 5, 2)):
+        config = LoopConfig(order=2 + chan % 2, component=COMPONENT_PILOT, int_code=int_code, bit_code=5,
+                            pll_k1=(40000, 12), pll_k2=(30000, 18), pll_k3=(2000, 12),
+                            cn0_window=int(rng.integers(1, 4)), cn0_shift=int(rng.integers(0, 5)),
+                            cn0_on=0x2300, cn0_off=0x1C00, lock_on=0x2000, lock_off=0x3000)
+        stream.configure(chan, config)
+        channel = Channel(stream, chan, rng, Synthetic(rng, amplitude=3000, noise=450, walk=0.004),
+                          period=int(rng.integers(0, 1 << 32)))
+        channel.start(*random_words(rng))
+        channels.append(channel)
+    for index in range(3000):
+        channel = channels[index % len(channels)]
+        if rng.random() < 0.012:
+            channel.two_bit ^= 1
+            channel.synth.amplitude *= 2.25 if channel.two_bit else 1 / 2.25
+            channel.synth.noise *= 1.9 if channel.two_bit else 1 / 1.9
+        if rng.random() < 0.002:
+            channel.partial = True
+        if rng.random() < 0.001:
+            channel.start(*random_words(rng))
+        channel.burst(index % 2, "dump..latch" if rng.random() < 0.2 else "dump")
+
+
+def width_switch(stream, rng):
+    checks = width_example(stream, rng)
+    width_switches(stream, rng)
+    return checks
+
+
 def side_case(name, builder, seed_base, coverage=()):
     rng = np.random.default_rng(seed_base + SEED)
     stream = LoopStream()
-    builder(stream, rng)
+    checks = builder(stream, rng) or []
     hits = stream.model.hits
-    results = [(True, f"model stream: {stream.events} events, {len(stream.updates)} updates")]
+    results = [(True, f"model stream: {stream.events} events, {len(stream.updates)} updates")] + checks
     results += [(hits[key] > 0, f"model coverage: {key} {hits[key]}") for key in coverage]
     stream.save(Path.cwd(), results)
     print(f"{name}: {stream.events} events, {len(stream.updates)} updates")
@@ -445,7 +545,12 @@ def side_case(name, builder, seed_base, coverage=()):
 # Cases with a test of their own, chosen by an option
 SIDE_CASES = {
     "--bank-flip": ("loop_bank_flip", bank_flips, 2000, ("history cleared by bank",)),
-    "--cn0-window": ("loop_cn0_window", cn0_window, 3000, ()),
+    "--cn0-window": ("loop_cn0_window", cn0_window_both, 3000,
+                     ("width switch to two-bit", "width switch to one-bit")),
+    "--width-switch": ("loop_width_switch", width_switch, 5000,
+                       ("width switch to two-bit", "width switch to one-bit",
+                        "C/N0 step skipped after a width switch", "C/N0 estimate", "signal present set",
+                        "complete N=1", "complete N=20", "partial")),
     "--cordic-edge": ("loop_cordic_edge", cordic_edge, 4000, ("FLL input at 2^29",)),
 }
 
@@ -505,6 +610,20 @@ def main():
         stream.configure(channel.chan, random_config(rng))
         channel.start(*random_words(rng))
     mixed_run(stream, channels[:6], rng, 200)
+
+    # Two-bit dumps on half of these channels at the full event rate, then each channel in the other width
+    def set_width(channel, width):
+        if channel.two_bit != width:
+            channel.synth.amplitude *= 2.25 if width else 1 / 2.25
+            channel.synth.noise *= 1.9 if width else 1 / 1.9
+        channel.two_bit = width
+
+    for channel in channels[:6:2]:
+        set_width(channel, 1)
+    long_run(stream, channels[:6], rng, 300)
+    for channel in channels[:6]:
+        set_width(channel, 1 - channel.two_bit)
+    mixed_run(stream, channels[:6], rng, 300)
 
     hits = stream.model.hits
     results = [(True, f"model stream: {stream.events} events, {len(stream.updates)} updates")]

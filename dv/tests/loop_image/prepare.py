@@ -30,7 +30,7 @@ from lfg_model.code import RATE_DOWN, RATE_UP  # noqa: E402
 from lfg_model.loop import (COMPONENT_DATA, COMPONENT_PILOT, PLL_K1, SOURCE_BIT_SYNC,  # noqa: E402
                             SOURCE_SECONDARY, SOURCE_SOFTWARE, LoopConfig, LoopProcessor, LoopState)
 from lfg_model.loopfiles import MASK24, MASK32, LoopStream  # noqa: E402
-from prepare import Channel, Synthetic, random_config, random_words  # noqa: E402
+from prepare import Channel, Synthetic, random_config, random_words, width_example, width_switches  # noqa: E402
 
 SEED = int(os.environ.get("LFG_SEED", "1"))
 
@@ -439,6 +439,53 @@ def image_width(stream, rng):
         stream.image(channel.chan)
 
 
+def cn0_restart(stream, rng):
+    """The C/N0 restart of a width switch: the specification's example, random switches on every integration
+    length, and word 29 of images read after a switch back to one-bit and after a restore of a two-bit image,
+    each before and after the channel's next boundary dump."""
+    checks = width_example(stream, rng)
+    width_switches(stream, rng)
+
+    config = LoopConfig(order=2, component=COMPONENT_PILOT, int_code=3, bit_code=4, pll_k1=(40000, 12),
+                        pll_k2=(30000, 18), cn0_window=2)
+    stream.configure(92, config)
+    stream.configure(93, config)
+    back = CommitChannel(stream, 92, rng, Synthetic(rng, amplitude=6750, noise=855, walk=0.002), period=500)
+    back.two_bit = 1
+    back.start(*random_words(rng))
+    run([back], rng, 60)
+    while back.period % 5 != 2:
+        back.burst(0, "dump")
+    taken = stream.image(back.chan)
+    back.two_bit = 0
+    back.synth.amplitude, back.synth.noise = 3000, 450
+    back.burst(0, "dump")
+    words = stream.image(back.chan)
+    checks.append((field_get(words, 29, 0, 2) == 2,
+                   f"image after the first one-bit dump: wid 0, cn0_wait 1, word 29 = {field_get(words, 29, 0, 32)}"))
+    while back.period % 5 != 0:
+        back.burst(0, "dump")
+    words = stream.image(back.chan)
+    checks.append((field_get(words, 29, 0, 32) == 0,
+                   f"image after the boundary dump: word 29 = {field_get(words, 29, 0, 32)}"))
+
+    restored = CommitChannel(stream, 93, rng, Synthetic(rng, amplitude=3000, noise=450, walk=0.002), period=800)
+    stream.init_full(restored.chan, *stream.model.last_words(back.chan), taken)
+    restored.partial = True
+    words = stream.image(restored.chan)
+    checks.append((field_get(words, 29, 0, 32) == 1,
+                   f"image of a two-bit image restored, before its first dump: word 29 = "
+                   f"{field_get(words, 29, 0, 32)}"))
+    restored.burst(1, "dump")
+    words = stream.image(restored.chan)
+    checks.append((field_get(words, 29, 0, 2) == 2,
+                   f"same after its first one-bit dump: word 29 = {field_get(words, 29, 0, 32)}"))
+    run([back, restored], rng, 60)
+    stream.image(back.chan)
+    stream.image(restored.chan)
+    return checks
+
+
 CASES = {
     "--rate": ("loop_rate_change", rate_change, 5000,
                ("rate up complete", "rate down complete", "rate up forced", "rate down forced",
@@ -448,6 +495,10 @@ CASES = {
     "--integ": ("loop_integ_query", integration_query, 7000, ("bit sync found",)),
     "--image": ("loop_image", image, 8000, ("bit sync found", "side peak set", "width switch to two-bit",
                                             "width switch to one-bit", "C/N0 step skipped after a width switch")),
+    "--cn0-restart": ("loop_cn0_restart", cn0_restart, 5000,
+                      ("width switch to two-bit", "width switch to one-bit",
+                       "C/N0 step skipped after a width switch", "C/N0 estimate", "signal present set",
+                       "complete N=1", "complete N=20", "partial")),
 }
 
 
@@ -457,9 +508,9 @@ def main():
             continue
         rng = np.random.default_rng(seed_base + SEED)
         stream = CommitStream()
-        builder(stream, rng)
+        checks = builder(stream, rng) or []
         hits = stream.model.hits
-        results = [(True, f"model stream: {stream.events} events, {len(stream.updates)} updates")]
+        results = [(True, f"model stream: {stream.events} events, {len(stream.updates)} updates")] + checks
         results += [(hits[key] > 0, f"model coverage: {key} {hits[key]}") for key in coverage]
         stream.save(Path.cwd(), results)
         print(f"{name}: {stream.events} events, {len(stream.updates)} updates, "

@@ -525,12 +525,6 @@ def width_switches(stream, rng):
         channel.burst(index % 2, "dump..latch" if rng.random() < 0.2 else "dump")
 
 
-def width_switch(stream, rng):
-    checks = width_example(stream, rng)
-    width_switches(stream, rng)
-    return checks
-
-
 def side_case(name, builder, seed_base, coverage=()):
     rng = np.random.default_rng(seed_base + SEED)
     stream = LoopStream()
@@ -547,10 +541,6 @@ SIDE_CASES = {
     "--bank-flip": ("loop_bank_flip", bank_flips, 2000, ("history cleared by bank",)),
     "--cn0-window": ("loop_cn0_window", cn0_window_both, 3000,
                      ("width switch to two-bit", "width switch to one-bit")),
-    "--width-switch": ("loop_width_switch", width_switch, 5000,
-                       ("width switch to two-bit", "width switch to one-bit",
-                        "C/N0 step skipped after a width switch", "C/N0 estimate", "signal present set",
-                        "complete N=1", "complete N=20", "partial")),
     "--cordic-edge": ("loop_cordic_edge", cordic_edge, 4000, ("FLL input at 2^29",)),
 }
 

@@ -89,7 +89,8 @@ isolation:
 	@grep -h "isolation:" $(BUILD)/tests/top_iso_full/s*/run.log
 
 # Carrier-phase accuracy of the loop processor, also part of the test target, then
-# through the engine arithmetic on three seeds, each against the 1.3 limit
+# through the engine arithmetic on three seeds in one-bit and in two-bit samples,
+# each against the 1.3 limit with its own quantization loss
 ACCURACY_SEEDS := 1 2 3
 
 accuracy:
@@ -100,8 +101,10 @@ accuracy:
 	for seed in $(ACCURACY_SEEDS); do \
 	  python3 dv/tests/loop_accuracy/engine_loop.py --seed $$seed > $(BUILD)/accuracy/seed$$seed.log 2>&1 || status=1; \
 	  cat $(BUILD)/accuracy/seed$$seed.log; \
+	  python3 dv/tests/loop_accuracy/engine_loop.py --seed $$seed --two-bit > $(BUILD)/accuracy/two_bit_seed$$seed.log 2>&1 || status=1; \
+	  cat $(BUILD)/accuracy/two_bit_seed$$seed.log; \
 	done; \
-	grep -h "worst" $(BUILD)/accuracy/seed*.log; \
+	grep -h "worst" $(BUILD)/accuracy/seed*.log $(BUILD)/accuracy/two_bit_seed*.log; \
 	exit $$status
 
 .PHONY: throughput-fast ordering-full synth-unit

@@ -111,8 +111,8 @@ State per channel
      - Carrier and code words of the channel's last loop update or loop init
    * - ``wid``, ``cn0_wait``
      - 1, 1
-     - Width of the last dump and the C/N0 restart mark (release 1.1, see
-       `Loop processor with two-bit samples`_)
+     - Sample width of the last dump (1 for two-bit) and the C/N0 restart
+       mark, see `Loop processor with two-bit samples`_
 
 A channel that was never initialized since reset reads as all zeros.
 
@@ -253,6 +253,12 @@ The dump then computes:
    complete = boundary and acc_ok and not partial and cnt' == N
    if boundary:  acc, cnt, acc_ok = 0, 0, 1
    else:         acc, cnt, acc_ok = acc', cnt', acc_ok and not partial
+
+The engine saturates every dump sum to 24 bits in either sample width, so
+with at most 20 dumps in an integration ``acc`` stays within 20 x 2^23 =
+167,772,160 in magnitude, below 2^28, and the 32-bit sums never wrap. The
+same holds for the coherent prompt and the inputs of the discriminators
+below, so no width of the loop processor depends on the sample width.
 
 A complete dump runs the discriminators on ``acc'``. Every other dump only
 updates the sums and the bit-sync histogram, so a partial dump and the rest
@@ -425,12 +431,12 @@ lock-off level. Each clearing of phase lock adds one to ``slips`` and pulses
 ``lock_lost_valid`` with the channel in the retire cycle.
 
 The C/N0 estimate uses the moments of the prompt power over 2^w complete
-integrations. With shift c from CN0_CFG (one more on a two-bit band from
-release 1.1, see `Loop processor with two-bit samples`_):
+integrations. The shift is ``c_eff = c + two_bit``, with c from CN0_CFG and
+``two_bit`` from the dump event, so a two-bit dump takes one more bit:
 
 .. code-block:: text
 
-   a   = sat16(acc'[P_I] >>> c);  b = sat16(acc'[P_Q] >>> c)
+   a   = sat16(acc'[P_I] >>> c_eff);  b = sat16(acc'[P_Q] >>> c_eff)
    pw  = min((a*a + b*b) >> 8, 65535)
    s2 += pw;  s4 += pw*pw;  n += 1
    when n >= 2^w:
@@ -442,6 +448,13 @@ release 1.1, see `Loop processor with two-bit samples`_):
        else:          cn0 = clamp((((LOG2(Pd) - LOG2(Pn)) >>> 8) * 12330 >>> 12) + CN0_OFFSET, 0, 65535)
      s2, s4, n = 0, 0, 0
 
+Before any of this, every dump compares its ``two_bit`` with ``wid``. A
+change empties the window and sets ``cn0_wait``, and while ``cn0_wait`` is
+set a complete dump skips the steps above, so ``cn0`` and the signal-present
+flag hold. A boundary dump clears ``cn0_wait`` after its own step, so the
+new window starts with the next integration. `Loop processor with two-bit
+samples`_ states the rule with an example.
+
 The window length w comes from the bank in the dump event. A flip can
 shrink it while the old window is part full, and the next complete dump then
 closes the window with all n powers, using the new w (from window 7 down to
@@ -452,7 +465,9 @@ The power saturates once ``a*a + b*b`` reaches 2^24, so software chooses c
 to keep the strongest expected prompt below 2^12. A wiped sample adds about
 1.2 to the prompt of a 55 dB-Hz signal (13 times its one-bit amplitude), so
 a 1 ms prompt reaches about 2^15.6 and needs c = 4, and every doubling of
-the integration time adds one. The testbenches follow that rule.
+the integration time adds one. The extra bit of ``c_eff`` covers the larger
+prompt of a two-bit band, so the same c serves both widths. The testbenches
+follow that rule.
 
 ``SQRT16(X)`` is 16 sqrt(X) from a table with linear interpolation. Let k =
 len(X) - 1 and j = floor((k - 14) / 2); ``y = X >> 2j`` (or ``X << -2j``) lies in
@@ -613,10 +628,12 @@ ignored by a load.
    * - 24 to 28
      - 8 i + 7 to 8 i
      - ``hist[4 j + i]`` in word 24 + j, for i = 0 to 3
-   * - 29 to 31
+   * - 29
+     - 0, 1
+     - ``wid`` and ``cn0_wait``
+   * - 30, 31
      -
-     - Zero (release 1.1 puts ``wid`` and ``cn0_wait`` in bits 0 and 1 of
-       word 29)
+     - Zero
 
 An image read (``lfg_loop_image_if``) returns the fields as they stand after
 the channel's last retired event. The sequencer asks only for a channel

@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
-"""Carrier-phase accuracy through the bit-exact engine arithmetic and loop model at held Doppler values."""
+"""Carrier-phase accuracy through the bit-exact engine arithmetic and loop model at held Doppler values, on
+one-bit or two-bit samples."""
 
 import argparse
 import math
@@ -19,9 +20,9 @@ import lfg_samples  # noqa: E402
 from lfg_model import codes, engine  # noqa: E402
 from lfg_model.code import CodeGenerator, CodeRam  # noqa: E402
 from lfg_model.engine import DUMP, Burst, DumpEvent, chips_advanced, run_burst, signed, start_state  # noqa: E402
-from lfg_model.floatloop import thermal_jitter  # noqa: E402
+from lfg_model.floatloop import MAGNITUDE_TARGET, thermal_jitter, threshold_for_fraction  # noqa: E402
 from lfg_model.loop import LoopProcessor  # noqa: E402
-from lfg_model.ring import pack_words  # noqa: E402
+from lfg_model.ring import pack_two_bit_words, pack_words  # noqa: E402
 from prepare import loop_config  # noqa: E402
 
 SAMPLE_RATE = 40.92e6
@@ -51,16 +52,33 @@ def make_satellite(seed, doppler):
 
 
 class Samples:
-    """One-bit samples of the satellite in noise, made a span at a time as the generator makes them."""
+    """Samples of the satellite in unit noise, made a span at a time as the generator makes them.
 
-    def __init__(self, satellite, seed):
+    In two-bit mode the magnitude bit is set at the threshold where the gain loop settles, the one that sets it
+    on the default target fraction of the noise. The signs are the same in both modes."""
+
+    def __init__(self, satellite, seed, two_bit=False):
         self.satellite = satellite
         self.ram = CodeRam()
         self.data_rng = np.random.default_rng(seed + 1)
         self.noise_rng = np.random.default_rng(seed + 2)
         self.amplitude = math.sqrt(2.0 * 10 ** (satellite["cn0"] / 10) / SAMPLE_RATE)
+        self.threshold = threshold_for_fraction(MAGNITUDE_TARGET) if two_bit else None
+
+    def quantize(self, first, last):
+        """Sign and magnitude bits of I and Q; the magnitudes are zero in one-bit mode."""
+        values = self.levels(first, last)
+        signs = [(value < 0).astype(np.uint8) for value in values]
+        if self.threshold is None:
+            return signs[0], signs[1], np.zeros_like(signs[0]), np.zeros_like(signs[1])
+        magnitudes = [(np.abs(value) >= self.threshold).astype(np.uint8) for value in values]
+        return signs[0], signs[1], magnitudes[0], magnitudes[1]
 
     def signs(self, first, last):
+        sign_i, sign_q, _, _ = self.quantize(first, last)
+        return sign_i, sign_q
+
+    def levels(self, first, last):
         ticks = np.arange(first, last, dtype=np.float64)
         time = ticks / SAMPLE_RATE
         cycles = self.satellite["carrier_phase"] + self.satellite["doppler"] * time
@@ -70,7 +88,7 @@ class Samples:
         signal_i = self.amplitude * replica * np.cos(angle)
         signal_q = self.amplitude * replica * np.sin(angle)
         noise = self.noise_rng.standard_normal((2, last - first))
-        return (signal_i + noise[0] < 0).astype(np.uint8), (signal_q + noise[1] < 0).astype(np.uint8)
+        return signal_i + noise[0], signal_q + noise[1]
 
 
 class Engine:
@@ -80,29 +98,30 @@ class Engine:
         self.primary = np.asarray(primary, dtype=np.float32)
         self.length = len(self.primary)
         self.replica = 1.0 - 2.0 * np.concatenate([self.primary] * 3)
-        wiped_i = np.zeros((2, 2, 8), dtype=np.float32)
-        wiped_q = np.zeros((2, 2, 8), dtype=np.float32)
-        for bit_i in range(2):
-            for bit_q in range(2):
-                for index in range(8):
-                    i = 1 - 2 * bit_i
-                    q = 1 - 2 * bit_q
-                    wiped_i[bit_i, bit_q, index] = i * engine.WIPE_COS[index] + q * engine.WIPE_SIN[index]
-                    wiped_q[bit_i, bit_q, index] = q * engine.WIPE_COS[index] - i * engine.WIPE_SIN[index]
+        # Indexed by sign I, sign Q, magnitude I, magnitude Q and wipe index; a set magnitude weighs 3
+        wiped_i = np.zeros((2, 2, 2, 2, 8), dtype=np.float32)
+        wiped_q = np.zeros((2, 2, 2, 2, 8), dtype=np.float32)
+        for bit_i, bit_q, mag_i, mag_q in np.ndindex(2, 2, 2, 2):
+            i = (1 - 2 * bit_i) * (1 + 2 * mag_i)
+            q = (1 - 2 * bit_q) * (1 + 2 * mag_q)
+            for index in range(8):
+                wiped_i[bit_i, bit_q, mag_i, mag_q, index] = i * engine.WIPE_COS[index] + q * engine.WIPE_SIN[index]
+                wiped_q[bit_i, bit_q, mag_i, mag_q, index] = q * engine.WIPE_COS[index] - i * engine.WIPE_SIN[index]
         self.wiped_i = wiped_i
         self.wiped_q = wiped_q
 
-    def products(self, sign_i, sign_q, first, carrier, car_fw, code, code_fw, period):
+    def products(self, bits, first, carrier, car_fw, code, code_fw, period):
         """Per-sample wiped parts and tap replicas from tick first, carrier and code positions at that tick.
 
         code is the prompt position in chips times 2^32 counted from the start of period 0."""
+        sign_i, sign_q, mag_i, mag_q = bits
         count = len(sign_i)
         offsets = np.arange(count, dtype=np.int64)
         ticks = first + offsets
         phase = ((carrier & MASK32) + offsets * car_fw) & MASK32
         index = engine.wipe_index(phase.astype(np.uint64), ticks)
-        wiped_i = self.wiped_i[sign_i, sign_q, index]
-        wiped_q = self.wiped_q[sign_i, sign_q, index]
+        wiped_i = self.wiped_i[sign_i, sign_q, mag_i, mag_q, index]
+        wiped_q = self.wiped_q[sign_i, sign_q, mag_i, mag_q, index]
         prompt = code + offsets * code_fw
         base = (period - 1) * self.length
         taps = []
@@ -132,9 +151,10 @@ def dump_offset(code, code_fw, boundary, previous):
 class Channel:
     """Closed loop of one channel: engine arithmetic, bit-exact loop model, latched phases against the truth."""
 
-    def __init__(self, satellite, seed, start_tick, errors):
+    def __init__(self, satellite, seed, start_tick, errors, two_bit=False, stream=None, chan=0):
         self.satellite = satellite
-        self.samples = Samples(satellite, seed)
+        self.two_bit = int(two_bit)
+        self.samples = Samples(satellite, seed, two_bit)
         component = satellite["components"][0]
         self.generator = CodeGenerator(component["code"], self.samples.ram)
         self.engine = Engine(self.generator.primary_chips())
@@ -150,11 +170,20 @@ class Channel:
         self.period = self.code // (self.length << 32)
         self.partial = True
         self.carry = [0] * 10
-        self.loop = LoopProcessor(1)
+        # With a stream, the dumps also go into the loop processor replay
+        self.stream = stream
+        self.chan = chan
         config = loop_config(order=3, bandwidth=BANDWIDTH)
-        self.loop.banks[0] = [config, config]
-        self.loop.init(0, self.car_fw & MASK32, self.code_fw)
+        if stream is None:
+            self.loop = LoopProcessor(chan + 1)
+            self.loop.banks[chan] = [config, config]
+            self.loop.init(chan, self.car_fw & MASK32, self.code_fw)
+        else:
+            self.loop = stream.model
+            stream.configure(chan, config)
+            stream.init(chan, self.car_fw & MASK32, self.code_fw)
         self.latches = []
+        self.estimates = []
         self.next_epoch = -(-start_tick // EPOCH)
 
     def true_cycles(self, tick):
@@ -173,8 +202,8 @@ class Channel:
             raise RuntimeError(f"prompt already past the start of period {self.period + 1} at tick {self.tick}")
         end = (self.tick + offset) // BLOCK * BLOCK + BLOCK
         count = end - self.tick
-        sign_i, sign_q = self.samples.signs(self.tick, end)
-        wiped_i, wiped_q, taps = self.engine.products(sign_i, sign_q, self.tick, self.carrier, self.car_fw,
+        bits = self.samples.quantize(self.tick, end)
+        wiped_i, wiped_q, taps = self.engine.products(bits, self.tick, self.carrier, self.car_fw,
                                                       self.code, self.code_fw, self.period)
         before = Engine.sums(wiped_i, wiped_q, taps, slice(0, offset))
         after = Engine.sums(wiped_i, wiped_q, taps, slice(offset, count))
@@ -187,8 +216,15 @@ class Channel:
             self.next_epoch += 1
 
         totals = tuple((self.carry[k] + before[k]) & 0xFFFFFF for k in range(10))
-        event = DumpEvent(0, 0, self.period & MASK32, self.partial, totals)
-        outcome = self.loop.dump(event)
+        event = DumpEvent(self.chan, 0, self.period & MASK32, self.partial, totals, two_bit=self.two_bit)
+        if self.stream is None:
+            outcome = self.loop.dump(event)
+        else:
+            group = (self.tick + offset) % BLOCK // 8
+            outcome = self.stream.burst(self.chan % 2, self.chan, [(group, event)])[0]
+        state = self.loop.states[self.chan]
+        if outcome.complete and state.n == 0 and not state.cn0_wait:
+            self.estimates.append((len(self.latches), state.cn0))
         self.carry = after
         self.partial = False
         self.period += 1
@@ -200,12 +236,13 @@ class Channel:
             self.code_fw = outcome.update.code_fw
 
 
-def check_against_bursts(satellite, seed, blocks=400):
+def check_against_bursts(satellite, seed, blocks=400, two_bit=False):
     """The vectorised arithmetic against the engine model's bursts, open loop, with a word change midway."""
-    channel = Channel(satellite, seed, 0, (0.05, 2.0, 0.05))
-    samples = Samples(satellite, seed)
-    sign_i, sign_q = samples.signs(0, blocks * BLOCK)
-    words = pack_words(sign_i, sign_q)
+    channel = Channel(satellite, seed, 0, (0.05, 2.0, 0.05), two_bit)
+    samples = Samples(satellite, seed, two_bit)
+    bits = samples.quantize(0, blocks * BLOCK)
+    sign_i, sign_q, mag_i, mag_q = bits
+    words = pack_two_bit_words(sign_i, mag_i, sign_q, mag_q) if two_bit else pack_words(sign_i, sign_q)
     generator = channel.generator
     length = channel.length
     start_code = channel.code
@@ -221,7 +258,7 @@ def check_against_bursts(satellite, seed, blocks=400):
             code_fw += 977
         window = generator.window(state.code, chips_advanced(state.code_frac, code_fw))
         result = run_burst(Burst(0, 0, block, state, car_fw, code_fw, SPACING, False, False, 0, window,
-                                 tuple(words[8 * block:8 * block + 8])))
+                                 tuple(words[8 * block:8 * block + 8]), two_bit=int(two_bit)))
         model_dumps += [tuple(signed(v, 24) for v in e.sums) for e in result.events if e.kind == DUMP]
         state = result.writeback.state
 
@@ -241,7 +278,7 @@ def check_against_bursts(satellite, seed, blocks=400):
             boundary = (period + 1) * length
             offset = dump_offset(code, code_step, boundary, code - code_step)
             end = last if offset is None or tick + offset >= last else tick + offset
-            wiped_i, wiped_q, taps = engine_arith.products(sign_i[tick:end], sign_q[tick:end], tick, carrier,
+            wiped_i, wiped_q, taps = engine_arith.products([bit[tick:end] for bit in bits], tick, carrier,
                                                            car_step, code, code_step, period)
             values = Engine.sums(wiped_i, wiped_q, taps, slice(0, end - tick))
             carry = [carry[k] + values[k] for k in range(10)]
@@ -255,9 +292,9 @@ def check_against_bursts(satellite, seed, blocks=400):
     return model_dumps, ours
 
 
-def run_case(doppler, seed, pull_in, epochs):
+def run_case(doppler, seed, pull_in, epochs, two_bit=False):
     satellite = make_satellite(seed, doppler)
-    channel = Channel(satellite, seed, 4 * BLOCK, START_ERRORS)
+    channel = Channel(satellite, seed, 4 * BLOCK, START_ERRORS, two_bit)
     channel.run(pull_in + epochs)
     # Costas tracking holds the phase to a half cycle, so errors count from the cell held at the start
     errors = np.array(channel.latches[pull_in:pull_in + epochs])
@@ -274,25 +311,28 @@ def main():
     parser.add_argument("--pull-in", type=int, default=1000, help="epochs left out before the measurement")
     parser.add_argument("--epochs", type=int, default=2000)
     parser.add_argument("--doppler", type=float, nargs="*", default=list(DOPPLERS))
+    parser.add_argument("--two-bit", action="store_true", help="two-bit samples at the default magnitude target")
     args = parser.parse_args()
+    width = 2 if args.two_bit else 1
+    mode = f"{width}-bit"
 
-    model_dumps, ours = check_against_bursts(make_satellite(args.seed, 60.0), args.seed)
+    model_dumps, ours = check_against_bursts(make_satellite(args.seed, 60.0), args.seed, two_bit=args.two_bit)
     agree = model_dumps == ours and len(ours) >= 2
-    print(f"engine accuracy: vectorised sums {'equal' if agree else 'DIFFER from'} the engine model's bursts "
-          f"({len(ours)} dumps against {len(model_dumps)})")
-    limit = RATIO * thermal_jitter(BANDWIDTH, INTEGRATION, CN0)
+    print(f"engine accuracy: {mode}, vectorised sums {'equal' if agree else 'DIFFER from'} the engine model's "
+          f"bursts ({len(ours)} dumps against {len(model_dumps)})")
+    limit = RATIO * thermal_jitter(BANDWIDTH, INTEGRATION, CN0, width=width)
     failed = not agree
     worst = 0.0
     for doppler in args.doppler:
-        rms, slips, mean, cn0, limits = run_case(doppler, args.seed, args.pull_in, args.epochs)
+        rms, slips, mean, cn0, limits = run_case(doppler, args.seed, args.pull_in, args.epochs, args.two_bit)
         ok = rms <= limit and slips == 0
         failed |= not ok
         worst = max(worst, rms / limit * RATIO)
-        print(f"engine accuracy: Doppler {doppler:6.1f} Hz, rms {rms:.5f} cycles, mean {mean:+.5f} cycles, "
+        print(f"engine accuracy: {mode}, Doppler {doppler:6.1f} Hz, rms {rms:.5f} cycles, mean {mean:+.5f} cycles, "
               f"limit {limit:.5f} cycles ({rms / limit * RATIO:.2f} times the jitter), {slips} slips, "
               f"C/N0 {cn0:.1f} dB-Hz, limits hit: {', '.join(limits) or 'none'}, {args.epochs} epochs after "
               f"{args.pull_in}: {'PASS' if ok else 'FAIL'}")
-    print(f"engine accuracy: seed {args.seed}, worst {worst:.2f} times the jitter against {RATIO:.2f}: "
+    print(f"engine accuracy: {mode}, seed {args.seed}, worst {worst:.2f} times the jitter against {RATIO:.2f}: "
           f"{'FAIL' if failed else 'PASS'}")
     return 1 if failed else 0
 

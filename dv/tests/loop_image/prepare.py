@@ -483,7 +483,40 @@ def cn0_restart(stream, rng):
     run([back, restored], rng, 60)
     stream.image(back.chan)
     stream.image(restored.chan)
+
+    checks.append(switch_every_period(stream, rng))
     return checks
+
+
+def switch_every_period(stream, rng):
+    """A 20-period integration with the switch at each of its periods in turn, the moments and the count read
+    through the image after the switch dump, after the integration's boundary dump and a window later."""
+    chan = 94
+    config = LoopConfig(order=2, component=COMPONENT_PILOT, int_code=5, bit_code=5, pll_k1=(40000, 12),
+                        pll_k2=(30000, 18), cn0_window=1, cn0_shift=6)
+    stream.configure(chan, config)
+    channel = CommitChannel(stream, chan, rng, Synthetic(rng, amplitude=3000, noise=450, walk=0.002), period=2000)
+    channel.start(*random_words(rng))
+    state = stream.model.states[chan]
+    run([channel], rng, 61)
+    restarts = 0
+    for offset in range(20):
+        while channel.period % 20 != offset:
+            channel.burst(0, "dump")
+        width = 1 - channel.two_bit
+        channel.synth.amplitude *= 2.25 if width else 1 / 2.25
+        channel.synth.noise *= 1.9 if width else 1 / 1.9
+        channel.two_bit = width
+        channel.burst(1, "dump+latch")
+        stream.image(chan)
+        while channel.period % 20 != 0:
+            channel.burst(0, "dump")
+        stream.image(chan)
+        restarts += state.n == 0 and not state.cn0_wait
+        run([channel], rng, 40)
+        stream.image(chan)
+    return restarts == 20, f"switch at each period of a 20-period integration: window empty after its boundary " \
+                           f"dump {restarts} times of 20"
 
 
 CASES = {

@@ -48,6 +48,7 @@ bind lfg_loop_proc lfg_loop_proc_checker u_checker (
     .back_cn0_wait  (state_b.cn0_wait),
     .back_cn0       (state_b.cn0),
     .back_present   (state_b.present),
+    .back_n         (state_b.n),
     .retire_wid     (state_b_next.wid),
     .retire_cn0_wait(state_b_next.cn0_wait),
     .retire_cn0     (state_b_next.cn0),

@@ -53,6 +53,7 @@ module lfg_loop_proc_checker
     input logic                 back_cn0_wait,
     input logic [     Cn0W-1:0] back_cn0,
     input logic                 back_present,
+    input logic [WinCountW-1:0] back_n,
     input logic                 retire_wid,
     input logic                 retire_cn0_wait,
     input logic [     Cn0W-1:0] retire_cn0,
@@ -130,6 +131,20 @@ module lfg_loop_proc_checker
   ) && in_cordic_range(
       cordic_freq_y
   ));
+
+  // An integration holds at most 20 dumps of 24 bits in either sample width
+  localparam int CoherentLimit = 20 * 2 ** (AccW - 1);
+
+  a_coherent_bound :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) complete |-> ($signed(
+      cordic_phase_x
+  ) <= CoherentLimit) && ($signed(
+      cordic_phase_x
+  ) >= -CoherentLimit) && ($signed(
+      cordic_phase_y
+  ) <= CoherentLimit) && ($signed(
+      cordic_phase_y
+  ) >= -CoherentLimit));
 
   // A guard pulse comes exactly GuardLead cycles before its dump retires
   a_guard_lead :
@@ -210,6 +225,13 @@ module lfg_loop_proc_checker
   )) && (retire_present == $past(
       back_present, BackLatency
   )));
+
+  a_cn0_skipped :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) dump_retire && $past(
+      back_waiting, BackLatency
+  ) |-> retire_n == $past(
+      back_switch ? '0 : back_n, BackLatency
+  ));
 
   a_width_restart :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1) dump_retire && $past(

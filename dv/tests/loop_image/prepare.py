@@ -6,7 +6,7 @@ Expected values come from the loop model, which handles the chip-rate change, wi
 specification (loop state image, full init, integration query, lock) written here on top of it. Lines beyond
 the model's stream format:
 
-  S off bank period partial rate s0 .. s9   switch dump (rate 1 up, 2 down), otherwise as D
+  S off bank period partial rate s0 .. s9 two_bit   switch dump (rate 1 up, 2 down), otherwise as D
   M chan w12 .. w31                         image read after every earlier item, expected image words
   J chan car_fw code_fw w12 .. w31          loop init with full set
   T chan S len_old len_new                  integration query after every earlier item, expected answer
@@ -30,7 +30,7 @@ from lfg_model.code import RATE_DOWN, RATE_UP  # noqa: E402
 from lfg_model.loop import (COMPONENT_DATA, COMPONENT_PILOT, PLL_K1, SOURCE_BIT_SYNC,  # noqa: E402
                             SOURCE_SECONDARY, SOURCE_SOFTWARE, LoopConfig, LoopProcessor, LoopState)
 from lfg_model.loopfiles import MASK24, MASK32, LoopStream  # noqa: E402
-from prepare import Channel, Synthetic, random_config, random_words  # noqa: E402
+from prepare import Channel, Synthetic, random_config, random_words, width_example, width_switches  # noqa: E402
 
 SEED = int(os.environ.get("LFG_SEED", "1"))
 
@@ -70,6 +70,8 @@ def pack_image(state):
     field_put(words, 23, 0, 32, state.s4)
     for index, count in enumerate(state.hist):
         field_put(words, 24 + index // 4, 8 * (index % 4), 8, count)
+    field_put(words, 29, 0, 1, state.wid)
+    field_put(words, 29, 1, 1, int(state.cn0_wait))
     return words
 
 
@@ -99,6 +101,8 @@ def load_image(words, car_fw, code_fw):
     state.s2 = field_get(words, 22, 0, 24)
     state.s4 = field_get(words, 23, 0, 32) | (field_get(words, 22, 24, 8) << 32)
     state.hist = [field_get(words, 24 + index // 4, 8 * (index % 4), 8) for index in range(20)]
+    state.wid = field_get(words, 29, 0, 1)
+    state.cn0_wait = bool(field_get(words, 29, 1, 1))
     return state
 
 
@@ -156,7 +160,7 @@ class CommitStream(LoopStream):
                 rate = event.rate if event.switch else 0
                 head = f"S {offset:02x} {event.bank} {event.period & MASK32:08x} {int(event.partial)} {rate:x}" \
                     if rate else f"D {offset:02x} {event.bank} {event.period & MASK32:08x} {int(event.partial)}"
-                self.stimulus.append(f"{head} {sums}")
+                self.stimulus.append(f"{head} {sums} {int(getattr(event, 'two_bit', 0))}")
                 state = self.model.states[chan]
                 if outcome.complete:
                     self.updates.append(outcome.update)
@@ -200,7 +204,7 @@ class CommitChannel(Channel):
         """Burst whose dump is a switch dump with the given rate change."""
         values = self.synth.sums(self.period)
         event = DumpEvent(self.chan, self.bank, self.period & MASK32, self.partial,
-                          tuple(v & MASK24 for v in values), switch=True, rate=rate)
+                          tuple(v & MASK24 for v in values), switch=True, rate=rate, two_bit=self.two_bit)
         self.period += 1
         self.partial = False
         events = [(int(self.rng.integers(0, 40)), event)]
@@ -384,6 +388,136 @@ def image(stream, rng):
     assert not stream.write(60, PLL_K1, 0x0003_1234)
     stream.read(60, PLL_K1)
 
+    image_width(stream, rng)
+
+
+def image_width(stream, rng):
+    """Word 29 through image reads and full inits: images taken in two-bit mode while the C/N0 window waits
+    and after it restarted, restored into channels whose next dumps are one-bit or two-bit, and a one-bit
+    channel whose word 29 stays zero."""
+    config = LoopConfig(order=2, component=COMPONENT_PILOT, int_code=2, bit_code=5, pll_k1=(40000, 12),
+                        pll_k2=(30000, 18), cn0_window=1, cn0_on=0x2300, cn0_off=0x1C00)
+    chans = range(64, 70)
+    channels = []
+    for chan in chans:
+        stream.configure(chan, config)
+        channel = CommitChannel(stream, chan, rng, Synthetic(rng, amplitude=3000, noise=450, walk=0.002),
+                                period=4 * chan)
+        channel.start(*random_words(rng))
+        channels.append(channel)
+    run(channels, rng, 6 * 30)
+    waiting, restarted, steady = channels[0], channels[1], channels[2]
+    for channel in (waiting, restarted):
+        channel.two_bit = 1
+        channel.synth.amplitude *= 2.25
+        channel.synth.noise *= 1.9
+    # One two-bit dump leaves the first waiting, a few more restart the second's window
+    waiting.burst(0, "dump")
+    while restarted.period % 4 != 1:
+        restarted.burst(1, "dump")
+    run([restarted], rng, 8)
+    taken = {}
+    for channel in channels:
+        taken[channel.chan] = stream.image(channel.chan)
+    assert field_get(taken[waiting.chan], 29, 0, 2) == 3 and field_get(taken[restarted.chan], 29, 0, 2) == 1
+    assert field_get(taken[steady.chan], 29, 0, 32) == 0
+
+    # Restores: the waiting image onto a one-bit and a two-bit channel, the restarted one onto a one-bit
+    # channel, and a one-bit image onto a channel that then dumps in two-bit mode
+    plan = ((channels[3], waiting.chan, 0), (channels[4], waiting.chan, 1), (channels[5], restarted.chan, 0),
+            (steady, steady.chan, 1), (waiting, restarted.chan, 1))
+    for channel, source, width in plan:
+        stream.init_full(channel.chan, *stream.model.last_words(source), taken[source])
+        stream.image(channel.chan)
+        channel.partial = True
+        if channel.two_bit != width:
+            channel.synth.amplitude *= 2.25 if width else 1 / 2.25
+            channel.synth.noise *= 1.9 if width else 1 / 1.9
+        channel.two_bit = width
+    run(channels, rng, 6 * 40)
+    for channel in channels:
+        stream.image(channel.chan)
+
+
+def cn0_restart(stream, rng):
+    """The C/N0 restart of a width switch: the specification's example, random switches on every integration
+    length, and word 29 of images read after a switch back to one-bit and after a restore of a two-bit image,
+    each before and after the channel's next boundary dump."""
+    checks = width_example(stream, rng)
+    width_switches(stream, rng)
+
+    config = LoopConfig(order=2, component=COMPONENT_PILOT, int_code=3, bit_code=4, pll_k1=(40000, 12),
+                        pll_k2=(30000, 18), cn0_window=2)
+    stream.configure(92, config)
+    stream.configure(93, config)
+    back = CommitChannel(stream, 92, rng, Synthetic(rng, amplitude=6750, noise=855, walk=0.002), period=500)
+    back.two_bit = 1
+    back.start(*random_words(rng))
+    run([back], rng, 60)
+    while back.period % 5 != 2:
+        back.burst(0, "dump")
+    taken = stream.image(back.chan)
+    back.two_bit = 0
+    back.synth.amplitude, back.synth.noise = 3000, 450
+    back.burst(0, "dump")
+    words = stream.image(back.chan)
+    checks.append((field_get(words, 29, 0, 2) == 2,
+                   f"image after the first one-bit dump: wid 0, cn0_wait 1, word 29 = {field_get(words, 29, 0, 32)}"))
+    while back.period % 5 != 0:
+        back.burst(0, "dump")
+    words = stream.image(back.chan)
+    checks.append((field_get(words, 29, 0, 32) == 0,
+                   f"image after the boundary dump: word 29 = {field_get(words, 29, 0, 32)}"))
+
+    restored = CommitChannel(stream, 93, rng, Synthetic(rng, amplitude=3000, noise=450, walk=0.002), period=800)
+    stream.init_full(restored.chan, *stream.model.last_words(back.chan), taken)
+    restored.partial = True
+    words = stream.image(restored.chan)
+    checks.append((field_get(words, 29, 0, 32) == 1,
+                   f"image of a two-bit image restored, before its first dump: word 29 = "
+                   f"{field_get(words, 29, 0, 32)}"))
+    restored.burst(1, "dump")
+    words = stream.image(restored.chan)
+    checks.append((field_get(words, 29, 0, 2) == 2,
+                   f"same after its first one-bit dump: word 29 = {field_get(words, 29, 0, 32)}"))
+    run([back, restored], rng, 60)
+    stream.image(back.chan)
+    stream.image(restored.chan)
+
+    checks.append(switch_every_period(stream, rng))
+    return checks
+
+
+def switch_every_period(stream, rng):
+    """A 20-period integration with the switch at each of its periods in turn, the moments and the count read
+    through the image after the switch dump, after the integration's boundary dump and a window later."""
+    chan = 94
+    config = LoopConfig(order=2, component=COMPONENT_PILOT, int_code=5, bit_code=5, pll_k1=(40000, 12),
+                        pll_k2=(30000, 18), cn0_window=1, cn0_shift=6)
+    stream.configure(chan, config)
+    channel = CommitChannel(stream, chan, rng, Synthetic(rng, amplitude=3000, noise=450, walk=0.002), period=2000)
+    channel.start(*random_words(rng))
+    state = stream.model.states[chan]
+    run([channel], rng, 61)
+    restarts = 0
+    for offset in range(20):
+        while channel.period % 20 != offset:
+            channel.burst(0, "dump")
+        width = 1 - channel.two_bit
+        channel.synth.amplitude *= 2.25 if width else 1 / 2.25
+        channel.synth.noise *= 1.9 if width else 1 / 1.9
+        channel.two_bit = width
+        channel.burst(1, "dump+latch")
+        stream.image(chan)
+        while channel.period % 20 != 0:
+            channel.burst(0, "dump")
+        stream.image(chan)
+        restarts += state.n == 0 and not state.cn0_wait
+        run([channel], rng, 40)
+        stream.image(chan)
+    return restarts == 20, f"switch at each period of a 20-period integration: window empty after its boundary " \
+                           f"dump {restarts} times of 20"
+
 
 CASES = {
     "--rate": ("loop_rate_change", rate_change, 5000,
@@ -392,7 +526,12 @@ CASES = {
     "--rate-floor": ("loop_rate_floor", rate_floor, 9000, ("rate up saturated",)),
     "--guard": ("loop_guard", guard, 6000, ("lock lost",)),
     "--integ": ("loop_integ_query", integration_query, 7000, ("bit sync found",)),
-    "--image": ("loop_image", image, 8000, ("bit sync found", "side peak set")),
+    "--image": ("loop_image", image, 8000, ("bit sync found", "side peak set", "width switch to two-bit",
+                                            "width switch to one-bit", "C/N0 step skipped after a width switch")),
+    "--cn0-restart": ("loop_cn0_restart", cn0_restart, 5000,
+                      ("width switch to two-bit", "width switch to one-bit",
+                       "C/N0 step skipped after a width switch", "C/N0 estimate", "signal present set",
+                       "complete N=1", "complete N=20", "partial")),
 }
 
 
@@ -402,9 +541,9 @@ def main():
             continue
         rng = np.random.default_rng(seed_base + SEED)
         stream = CommitStream()
-        builder(stream, rng)
+        checks = builder(stream, rng) or []
         hits = stream.model.hits
-        results = [(True, f"model stream: {stream.events} events, {len(stream.updates)} updates")]
+        results = [(True, f"model stream: {stream.events} events, {len(stream.updates)} updates")] + checks
         results += [(hits[key] > 0, f"model coverage: {key} {hits[key]}") for key in coverage]
         stream.save(Path.cwd(), results)
         print(f"{name}: {stream.events} events, {len(stream.updates)} updates, "

@@ -19,7 +19,8 @@ package lfg_pkg;
   // Time base
   localparam int unsigned TickW = 48;
   localparam int unsigned SamplesPerWord = 64;
-  localparam int unsigned WordW = 2 * SamplesPerWord;
+  localparam int unsigned SignWordW = 2 * SamplesPerWord;
+  localparam int unsigned WordW = 2 * SignWordW;
   localparam int unsigned WordsPerBlock = 8;
   localparam int unsigned WordInBlockW = 3;
   localparam int unsigned SamplesPerBlock = 512;

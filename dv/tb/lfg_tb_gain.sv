@@ -430,7 +430,8 @@ module lfg_tb_gain;
   endtask
 
   initial begin
-    int unsigned accesses = 0;
+    int unsigned accesses;
+    accesses      = 0;
     reg_bus.req   = 1'b0;
     reg_bus.write = 1'b0;
     reg_bus.addr  = '0;

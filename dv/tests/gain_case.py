@@ -144,6 +144,7 @@ class Walk:
         self.count_skipped = []
         self.uncertain = []
         self.late_unsettled = set()
+        self.swept = set()
 
     # Port timeline
     def port_at(self, sample):
@@ -213,6 +214,10 @@ class Walk:
         if addr == GAIN_STATUS and command.word in self.late_unsettled:
             # The late report is still crossing back
             mask &= ~(1 << 16)
+        if addr == GAIN_STATUS and (command.epoch, command.word) in self.swept:
+            # A clearing write near the window's update: the flag is 1 or 0 by the cycle of the set, which
+            # the checker judges
+            mask &= ~(7 << 16)
         if addr == GAIN_COUNT and self.loop.windows_done and self.windows_uncertain():
             mask &= 0xFF000000
             self.count_skipped.append(command)
@@ -230,6 +235,8 @@ class Walk:
         regs = self.regs
         if addr == GAIN_STATUS:
             clear = (data >> 16 & 7) if strobe & 4 else 0
+            if command.offset < STATE_READ_OFFSET:
+                self.swept.add((command.epoch, command.word))
             regs.late &= not clear & 1
             self.loop.sticky_minimum &= not clear & 2
             self.loop.sticky_maximum &= not clear & 4
@@ -498,6 +505,10 @@ def scenario_auto(seed):
     # The level steps up 6 dB at word 160: the loop hits MIN = 120 and sets the flag
     case.write(0, w(200), 200, GAIN_STATUS, 0x0006_0000, 0x3)
     case.write(0, w(204), 200, GAIN_STATUS, 0x0002_0000, 0x4)
+    # Clearing writes swept over the cycles after a window end at the minimum, so that one of them meets the
+    # cycle in which the flag sets again
+    for index in range(11):
+        case.write(0, w(211 + 4 * index), index, GAIN_STATUS, 0x0002_0000)
     # Wider limits, then the level falls 12 dB at word 300 and the loop hits MAX = 0x90
     case.write(0, w(250), 100, GAIN_LIMIT, 0x9050)
     case.write(0, w(340), 100, GAIN_STATUS, 0x0007_0000)
@@ -519,15 +530,16 @@ def scenario_resets(seed):
     w = case.word
     auto = 0x5555_0321
     case.write(0, w(10), 100, GAIN_CFG, auto)
-    # Short core reset of 180 cycles (16 sample cycles) in mid-window, an access in its first cycle after
-    case.core_reset(0, w(61), 100, 180, w(64))
-    case.read(0, w(61), 280, GAIN_STATUS)
-    case.write(0, w(61), 290, GAIN_CFG, auto)
+    # Short core reset of 180 cycles (16 sample cycles) while the word of the window ending at word 63 waits
+    # in the sample domain for its tick: the word is dropped. An access comes in the first cycle after.
+    case.core_reset(0, w(63), 300, 180, w(64))
+    case.read(0, w(63), 480, GAIN_STATUS)
+    case.write(0, w(63), 490, GAIN_CFG, auto)
     case.read(0, w(66), 60, GAIN_CFG)
     case.write(0, w(82), 100, GAIN_CFG, auto)
-    # Long core reset of 3,000 cycles
-    case.core_reset(0, w(150), 300, 3000, w(160))
-    case.read(0, w(150), 3300, GAIN_COUNT)
+    # Long core reset of 3,000 cycles, also with a word waiting
+    case.core_reset(0, w(151), 300, 3000, w(160))
+    case.read(0, w(151), 3300, GAIN_COUNT)
     case.write(0, w(170), 100, GAIN_CFG, auto)
     # A write pending when a word is lost: it takes effect at the time lost
     case.write(0, w(250), 100, GAIN_CFG, 0x6000_0321)

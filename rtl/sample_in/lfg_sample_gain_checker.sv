@@ -21,9 +21,11 @@ module lfg_sample_gain_checker
     input logic [BlockW-1:0] stamp,
     input logic              stamped_take,
 
-    // Register bus
-    input logic reg_req,
-    input logic reg_ack,
+    // Register bus and sticky bits
+    input logic       reg_req,
+    input logic       reg_ack,
+    input logic [2:0] sticky,
+    input logic [2:0] sticky_set,
 
     // Loop
     input logic               end_in_auto,
@@ -131,6 +133,12 @@ module lfg_sample_gain_checker
 
   a_no_ack_in_reset :
   assert property (@(posedge clk) core_seen_q && rst_n === 1'b0 |-> !reg_ack);
+
+  // A hardware set wins over a clearing write in the same cycle
+  for (genvar index = 0; index < 3; index++) begin : g_sticky
+    a_sticky_set_wins :
+    assert property (@(posedge clk) disable iff (!core_on) sticky_set[index] |=> sticky[index]);
+  end
 
   // Integrator
   a_integ_in_limits :

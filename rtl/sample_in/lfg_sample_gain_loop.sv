@@ -126,12 +126,9 @@ module lfg_sample_gain_loop
   logic      [       GainW-1:0] send_word_q;
   logic      [       TickW-1:0] send_tick_q;
 
-  // Count of the word's magnitudes. The apply tick's word number, two after
-  // the word, is formed on the way in.
+  // Count of the word's magnitudes, with the word number beside it
   assign side_in = {
-    restart,
-    word_tick[SampleInWordW+:WordInBlockW] == LastWord,
-    word_tick[TickW-1:SampleInWordW] + WordNumW'(2)
+    restart, word_tick[SampleInWordW+:WordInBlockW] == LastWord, word_tick[TickW-1:SampleInWordW]
   };
 
   lfg_sample_gain_count #(
@@ -231,7 +228,7 @@ module lfg_sample_gain_loop
     op1_restart_q <= take_word && restart_p;
     op1_lost_q    <= lost_q[LostDelay-1] && lost_apply_q[LostDelay-1];
     op1_count_q   <= count_now;
-    op1_word_q    <= apply_word_p;
+    op1_word_q    <= apply_word_p + WordNumW'(2);
   end
 
   assign fraction   = op1_count_q << (WindowLogW'(WindowLogMax) - force_q.window);

@@ -77,12 +77,16 @@ module lfg_sample_gain_regs
   logic      [     RegW-1:0] cfg_merged;
   logic      [     RegW-1:0] limit_merged;
   logic      [     RegW-1:0] manual_merged;
-  gain_cfg_t                 candidate;
   logic      [     RegW-1:0] read_value;
   logic                      known;
   logic                      stamped;
   logic                      status_write;
-  logic                      values_bad;
+  logic                      cfg_bad;
+  logic                      limit_bad;
+  logic                      stamp_now;
+  logic                      take_cfg;
+  logic                      take_limit;
+  logic                      take_manual;
   logic                      stamped_take;
   logic                      unused_merged;
 
@@ -113,27 +117,27 @@ module lfg_sample_gain_regs
   assign unused_merged = ^{cfg_merged[15:12], cfg_merged[3:2], limit_merged[RegW-1:16],
                            manual_merged[RegW-1:8]};
 
-  // The configuration a stamped write would leave
-  always_comb begin
-    candidate = written_q;
-    unique case (offset)
-      OFF_CFG: begin
-        candidate.mode   = gain_mode_e'(cfg_merged[1:0]);
-        candidate.window = cfg_merged[7:4];
-        candidate.shift  = cfg_merged[11:8];
-        candidate.target = cfg_merged[31:16];
-      end
-      OFF_LIMIT: begin
-        candidate.minimum = limit_merged[7:0];
-        candidate.maximum = limit_merged[15:8];
-      end
-      OFF_MANUAL: candidate.manual = manual_merged[7:0];
-      default: ;
-    endcase
-  end
+  // Checks of each stamped register on its merged value, side by side so
+  // that the write path stays short
+  assign cfg_bad = cfg_merged[1:0] == MODE_BAD || cfg_merged[7:4] > WindowLogW'(WindowLogMax);
+  assign limit_bad = limit_merged[7:0] > limit_merged[15:8];
 
-  assign values_bad = candidate.mode == MODE_BAD || candidate.window > WindowLogW'(WindowLogMax)
-      || candidate.minimum > candidate.maximum;
+  always_comb begin
+    written_next = written_q;
+    if (take_cfg) begin
+      written_next.mode   = gain_mode_e'(cfg_merged[1:0]);
+      written_next.window = cfg_merged[7:4];
+      written_next.shift  = cfg_merged[11:8];
+      written_next.target = cfg_merged[31:16];
+    end
+    if (take_limit) begin
+      written_next.minimum = limit_merged[7:0];
+      written_next.maximum = limit_merged[15:8];
+    end
+    if (take_manual) begin
+      written_next.manual = manual_merged[7:0];
+    end
+  end
 
   // Decode
   always_comb begin
@@ -166,9 +170,11 @@ module lfg_sample_gain_regs
   end
 
   assign status_write = access && reg_bus.write && known && offset == OFF_STATUS;
-  assign stamped_take = access && reg_bus.write && known && stamped && stamp_ok && !time_lost
-      && !values_bad;
-  assign written_next = stamped_take ? candidate : written_q;
+  assign stamp_now    = access && reg_bus.write && stamp_ok && !time_lost;
+  assign take_cfg     = stamp_now && offset == OFF_CFG && !cfg_bad;
+  assign take_limit   = stamp_now && offset == OFF_LIMIT && !limit_bad;
+  assign take_manual  = stamp_now && offset == OFF_MANUAL;
+  assign stamped_take = take_cfg || take_limit || take_manual;
 
   // Access
   always_ff @(posedge clk) begin

@@ -10,9 +10,11 @@ rather than guessed.
 """
 
 import argparse
+import bisect
 import sys
 from dataclasses import dataclass, replace
 from pathlib import Path
+from types import SimpleNamespace
 
 import numpy as np
 
@@ -23,7 +25,7 @@ sys.path.insert(0, str(REPO / "dv" / "gen"))
 import lfg_samples  # noqa: E402
 from lfg_model.frontend import THRESHOLD_TABLE, quantize  # noqa: E402
 from lfg_model.gain import (GAIN_CFG_RESET, GAIN_LIMIT_RESET, GAIN_MANUAL_RESET, MODE_AUTO, MODE_FROZEN,  # noqa: E402
-                            MODE_MANUAL, GainConfig, GainLoop, Write)
+                            MODE_MANUAL, GainConfig, GainLoop, Write, interval_fractions, settling)
 
 TICK_MASK = (1 << 48) - 1
 WORD_MASK = (1 << 42) - 1
@@ -137,6 +139,7 @@ class Walk:
         self.loop = GainLoop()
         self.regs = Registers()
         self.changes = [(-1 << 62, 128)]
+        self.starts = [-1 << 62]
         self.loose = []
         self.script = []
         self.reads = 0
@@ -148,19 +151,18 @@ class Walk:
 
     # Port timeline
     def port_at(self, sample):
-        word = 128
-        for start, value in self.changes:
-            if start <= sample:
-                word = value
-        return word
+        index = bisect.bisect_right(self.starts, sample) - 1
+        return self.changes[index][1] if index >= 0 else 128
 
     def add_change(self, start, word):
         self.changes.append((start, word))
         self.changes.sort(key=lambda item: item[0])
+        self.starts = [item[0] for item in self.changes]
 
     def cut(self, first_dropped, replacement=None):
         """Drop every change that would start at or after sample first_dropped, and optionally put a word there."""
         self.changes = [item for item in self.changes if item[0] < first_dropped]
+        self.starts = [item[0] for item in self.changes]
         if replacement is not None:
             self.add_change(first_dropped, replacement)
 
@@ -171,6 +173,14 @@ class Walk:
         for low, high, old, new in self.loose:
             result[low:high] = old | new << 8 | 1 << 16
         return result
+
+    def port_run(self):
+        """The front end's magnitudes over the whole stream under the expected port, as the model's interval
+        measure takes them."""
+        words = self.expected_port() & 0xFF
+        _, mag_i = quantize(self.values_i, words, THRESHOLD_TABLE)
+        _, mag_q = quantize(self.values_q, words, THRESHOLD_TABLE)
+        return SimpleNamespace(first_word=0, mag_i=mag_i, mag_q=mag_q)
 
     # Script lines
     def emit(self, op, anchor, a1, a2, offset, p1=0, p2=0, p3=0, p4=0):
@@ -571,7 +581,19 @@ def scenario_late(seed):
     return case
 
 
-SCENARIOS = {"auto": scenario_auto, "resets": scenario_resets, "late": scenario_late}
+def scenario_settle(seed):
+    """Automatic mode at the reset's window and shift (N = 6, S = 5), with the input level stepped by +6 dB
+    and back by -6 dB, as in the settling target."""
+    step_up = 160 * 512
+    step_down = 600 * 512
+    samples = 1200 * 512
+    case = Case(samples, seed, steps=((step_up, 6.0), (step_down, -6.0)))
+    case.write(0, case.word(10), 100, GAIN_CFG, 0x5555_0561)
+    case.settle = (step_up, step_down)
+    return case
+
+
+SCENARIOS = {"auto": scenario_auto, "resets": scenario_resets, "late": scenario_late, "settle": scenario_settle}
 
 
 def main(argv=None):
@@ -593,6 +615,11 @@ def main(argv=None):
                                             for line in ordered_script(state)))
     print(f"gain case {args.scenario}: {case.samples} samples, {state.windows} windows, {state.reads} reads "
           f"against the model, {len(state.script)} script lines")
+    for step in getattr(case, "settle", ()):
+        fractions = interval_fractions(state.port_run(), step)
+        settled = settling(fractions, step, 0x5555 / 65536)
+        print(f"model: settling after the level step at sample {step}: "
+              f"{'not settled' if settled is None else f'{settled / 40920:.2f} ms'} (information, not a check)")
     for command in state.count_skipped:
         print(f"GAIN_COUNT M not compared after word {command.word & WORD_MASK}: its window holds samples "
               f"quantized while a late word was on its way")

@@ -66,6 +66,7 @@ module lfg_sample_gain_regs
   gain_cfg_t                 written_q;
   gain_cfg_t                 written_next;
   logic                      pending_q;
+  logic                      stage_q;
   logic      [   BlockW-1:0] stamp_q;
   logic      [  StickyW-1:0] sticky_q;
   logic      [  StickyW-1:0] sticky_clear;
@@ -158,7 +159,9 @@ module lfg_sample_gain_regs
         stamped    = 1'b1;
       end
       OFF_STATUS: begin
-        read_value = RegW'({sticky_q, 5'b0, stage_waiting || pending_q, mode_in_force, gain_word});
+        read_value = RegW'({
+          sticky_q, 5'b0, stage_waiting || stage_q || pending_q, mode_in_force, gain_word
+        });
       end
       OFF_COUNT:    read_value = {windows_done, 7'b0, last_count};
       OFF_STAMP_LO: read_value = stamp_q[StampLowW-1:0];
@@ -220,9 +223,19 @@ module lfg_sample_gain_regs
   end
 
   // A write taken in the cycle of a block completion is stamped for the next
-  // block and therefore goes with this hand-over.
-  assign stage_valid = blk_done && (pending_q || stamped_take);
-  assign stage_cfg = written_next;
+  // block and therefore goes with this hand-over. The hand-over is made a
+  // cycle later from the written values, which then hold that write and no
+  // later one, to keep the write path short.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stage_q <= 1'b0;
+    end else begin
+      stage_q <= blk_done && (pending_q || stamped_take);
+    end
+  end
+
+  assign stage_valid = stage_q;
+  assign stage_cfg = written_q;
   assign lost_apply = time_lost && pending_q;
   assign written = written_q;
 

@@ -585,8 +585,8 @@ def scenario_settle(seed):
     """Automatic mode at the reset's window and shift (N = 6, S = 5), with the input level stepped by +6 dB
     and back by -6 dB, as in the settling target."""
     step_up = 160 * 512
-    step_down = 600 * 512
-    samples = 1200 * 512
+    step_down = 1000 * 512
+    samples = 1840 * 512
     case = Case(samples, seed, steps=((step_up, 6.0), (step_down, -6.0)))
     case.write(0, case.word(10), 100, GAIN_CFG, 0x5555_0561)
     case.settle = (step_up, step_down)
@@ -615,8 +615,11 @@ def main(argv=None):
                                             for line in ordered_script(state)))
     print(f"gain case {args.scenario}: {case.samples} samples, {state.windows} windows, {state.reads} reads "
           f"against the model, {len(state.script)} script lines")
-    for step in getattr(case, "settle", ()):
-        fractions = interval_fractions(state.port_run(), step)
+    steps = getattr(case, "settle", ())
+    for index, step in enumerate(steps):
+        following = steps[index + 1] if index + 1 < len(steps) else case.samples
+        fractions = [item for item in interval_fractions(state.port_run(), step)
+                     if item[0] + 512 * WORD <= following]
         settled = settling(fractions, step, 0x5555 / 65536)
         print(f"model: settling after the level step at sample {step}: "
               f"{'not settled' if settled is None else f'{settled / 40920:.2f} ms'} (information, not a check)")

@@ -31,22 +31,22 @@ module lfg_tb_gain;
   localparam int unsigned AnchorWord = 0;
   localparam int unsigned AnchorStream = 1;
 
-  logic                             clk;
-  logic                             smp_clk;
-  logic                             rst_n;
-  logic                             smp_rst_n;
-  logic        [       TickW-1:0] smp_tick;
-  logic                             word_valid;
-  logic        [       WordW-1:0] word;
-  logic        [       TickW-1:0] word_tick;
-  logic                             restart;
-  logic                             time_lost;
-  logic                             blk_done;
-  logic        [      BlockW-1:0] blk_num;
-  logic                             stamp_ok;
-  logic        [      BlockW-1:0] stamp_blk;
-  logic                             limit_set;
-  logic        [             7:0] gain;
+  logic              clk;
+  logic              smp_clk;
+  logic              rst_n;
+  logic              smp_rst_n;
+  logic [ TickW-1:0] smp_tick;
+  logic              word_valid;
+  logic [ WordW-1:0] word;
+  logic [ TickW-1:0] word_tick;
+  logic              restart;
+  logic              time_lost;
+  logic              blk_done;
+  logic [BlockW-1:0] blk_num;
+  logic              stamp_ok;
+  logic [BlockW-1:0] stamp_blk;
+  logic              limit_set;
+  logic [       7:0] gain;
 
   lfg_reg_if reg_bus ();
 
@@ -80,11 +80,11 @@ module lfg_tb_gain;
   endtask
 
   // Case files
-  logic        [            31:0] levels       [MaxSamples];
-  logic        [            31:0] expect_port  [MaxSamples];
-  logic        [            19:0] thresholds   [256];
-  int unsigned                    samples;
-  logic        [       TickW-1:0] tick_start;
+  logic        [     31:0] levels     [MaxSamples];
+  logic        [     31:0] expect_port[MaxSamples];
+  logic        [     19:0] thresholds [       256];
+  int unsigned             samples;
+  logic        [TickW-1:0] tick_start;
 
   typedef struct {
     int unsigned     op;
@@ -98,20 +98,21 @@ module lfg_tb_gain;
     longint unsigned p4;
   } command_t;
 
-  command_t        commands[$];
-  longint unsigned smp_reset_at[$];
+  command_t        commands     [$];
+  longint unsigned smp_reset_at [$];
   longint unsigned smp_reset_len[$];
-  longint unsigned drops[$];
+  longint unsigned drops        [$];
   longint          end_sample;
 
-  function automatic longint unsigned word_key(input longint unsigned epoch, input longint unsigned number);
+  function automatic longint unsigned word_key(input longint unsigned epoch,
+                                               input longint unsigned number);
     return (epoch << WordNumW) | number;
   endfunction
 
   initial begin
-    int        file;
-    int        got;
-    command_t  command;
+    int       file;
+    int       got;
+    command_t command;
     tick_start = '0;
     void'($value$plusargs("TICK_START=%h", tick_start));
     $readmemh("levels.hex", levels);
@@ -122,17 +123,30 @@ module lfg_tb_gain;
     if (file == 0) begin
       $fatal(1, "no script.txt in the run folder");
     end
-    while (!$feof(file)) begin
-      got = $fscanf(file, "%h %h %h %h %h %h %h %h %h\n", command.op, command.anchor, command.a1,
-                    command.a2, command.offset, command.p1, command.p2, command.p3, command.p4);
+    while (!$feof(
+        file
+    )) begin
+      got = $fscanf(
+          file,
+          "%h %h %h %h %h %h %h %h %h\n",
+          command.op,
+          command.anchor,
+          command.a1,
+          command.a2,
+          command.offset,
+          command.p1,
+          command.p2,
+          command.p3,
+          command.p4
+      );
       if (got == 9) begin
         case (command.op)
           OpSmpReset: begin
             smp_reset_at.push_back(command.a1);
             smp_reset_len.push_back(command.p1);
           end
-          OpDrop: drops.push_back(word_key(command.a1, command.a2));
-          OpEnd: end_sample = longint'(command.a1);
+          OpDrop:  drops.push_back(word_key(command.a1, command.a2));
+          OpEnd:   end_sample = longint'(command.a1);
           default: commands.push_back(command);
         endcase
       end else if (got > 0) begin
@@ -168,14 +182,14 @@ module lfg_tb_gain;
     logic [SignWordW-1:0] mags;
   } pushed_t;
 
-  pushed_t              fifo       [$];
-  longint               stream = -longint'(PreRoll);
-  longint unsigned      epoch = 0;
-  longint unsigned      compared = 0;
-  logic [SignWordW-1:0] pack_signs;
-  logic [SignWordW-1:0] pack_mags;
-  longint unsigned      core_cycle = 0;
-  bit                   passed_end = 1'b0;
+  pushed_t                         fifo                        [$];
+  longint                          stream = -longint'(PreRoll);
+  longint unsigned                 epoch = 0;
+  longint unsigned                 compared = 0;
+  logic            [SignWordW-1:0] pack_signs;
+  logic            [SignWordW-1:0] pack_mags;
+  longint unsigned                 core_cycle = 0;
+  bit                              passed_end = 1'b0;
 
   function automatic bit in_smp_reset(input longint index);
     if (index <= 0) begin
@@ -209,8 +223,15 @@ module lfg_tb_gain;
       // The sample of this edge under the word the port held before it
       expected = expect_port[stream];
       if (gain !== expected[7:0] && !(expected[16] && gain === expected[15:8])) begin
-        fail($sformatf("sample %0d: port word %0d, expected %0d%s", stream, gain, expected[7:0],
-                       expected[16] ? $sformatf(" or %0d", expected[15:8]) : ""));
+        fail($sformatf(
+             "sample %0d: port word %0d, expected %0d%s",
+             stream,
+             gain,
+             expected[7:0],
+             expected[16] ? $sformatf(
+                 " or %0d", expected[15:8]
+             ) : ""
+             ));
       end
       compared++;
       value_i   = levels[stream][31:16];
@@ -243,19 +264,19 @@ module lfg_tb_gain;
   end
 
   // Ring writer model
-  bit                   synced = 1'b0;
-  logic [TickW-1:0]     expected_tag;
-  longint unsigned      restart_after = 0;
-  bit                   restart_armed = 1'b0;
-  longint unsigned      last_word_cycle = 0;
-  longint unsigned      delay_due = 0;
-  bit                   delay_set = 1'b0;
-  bit                   completed_q = 1'b0;
-  logic [BlockW-1:0]    last_blk_q;
-  bit                   blk_done_next = 1'b0;
-  logic [BlockW-1:0]    blk_num_next;
-  int unsigned          lost_wait = 0;
-  longint unsigned      delivered[longint unsigned];
+  bit                           synced = 1'b0;
+  logic            [ TickW-1:0] expected_tag;
+  longint unsigned              restart_after = 0;
+  bit                           restart_armed = 1'b0;
+  longint unsigned              last_word_cycle = 0;
+  longint unsigned              delay_due = 0;
+  bit                           delay_set = 1'b0;
+  bit                           completed_q = 1'b0;
+  logic            [BlockW-1:0] last_blk_q;
+  bit                           blk_done_next = 1'b0;
+  logic            [BlockW-1:0] blk_num_next;
+  int unsigned                  lost_wait = 0;
+  longint unsigned              delivered            [longint unsigned];
 
   assign stamp_ok  = completed_q && !time_lost;
   assign stamp_blk = last_blk_q + BlockW'(2);
@@ -333,7 +354,8 @@ module lfg_tb_gain;
           completed_q <= 1'b0;
         end else begin
           if (restart_armed && key > restart_after && head.epoch == (restart_after >> WordNumW)) begin
-            fail($sformatf("restart word %0d never came", restart_after & ((64'd1 << WordNumW) - 1)));
+            fail($sformatf("restart word %0d never came", restart_after & ((64'd1 << WordNumW) - 1)
+                 ));
           end
           void'(fifo.pop_front());
           delay_set = 1'b0;
@@ -370,7 +392,9 @@ module lfg_tb_gain;
     longint unsigned start;
     if (command.anchor == AnchorWord) begin
       key = word_key(command.a1, command.a2);
-      while (!delivered.exists(key)) begin
+      while (!delivered.exists(
+          key
+      )) begin
         next_cycle();
       end
       start = delivered[key];
@@ -381,8 +405,11 @@ module lfg_tb_gain;
       start = core_cycle;
     end
     if (core_cycle > start + command.offset) begin
-      fail($sformatf("script line for op %0d: anchor passed %0d cycles late", command.op,
-                     core_cycle - start - command.offset));
+      fail($sformatf(
+           "script line for op %0d: anchor passed %0d cycles late",
+           command.op,
+           core_cycle - start - command.offset
+           ));
     end
     while (core_cycle < start + command.offset) begin
       next_cycle();
@@ -395,13 +422,13 @@ module lfg_tb_gain;
     rst_n = 1'b1;
   endtask
 
-  task automatic access(input command_t command);
+  task automatic access (input command_t command);
     bit [RegW-1:0] rdata;
     bit err;
     int unsigned waited;
-    reg_bus.req   = 1'b1;
+    reg_bus.req = 1'b1;
     reg_bus.write = command.op == OpWrite;
-    reg_bus.addr  = ApbAddrW'(command.p1);
+    reg_bus.addr = ApbAddrW'(command.p1);
     reg_bus.wdata = command.op == OpWrite ? RegW'(command.p2) : '0;
     reg_bus.wstrb = command.op == OpWrite ? (RegW / 8)'(command.p3) : '0;
     waited = 0;
@@ -419,13 +446,28 @@ module lfg_tb_gain;
     next_cycle();
     reg_bus.req = 1'b0;
     if (err != command.p4[0]) begin
-      fail($sformatf("%s 0x%05h after word %0d.%0d + %0d: PSLVERR %0d, expected %0d",
-                     command.op == OpWrite ? "write" : "read", command.p1, command.a1, command.a2,
-                     command.offset, err, command.p4[0]));
+      fail($sformatf(
+           "%s 0x%05h after word %0d.%0d + %0d: PSLVERR %0d, expected %0d",
+           command.op == OpWrite ? "write" : "read",
+           command.p1,
+           command.a1,
+           command.a2,
+           command.offset,
+           err,
+           command.p4[0]
+           ));
     end
     if (command.op == OpRead && (rdata & RegW'(command.p3)) != (RegW'(command.p2) & RegW'(command.p3))) begin
-      fail($sformatf("read 0x%05h after word %0d.%0d + %0d: 0x%08h, expected 0x%08h under 0x%08h",
-                     command.p1, command.a1, command.a2, command.offset, rdata, command.p2, command.p3));
+      fail($sformatf(
+           "read 0x%05h after word %0d.%0d + %0d: 0x%08h, expected 0x%08h under 0x%08h",
+           command.p1,
+           command.a1,
+           command.a2,
+           command.offset,
+           rdata,
+           command.p2,
+           command.p3
+           ));
     end
   endtask
 
@@ -445,7 +487,7 @@ module lfg_tb_gain;
       wait_anchor(commands[index]);
       case (commands[index].op)
         OpWrite, OpRead: begin
-          access(commands[index]);
+          access (commands[index]);
           accesses++;
         end
         OpCoreReset: begin
@@ -470,8 +512,9 @@ module lfg_tb_gain;
     while (!passed_end) begin
       @(posedge smp_clk);
     end
-    $display("gain bench: %0d samples compared, %0d script lines, %0d accesses, %0d words delivered",
-             compared, commands.size(), accesses, delivered.size());
+    $display(
+        "gain bench: %0d samples compared, %0d script lines, %0d accesses, %0d words delivered",
+        compared, commands.size(), accesses, delivered.size());
     if (compared != samples) begin
       fail($sformatf("%0d of %0d samples compared", compared, samples));
     end

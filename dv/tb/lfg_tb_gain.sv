@@ -180,6 +180,7 @@ module lfg_tb_gain;
     logic [TickW-1:0] tag;
     logic [SignWordW-1:0] signs;
     logic [SignWordW-1:0] mags;
+    longint unsigned ready;
   } pushed_t;
 
   pushed_t                         fifo                        [$];
@@ -248,6 +249,10 @@ module lfg_tb_gain;
         entry.tag   = tick_next - TickW'(SamplesPerWord - 1);
         entry.signs = pack_signs;
         entry.mags  = pack_mags;
+        // The FIFO and the ring writer take 8 to 40 core cycles. Words that
+        // queue up behind a stopped core clock are all ready when it runs
+        // again and go four cycles apart.
+        entry.ready = core_cycle + 8 + $urandom_range(32);
         // The FIFO takes nothing while the core side is in reset
         if (rst_n === 1'b1) begin
           fifo.push_back(entry);
@@ -269,8 +274,6 @@ module lfg_tb_gain;
   longint unsigned              restart_after = 0;
   bit                           restart_armed = 1'b0;
   longint unsigned              last_word_cycle = 0;
-  longint unsigned              delay_due = 0;
-  bit                           delay_set = 1'b0;
   bit                           completed_q = 1'b0;
   logic            [BlockW-1:0] last_blk_q;
   bit                           blk_done_next = 1'b0;
@@ -322,21 +325,15 @@ module lfg_tb_gain;
       synced = 1'b0;
       fifo.delete();
       completed_q <= 1'b0;
-      delay_set = 1'b0;
     end else if (lost_wait != 0) begin
       lost_wait--;
     end else if (fifo.size() != 0 && core_cycle >= last_word_cycle + WordSpacing) begin
       head = fifo[0];
       key  = word_key(head.epoch, head.tag[TickW-1:SampleInWordW]);
-      if (!delay_set) begin
-        delay_due = core_cycle + 8 + $urandom_range(32);
-        delay_set = 1'b1;
-      end
-      if (core_cycle >= delay_due) begin
+      if (core_cycle >= head.ready) begin
         deliver = 1'b0;
         if (dropped(key)) begin
           void'(fifo.pop_front());
-          delay_set = 1'b0;
         end else if (synced) begin
           if (head.tag == expected_tag) begin
             deliver = 1'b1;
@@ -358,11 +355,9 @@ module lfg_tb_gain;
                  ));
           end
           void'(fifo.pop_front());
-          delay_set = 1'b0;
         end
         if (deliver) begin
           void'(fifo.pop_front());
-          delay_set = 1'b0;
           word_valid <= 1'b1;
           word       <= {head.mags, head.signs};
           word_tick  <= head.tag;

@@ -394,20 +394,28 @@ def walk(case):
                     queued = max(0, (done - stop[0]) // WORD + 1)
                     arrival = (stop[1] + DELIVERY_TICKS[0], stop[2] + 10 + 5 * queued)
                     if start - 1 <= arrival[1] + 1:
-                        if done < stop[0] or start - 1 >= arrival[0] - 1:
+                        old = state.port_at(start)
+                        surely_late = done >= stop[0] and start - 1 < arrival[0] - 1
+                        # A word that may or may not be late is only taken where it changes nothing at the
+                        # port and a word before it in the same stop was surely late
+                        if not surely_late and (old != word_sent or not state.regs.late):
                             raise ValueError(f"word sent at {number} may or may not be late")
                         late_word = True
-                        state.loose.append((start, arrival[1] + 2, state.port_at(start), word_sent))
-                        state.uncertain.append((start, arrival[1] + 2))
+                        state.loose.append((start, arrival[1] + 2, old, word_sent))
+                        if old != word_sent:
+                            state.uncertain.append((start, arrival[1] + 2))
                         state.add_change(arrival[1] + 2, word_sent)
                         state.regs.late = True
-                        state.late_unsettled = {number, number + 1}
+                        state.late_unsettled |= {number, number + 1}
                 if not late_word:
                     state.add_change(start, word_sent)
 
             # The rest of the word's commands, with reads of the loop's state after a window end
             rest = [item for item in anchored if item.offset > 1]
-            if case.state_reads and window is not None:
+            # Words that queue behind a stopped clock come four cycles apart, too close for reads between
+            done = sample_of(number + 1)
+            queued_word = stop is not None and done + DELIVERY_TICKS[1] >= stop[0] and done < stop[2] + 2 * WORD
+            if case.state_reads and window is not None and not queued_word:
                 taken = {item.offset for item in rest}
                 offset = STATE_READ_OFFSET
                 for addr in (GAIN_STATUS, GAIN_COUNT, GAIN_TICK_LO, GAIN_TICK_HI):
@@ -593,7 +601,23 @@ def scenario_settle(seed):
     return case
 
 
-SCENARIOS = {"auto": scenario_auto, "resets": scenario_resets, "late": scenario_late, "settle": scenario_settle}
+def scenario_burst(seed):
+    """Automatic mode with windows of one word and MIN = MAX = 128, so the port never moves while the flags and
+    the integrator follow every word. The core clock stops three times, and the words queued meanwhile reach
+    the loop four cycles apart, which is the fastest the ring writer writes. Their words are late."""
+    samples = 400 * WORD
+    case = Case(samples, seed)
+    w = case.word
+    case.write(0, w(10), 100, GAIN_LIMIT, 0x8080)
+    case.write(0, w(10), 140, GAIN_CFG, 0x5555_0201)
+    for index, first in enumerate((60, 150, 260)):
+        case.stop(0, w(first), 100 + 37 * index, 300 + 64 * index)
+        case.write(0, w(first + 30), 100, GAIN_STATUS, 0x0001_0000, 0x4)
+    return case
+
+
+SCENARIOS = {"auto": scenario_auto, "resets": scenario_resets, "late": scenario_late, "settle": scenario_settle,
+             "burst": scenario_burst}
 
 
 def main(argv=None):

@@ -85,6 +85,7 @@ class Case:
         self.steps = steps
         self.tick_start = tick_start
         self.state_reads = state_reads
+        self.clear_flags = False
         self.commands = []
         self.smp_resets = []
         self.drops = []
@@ -423,6 +424,11 @@ def walk(case):
                         offset += 4
                     rest.append(Command(epoch, number, offset, OP_READ, (addr, 0xFFFFFFFF)))
                     taken.add(offset)
+                if case.clear_flags:
+                    # Clear the limit flags, so the next window's read shows that window's own
+                    while any(abs(offset - other) < 4 for other in taken):
+                        offset += 4
+                    rest.append(Command(epoch, number, offset, OP_WRITE, (GAIN_STATUS, 0x0006_0000, 0xF)))
                 rest.sort(key=lambda item: item.offset)
             for command in rest:
                 if command.op == OP_WRITE:
@@ -608,8 +614,9 @@ def scenario_burst(seed):
     samples = 400 * WORD
     case = Case(samples, seed)
     w = case.word
+    case.clear_flags = True
     case.write(0, w(10), 100, GAIN_LIMIT, 0x8080)
-    case.write(0, w(10), 140, GAIN_CFG, 0x5555_0201)
+    case.write(0, w(10), 140, GAIN_CFG, 0x5555_0601)
     for index, first in enumerate((60, 150, 260)):
         case.stop(0, w(first), 100 + 37 * index, 300 + 64 * index)
         case.write(0, w(first + 30), 100, GAIN_STATUS, 0x0001_0000, 0x4)

@@ -443,9 +443,13 @@ def walk(case):
                     # Words the core had sent and the sample domain had not applied are dropped
                     down = sample_of(number + 1) + command.offset // CORE_PER_TICK
                     low, high = down + DELIVERY_TICKS[0], down + DELIVERY_TICKS[1] + SEEN_DOWN_TICKS
-                    for change_start, _ in state.changes:
-                        if low <= change_start - 1 <= high:
-                            raise ValueError(f"word applying at {change_start} is too near the core reset")
+                    # A reset shorter than a few sample cycles may pass unseen by the sample domain, and then a
+                    # waiting word still applies. Such a case is taken only where that word changes nothing.
+                    unseen = cycles < 3 * CORE_PER_TICK
+                    for change_start, change_word in state.changes:
+                        if low <= change_start - 1 <= high or (unseen and change_start - 1 >= low):
+                            if change_word != state.port_at(change_start - 1):
+                                raise ValueError(f"word applying at {change_start} is too near the core reset")
                     state.cut(high + 1)
                     reset_end = high + cycles // CORE_PER_TICK + 2
                     if sample_of(restart_word + 1) - 1 <= reset_end:
@@ -592,6 +596,13 @@ def scenario_late(seed):
     case.read(0, w(84), 100, GAIN_STATUS)
     # A second word sent on time after the stop
     case.write(0, w(100), 100, GAIN_MANUAL, 0x80)
+    # A core reset of four cycles, shorter than the crossing's rule, while the sample domain still holds the
+    # acknowledge of the word just sent (the same word again, so the port does not depend on whether the
+    # sample domain saw the reset). An access comes in the first cycle after.
+    case.write(0, w(120), 100, GAIN_MANUAL, 0x80)
+    case.core_reset(0, w(127), 40, 4, w(128))
+    case.read(0, w(127), 44, GAIN_STATUS)
+    case.read(0, w(140), 100, GAIN_TICK_LO)
     return case
 
 

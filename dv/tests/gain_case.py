@@ -34,7 +34,8 @@ WORD = 64
 BLOCK_WORDS = 8
 CORE_PER_TICK = 11
 
-# Band 0 registers
+# Band 0 registers; band 1 has the same ones one page up
+BAND_PAGE = 0x40
 GAIN_CFG = 0x250
 GAIN_LIMIT = 0x254
 GAIN_MANUAL = 0x258
@@ -86,6 +87,7 @@ class Case:
         self.tick_start = tick_start
         self.state_reads = state_reads
         self.clear_flags = False
+        self.band = 0
         self.commands = []
         self.smp_resets = []
         self.drops = []
@@ -188,8 +190,8 @@ class Walk:
         self.script.append((op, anchor, a1, a2, offset, p1, p2, p3, p4))
 
     def emit_access(self, command, op, addr, data, mask_or_strobe, error):
-        self.emit(op, ANCHOR_WORD, command.epoch, command.word & WORD_MASK, command.offset, addr, data,
-                  mask_or_strobe, int(error))
+        self.emit(op, ANCHOR_WORD, command.epoch, command.word & WORD_MASK, command.offset,
+                  addr + BAND_PAGE * self.case.band, data, mask_or_strobe, int(error))
 
     def register_value(self, addr):
         regs = self.regs
@@ -315,8 +317,8 @@ def walk(case):
             stream, cycles, reads_after = resets[epoch - 1]
             state.cut(stream + 1, 128)
             for addr in reads_after:
-                state.emit(OP_READ, ANCHOR_STREAM, stream + cycles, 0, 0, addr, state.register_value(addr),
-                           0xFFFFFFFF, 0)
+                state.emit(OP_READ, ANCHOR_STREAM, stream + cycles, 0, 0, addr + BAND_PAGE * case.band,
+                           state.register_value(addr), 0xFFFFFFFF, 0)
         for number in range(first, first + (end - base) // WORD):
             if sample_of(number + 1) - 1 >= end:
                 break
@@ -642,10 +644,12 @@ def main(argv=None):
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--scenario", choices=sorted(SCENARIOS), required=True)
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--band", type=int, choices=(0, 1), default=0, help="the band whose register page is used")
     parser.add_argument("--out", type=Path, default=Path("."))
     args = parser.parse_args(argv)
 
     case = SCENARIOS[args.scenario](args.seed)
+    case.band = args.band
     state, values_i, values_q = walk(case)
     out = args.out
     out.mkdir(parents=True, exist_ok=True)

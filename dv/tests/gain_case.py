@@ -12,7 +12,7 @@ rather than guessed.
 import argparse
 import bisect
 import sys
-from dataclasses import dataclass, replace
+from dataclasses import dataclass
 from pathlib import Path
 from types import SimpleNamespace
 
@@ -24,8 +24,8 @@ sys.path.insert(0, str(REPO / "dv" / "gen"))
 
 import lfg_samples  # noqa: E402
 from lfg_model.frontend import THRESHOLD_TABLE, quantize  # noqa: E402
-from lfg_model.gain import (GAIN_CFG_RESET, GAIN_LIMIT_RESET, GAIN_MANUAL_RESET, MODE_AUTO, MODE_FROZEN,  # noqa: E402
-                            MODE_MANUAL, GainConfig, GainLoop, Write, interval_fractions, settling)
+from lfg_model.gain import (GAIN_CFG_RESET, GAIN_LIMIT_RESET, GAIN_MANUAL_RESET, GainConfig, GainLoop,  # noqa: E402
+                            Write, interval_fractions, settling)
 
 TICK_MASK = (1 << 48) - 1
 WORD_MASK = (1 << 42) - 1
@@ -150,6 +150,9 @@ class Walk:
         self.count_skipped = []
         self.uncertain = []
         self.late_unsettled = set()
+        self.last_window = None
+        self.lost_pending = None
+        self.first_block_done = None
         self.swept = set()
 
     # Port timeline
@@ -286,8 +289,6 @@ def walk(case):
     values_q = lfg_samples.apply_level(values_q, level)
 
     state = Walk(case, values_i, values_q)
-    state.last_window = None
-    state.lost_pending = None
 
     # Epochs: each sample-domain reset starts a new time base at its last reset edge
     resets = sorted(case.smp_resets)
@@ -484,11 +485,6 @@ def walk(case):
     return state, values_i, values_q
 
 
-def ordered_script(state):
-    """Anchored lines in the order the bench meets them; the rest after."""
-    return state.script
-
-
 # Scenarios
 def scenario_auto(seed):
     """Automatic mode with short windows, writes at several offsets within a block and in a window's last
@@ -658,7 +654,7 @@ def main(argv=None):
     (out / "gain_threshold.hex").write_text("".join(f"{value:05x}\n" for value in THRESHOLD_TABLE))
     (out / "expect_port.hex").write_text("".join(f"{value:05x}\n" for value in state.expected_port()))
     (out / "script.txt").write_text("".join(" ".join(f"{field:x}" for field in line) + "\n"
-                                            for line in ordered_script(state)))
+                                            for line in state.script))
     print(f"gain case {args.scenario}: {case.samples} samples, {state.windows} windows, {state.reads} reads "
           f"against the model, {len(state.script)} script lines")
     steps = getattr(case, "settle", ())

@@ -632,8 +632,52 @@ def scenario_burst(seed):
     return case
 
 
+def scenario_random(seed):
+    """Seeded random register traffic: writes of every gain register with good and bad values under random
+    strobes, at random cycles of random words (the cycles of a block's completion included), clearing writes
+    and reads, over a level that steps up and down."""
+    rng = np.random.default_rng(seed + 7000)
+    words = 640
+    case = Case(words * WORD, seed, steps=((200 * WORD, 4.0), (420 * WORD, -9.0)))
+    w = case.word
+    case.write(0, w(9), 100, GAIN_CFG, 0x5555_0321)
+    for number in range(12, words - 4):
+        if rng.random() > 0.3:
+            continue
+        offsets = sorted(rng.choice(np.arange(6, 140), size=int(rng.integers(1, 3)), replace=False) * 4)
+        if number % BLOCK_WORDS == BLOCK_WORDS - 1 and rng.random() < 0.5:
+            offsets[0] = int(rng.integers(0, 4))
+        for offset in offsets:
+            kind = rng.choice(["cfg", "limit", "manual", "clear", "read"], p=[0.3, 0.2, 0.15, 0.15, 0.2])
+            if offset < STATE_READ_OFFSET and kind in ("clear", "read"):
+                kind = "cfg"
+            strobe = int(rng.integers(1, 16)) if rng.random() < 0.3 else 0xF
+            if kind == "cfg":
+                mode = int(rng.choice([0, 1, 1, 1, 2, 3]))
+                window = int(rng.choice([0, 1, 2, 2, 3, 4, 10, 15]))
+                shift = int(rng.integers(2, 9))
+                target = int(rng.integers(0x2000, 0x8000))
+                case.write(0, w(number), int(offset), GAIN_CFG, target << 16 | shift << 8 | window << 4 | mode,
+                           strobe)
+            elif kind == "limit":
+                low, high = sorted(int(value) for value in rng.integers(60, 200, size=2))
+                if rng.random() < 0.2:
+                    low, high = high, low
+                case.write(0, w(number), int(offset), GAIN_LIMIT, high << 8 | low, strobe)
+            elif kind == "manual":
+                case.write(0, w(number), int(offset), GAIN_MANUAL, int(rng.integers(0, 256)), strobe)
+            elif kind == "clear":
+                case.write(0, w(number), int(offset), GAIN_STATUS,
+                           int(rng.integers(0, 8)) << 16, strobe)
+            else:
+                addr = int(rng.choice([GAIN_CFG, GAIN_LIMIT, GAIN_MANUAL, GAIN_STATUS, GAIN_COUNT,
+                                       GAIN_STAMP_LO, GAIN_STAMP_HI, GAIN_TICK_LO, GAIN_TICK_HI, 0x274]))
+                case.read(0, w(number), int(offset), addr)
+    return case
+
+
 SCENARIOS = {"auto": scenario_auto, "resets": scenario_resets, "late": scenario_late, "settle": scenario_settle,
-             "burst": scenario_burst}
+             "burst": scenario_burst, "random": scenario_random}
 
 
 def main(argv=None):

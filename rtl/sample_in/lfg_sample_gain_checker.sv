@@ -140,7 +140,8 @@ module lfg_sample_gain_checker
     assert property (@(posedge clk) disable iff (!core_on) sticky_set[index] |=> sticky[index]);
   end
 
-  // Integrator
+  // Integrator. A window end that meets a hand-over is left out, because the
+  // new configuration may set the integrator from its manual word.
   a_integ_in_limits :
   assert property (@(posedge clk) disable iff (!core_on) end_in_auto |=> {2'b0, integ} >= $past(
       low_limit

@@ -196,7 +196,9 @@ module lfg_sample_gain_loop
     end
   end
 
-  // Hand-over of a stamped configuration at the block's last word
+  // Hand-over of a stamped configuration at the block's last word. The flag
+  // is set two cycles after that word's write and one cycle before the word
+  // leaves the count, so the word always finds it.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       stage_q <= 1'b0;

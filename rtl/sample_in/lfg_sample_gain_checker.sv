@@ -83,6 +83,9 @@ module lfg_sample_gain_checker
 
   assign last_word = word_valid && word_tick[SampleInWordW+:WordInBlockW] == LastWord;
 
+  logic unused_tick;
+  assign unused_tick = ^word_tick[SampleInWordW-1:0];
+
   a_word_spacing :
   assert property (@(posedge clk) disable iff (!core_on) word_valid |=> !word_valid [* 3]);
 

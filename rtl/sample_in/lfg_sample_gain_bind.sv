@@ -18,6 +18,7 @@ bind lfg_sample_gain lfg_sample_gain_checker u_checker (
     .reg_ack(reg_bus.ack),
     .sticky(u_regs.sticky_q),
     .sticky_set({max_set, min_set, late_at_core}),
+    .end_with_over(u_loop.op3_valid_q && u_loop.op3_end_q && u_loop.op3_over_q),
     .end_in_auto(u_loop.op3_valid_q && u_loop.op3_end_q && !u_loop.op3_over_q && u_loop.force_q.mode == lfg_sample_gain_pkg::MODE_AUTO),
     .low_limit(u_loop.low_limit),
     .high_limit(u_loop.high_limit),

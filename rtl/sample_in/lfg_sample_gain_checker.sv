@@ -29,6 +29,7 @@ module lfg_sample_gain_checker
 
     // Loop
     input logic               end_in_auto,
+    input logic               end_with_over,
     input logic [UpdateW-1:0] low_limit,
     input logic [UpdateW-1:0] high_limit,
     input logic [ IntegW-1:0] integ,
@@ -142,6 +143,9 @@ module lfg_sample_gain_checker
     a_sticky_set_wins :
     assert property (@(posedge clk) disable iff (!core_on) sticky_set[index] |=> sticky[index]);
   end
+
+  c_hand_over_at_window_end :
+  cover property (@(posedge clk) disable iff (!core_on) end_with_over);
 
   // Integrator. A window end that meets a hand-over is left out, because the
   // new configuration may set the integrator from its manual word.

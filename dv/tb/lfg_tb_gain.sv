@@ -2,10 +2,10 @@
 //
 // We play the sample domain (tick counter, quantizer under the port's gain word,
 // 64-sample packing) and the ring writer (tag checks, restarts, block
-// completions and stamps) around one lfg_sample_gain. The case folder holds the
+// completions and stamps) around one lfg_sample_gain. The run folder holds the
 // sample levels, the threshold table, a script of register accesses, resets and
 // clock stops anchored to delivered words, and the port word expected at every
-// sample. Expected values come from the transaction model through prepare.
+// sample, all written by dv/tests/gain_case.py from the transaction model.
 `timescale 1ns / 1ps
 module lfg_tb_gain;
   import lfg_pkg::*;

@@ -4,6 +4,8 @@
 -f rtl/common/checkers.f
 rtl/sample_in/lfg_sample_in_checker.sv
 rtl/sample_in/lfg_sample_in_bind.sv
+rtl/sample_in/lfg_sample_gain_checker.sv
+rtl/sample_in/lfg_sample_gain_bind.sv
 rtl/code_gen/lfg_code_gen_checker.sv
 rtl/code_gen/lfg_code_gen_window_checker.sv
 rtl/code_gen/lfg_code_gen_bind.sv

@@ -1,9 +1,13 @@
-// Gain control of one band, placeholder that holds the reset word
+// Gain control of one band: the loop in the core domain, the crossing and the
+// output register in the sample domain
 //
-// The port holds word 128, the gain page reads its reset values and refuses
-// writes, and no window ever ends at a limit.
+// Each word the loop decides goes with its apply tick through a handshake
+// crossing into the sample domain, which puts it on the port at that tick.
+// Late reports come back through a second crossing. Both sides also see the
+// other one's reset, so a word is never left waiting across a reset.
 module lfg_sample_gain
   import lfg_pkg::*;
+  import lfg_sample_gain_pkg::*;
 (
     input logic             clk,
     input logic             rst_n,
@@ -11,6 +15,7 @@ module lfg_sample_gain
     input logic             smp_rst_n,
     input logic [TickW-1:0] smp_tick,
 
+    // Ring writer
     input logic              word_valid,
     input logic [ WordW-1:0] word,
     input logic [ TickW-1:0] word_tick,
@@ -23,96 +28,161 @@ module lfg_sample_gain
 
     lfg_reg_if.unit reg_bus,
 
-    output logic       limit_set,
-    output logic [7:0] gain
+    output logic             limit_set,
+    output logic [GainW-1:0] gain
 );
 
-  localparam int unsigned OffsetW = 6;
-  localparam logic [7:0] ResetWord = 8'd128;
+  localparam int unsigned SendW = GainW + TickW;
 
-  typedef enum logic [OffsetW-1:0] {
-    OFF_GAIN_CFG      = 6'h10,
-    OFF_GAIN_LIMIT    = 6'h14,
-    OFF_GAIN_MANUAL   = 6'h18,
-    OFF_GAIN_STATUS   = 6'h1c,
-    OFF_GAIN_COUNT    = 6'h20,
-    OFF_GAIN_STAMP_LO = 6'h24,
-    OFF_GAIN_STAMP_HI = 6'h28,
-    OFF_GAIN_TICK_LO  = 6'h2c,
-    OFF_GAIN_TICK_HI  = 6'h30
-  } offset_e;
+  logic                          core_up_q;
+  logic                          smp_up_q;
+  logic                          core_up_at_smp;
+  logic                          smp_up_at_core;
 
-  logic            ack_q;
-  logic            err_q;
-  logic [RegW-1:0] rdata_q;
-  logic            access;
-  logic [RegW-1:0] read_value;
-  logic            known;
-  logic [     7:0] gain_q;
-  logic            unused_inputs;
+  gain_cfg_t                     written;
+  logic                          stage_valid;
+  gain_cfg_t                     stage_cfg;
+  logic                          lost_apply;
+  logic                          stage_waiting;
+  logic       [       GainW-1:0] gain_word;
+  gain_mode_e                    mode_in_force;
+  logic       [WindowCountW-1:0] last_count;
+  logic       [  WindowSeqW-1:0] windows_done;
+  logic       [       TickW-1:0] apply_tick;
+  logic                          min_set;
+  logic                          max_set;
 
-  assign unused_inputs = ^{
-    smp_tick,
-    word_valid,
-    word,
-    word_tick,
-    restart,
-    time_lost,
-    blk_done,
-    blk_num,
-    stamp_ok,
-    stamp_blk,
-    reg_bus.wdata,
-    reg_bus.wstrb,
-    reg_bus.addr[ApbAddrW-1:OffsetW]
-  };
+  logic                          send_valid;
+  logic                          send_ready;
+  logic       [       GainW-1:0] send_word;
+  logic       [       TickW-1:0] send_tick;
+  logic                          rx_valid;
+  logic       [       SendW-1:0] rx_data;
+  logic                          late_valid;
+  logic                          late_ready;
+  logic                          late_at_core;
+  logic                          unused_late_data;
+  logic                          unused_blk;
 
-  // Register page
-  assign access = reg_bus.req && !ack_q;
-
-  always_comb begin
-    read_value = '0;
-    known      = 1'b1;
-    unique case (reg_bus.addr[OffsetW-1:0])
-      OFF_GAIN_CFG:      read_value = 32'h5555_0560;
-      OFF_GAIN_LIMIT:    read_value = 32'h0000_ff00;
-      OFF_GAIN_MANUAL:   read_value = RegW'(ResetWord);
-      OFF_GAIN_STATUS:   read_value = RegW'(ResetWord);
-      OFF_GAIN_COUNT:    read_value = '0;
-      OFF_GAIN_STAMP_LO: read_value = '0;
-      OFF_GAIN_STAMP_HI: read_value = '0;
-      OFF_GAIN_TICK_LO:  read_value = '0;
-      OFF_GAIN_TICK_HI:  read_value = '0;
-      default:           known = 1'b0;
-    endcase
-  end
-
+  // Each side's reset as the other sees it
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      ack_q   <= 1'b0;
-      err_q   <= 1'b0;
-      rdata_q <= '0;
-    end else begin
-      ack_q <= access;
-      if (access) begin
-        err_q   <= reg_bus.write || !known;
-        rdata_q <= (reg_bus.write || !known) ? '0 : read_value;
-      end
-    end
+    core_up_q <= rst_n;
   end
 
-  assign reg_bus.ack   = ack_q;
-  assign reg_bus.err   = err_q;
-  assign reg_bus.rdata = rdata_q;
-  assign limit_set     = 1'b0;
-
-  // Port register
   always_ff @(posedge smp_clk) begin
-    if (!smp_rst_n) begin
-      gain_q <= ResetWord;
-    end
+    smp_up_q <= smp_rst_n;
   end
 
-  assign gain = gain_q;
+  lfg_sync2 u_core_up_sync (
+      .clk(smp_clk),
+      .d  (core_up_q),
+      .q  (core_up_at_smp)
+  );
+
+  lfg_sync2 u_smp_up_sync (
+      .clk(clk),
+      .d  (smp_up_q),
+      .q  (smp_up_at_core)
+  );
+
+  // Core domain
+  lfg_sample_gain_regs u_regs (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .reg_bus      (reg_bus),
+      .stamp_ok     (stamp_ok),
+      .stamp_blk    (stamp_blk),
+      .blk_done     (blk_done),
+      .time_lost    (time_lost),
+      .written      (written),
+      .stage_valid  (stage_valid),
+      .stage_cfg    (stage_cfg),
+      .lost_apply   (lost_apply),
+      .stage_waiting(stage_waiting),
+      .gain_word    (gain_word),
+      .mode_in_force(mode_in_force),
+      .last_count   (last_count),
+      .windows_done (windows_done),
+      .apply_tick   (apply_tick),
+      .late_set     (late_at_core),
+      .min_set      (min_set),
+      .max_set      (max_set)
+  );
+
+  lfg_sample_gain_loop u_loop (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .word_valid   (word_valid),
+      .mag_bits     (word[WordW-1:SignWordW]),
+      .word_tick    (word_tick),
+      .restart      (restart),
+      .time_lost    (time_lost),
+      .written      (written),
+      .stage_valid  (stage_valid),
+      .stage_cfg    (stage_cfg),
+      .lost_apply   (lost_apply),
+      .stage_waiting(stage_waiting),
+      .smp_up       (smp_up_at_core),
+      .send_valid   (send_valid),
+      .send_ready   (send_ready),
+      .send_word    (send_word),
+      .send_tick    (send_tick),
+      .gain_word    (gain_word),
+      .mode_in_force(mode_in_force),
+      .last_count   (last_count),
+      .windows_done (windows_done),
+      .apply_tick   (apply_tick),
+      .min_set      (min_set),
+      .max_set      (max_set)
+  );
+
+  assign limit_set  = min_set || max_set;
+
+  // The signs and the block number are not needed here. The block number is
+  // checked against the stamp in the checker.
+  assign unused_blk = ^{word[SignWordW-1:0], blk_num};
+
+  // Crossings
+  lfg_hs_sync #(
+      .WIDTH(SendW)
+  ) u_word_cross (
+      .src_clk  (clk),
+      .src_rst_n(rst_n),
+      .src_valid(send_valid),
+      .src_ready(send_ready),
+      .src_data ({send_word, send_tick}),
+      .dst_clk  (smp_clk),
+      .dst_rst_n(smp_rst_n),
+      .dst_valid(rx_valid),
+      .dst_data (rx_data)
+  );
+
+  lfg_hs_sync #(
+      .WIDTH(1)
+  ) u_late_cross (
+      .src_clk  (smp_clk),
+      .src_rst_n(smp_rst_n),
+      .src_valid(late_valid),
+      .src_ready(late_ready),
+      .src_data (1'b1),
+      .dst_clk  (clk),
+      .dst_rst_n(rst_n),
+      .dst_valid(late_at_core),
+      .dst_data (unused_late_data)
+  );
+
+  // Sample domain
+  lfg_sample_gain_out u_out (
+      .smp_clk   (smp_clk),
+      .smp_rst_n (smp_rst_n),
+      .smp_tick  (smp_tick),
+      .core_up   (core_up_at_smp),
+      .rx_valid  (rx_valid),
+      .rx_word   (rx_data[SendW-1-:GainW]),
+      .rx_tick   (rx_data[TickW-1:0]),
+      .late_valid(late_valid),
+      .late_ready(late_ready),
+      .gain      (gain)
+  );
 
 endmodule

@@ -1,18 +1,33 @@
-// Behavioral RF front end replaying one-bit sample files into the sample ports
+// Behavioral RF front end replaying sample files into the sample ports
 module lfg_tb_front_end (
-    input  logic smp_clk,
-    input  logic smp_rst_n,
-    output logic l1_i,
-    output logic l1_q,
-    output logic l5_i,
-    output logic l5_q
+    input  logic       smp_clk,
+    input  logic       smp_rst_n,
+    input  logic [7:0] l1_gain,
+    input  logic [7:0] l5_gain,
+    output logic       l1_i,
+    output logic       l1_q,
+    output logic       l5_i,
+    output logic       l5_q,
+    output logic       l1_i_mag,
+    output logic       l1_q_mag,
+    output logic       l5_i_mag,
+    output logic       l5_q_mag
 );
   import lfg_pkg::*;
 
-  localparam int unsigned WordHexChars = WordW / 4;
+  localparam int unsigned SignHexChars = SignWordW / 4;
+  localparam int unsigned GainWords = 256;
+  localparam logic [7:0] GainNominal = 8'd128;
 
-  // Words of both bands, word w holding samples 64w to 64w + 63
-  logic [WordW-1:0] band_words[NumBands][$];
+  // Sign words of both bands, word w holding samples 64w to 64w + 63
+  logic [SignWordW-1:0] band_words[NumBands][$];
+
+  // Values before quantization, I in bits 31:16 and Q in 15:0, and the
+  // threshold for each gain word. Without level files the magnitudes stay low.
+  logic [31:0] band0_levels[];
+  logic [31:0] band1_levels[];
+  logic [31:0] thresholds[GainWords];
+  bit levels_loaded = 1'b0;
 
   // Sample 0 is presented for the edge this many edges after the first edge
   // that sees the raw reset released. The specification does not state this
@@ -23,6 +38,12 @@ module lfg_tb_front_end (
   longint unsigned sample_index = 0;
   bit running = 1'b0;
   bit exhausted = 1'b0;
+
+  // Gain port changes, logged with the tick of the first sample they govern
+  logic [7:0] last_gain[NumBands];
+  int log_file = 0;
+  longint unsigned gain_changes = 0;
+  longint unsigned unknown_gain_samples = 0;
 
   task automatic load(input string dir);
     for (int band = 0; band < NumBands; band++) begin
@@ -38,8 +59,8 @@ module lfg_tb_front_end (
       while ($fgets(
           line, file
       )) begin
-        logic [WordW-1:0] word;
-        if (line.len() < WordHexChars) continue;
+        logic [SignWordW-1:0] word;
+        if (line.len() < SignHexChars) continue;
         void'($sscanf(line, "%h", word));
         band_words[band].push_back(word);
       end
@@ -50,6 +71,49 @@ module lfg_tb_front_end (
              band_words[1].size());
     end
     $display("front end: %0d words per band from %s", band_words[0].size(), dir);
+    load_levels(dir);
+  endtask
+
+  // Level files are optional, but a test that has one band's file must have
+  // both and the threshold table
+  task automatic load_levels(input string dir);
+    int file;
+    longint unsigned samples;
+    file = $fopen({dir, "/band0_levels.hex"}, "r");
+    if (file == 0) return;
+    $fclose(file);
+    samples = samples_loaded();
+    band0_levels = new[samples];
+    band1_levels = new[samples];
+    for (int band = 0; band < NumBands; band++) begin
+      string path;
+      path = $sformatf("%s/band%0d_levels.hex", dir, band);
+      file = $fopen(path, "r");
+      if (file == 0) $fatal(1, "front end: cannot open %s", path);
+      $fclose(file);
+      if (band == 0) $readmemh(path, band0_levels);
+      else $readmemh(path, band1_levels);
+    end
+    file = $fopen({dir, "/gain_threshold.hex"}, "r");
+    if (file == 0) $fatal(1, "front end: cannot open %s/gain_threshold.hex", dir);
+    $fclose(file);
+    $readmemh({dir, "/gain_threshold.hex"}, thresholds);
+    if ($isunknown(
+            band0_levels[samples-1]
+        ) || $isunknown(
+            band1_levels[samples-1]
+        ) || $isunknown(
+            thresholds[GainWords-1]
+        )) begin
+      $fatal(1, "front end: level files or threshold table shorter than the sign files");
+    end
+    levels_loaded = 1'b1;
+    $display("front end: two-bit samples from level files, THR[128] = %0d", thresholds[GainNominal]);
+  endtask
+
+  task automatic open_log(input string path);
+    log_file = $fopen(path, "w");
+    if (log_file == 0) $fatal(1, "front end: cannot write %s", path);
   endtask
 
   function automatic longint unsigned samples_loaded();
@@ -68,10 +132,42 @@ module lfg_tb_front_end (
     return {band_words[band][word][bit_index+1], band_words[band][word][bit_index]};
   endfunction
 
+  // Sign and magnitude of one component, {sign, magnitude}
+  function automatic logic [1:0] quantize(input logic signed [15:0] value, input logic [7:0] gain);
+    logic [16:0] magnitude;
+    magnitude = (value < 0) ? 17'(-value) : 17'(value);
+    return {value < 0, 32'(magnitude) >= thresholds[gain]};
+  endfunction
+
+  // Bits {q_mag, i_mag, q, i} of sample n of a band at a gain word
+  function automatic logic [3:0] two_bit_sample(input int band, input longint unsigned n,
+                                                input logic [7:0] gain);
+    logic [31:0] value;
+    logic [1:0] in_phase;
+    logic [1:0] quadrature;
+    if (n >= samples_loaded()) return 4'b0000;
+    value = (band == 0) ? band0_levels[n] : band1_levels[n];
+    in_phase = quantize(value[31:16], gain);
+    quadrature = quantize(value[15:0], gain);
+    return {quadrature[0], in_phase[0], quadrature[1], in_phase[1]};
+  endfunction
+
+  // The word a sample is quantized with is the one the port holds in the
+  // sample period before the edge that captures it. An unknown word is
+  // counted and the nominal one used, so the test fails but runs on.
+  function automatic logic [7:0] gain_in_use(input logic [7:0] port);
+    if ($isunknown(port)) begin
+      unknown_gain_samples++;
+      return GainNominal;
+    end
+    return port;
+  endfunction
+
   // Inputs change half a period away from the sampling edge
   always @(negedge smp_clk) begin
-    logic [1:0] band0;
-    logic [1:0] band1;
+    logic [3:0] band0;
+    logic [3:0] band1;
+    logic [7:0] gain[NumBands];
     if (!smp_rst_n) begin
       edges_since_reset = 0;
       sample_index = 0;
@@ -87,12 +183,35 @@ module lfg_tb_front_end (
       exhausted = 1'b1;
       $display("front end: sample file ended at sample %0d", sample_index);
     end
-    band0 = running ? sample_bits(0, sample_index) : 2'b00;
-    band1 = running ? sample_bits(1, sample_index) : 2'b00;
+
+    // Gain port log, the tick being the sample formed now
+    gain[0] = l1_gain;
+    gain[1] = l5_gain;
+    for (int band = 0; band < NumBands; band++) begin
+      if (gain[band] !== last_gain[band]) begin
+        gain_changes++;
+        if (log_file != 0) begin
+          $fwrite(log_file, "%0d %0d %0d %0d\n", band, running, sample_index, gain[band]);
+        end
+        last_gain[band] = gain[band];
+      end
+    end
+
+    if (levels_loaded) begin
+      band0 = running ? two_bit_sample(0, sample_index, gain_in_use(gain[0])) : 4'b0000;
+      band1 = running ? two_bit_sample(1, sample_index, gain_in_use(gain[1])) : 4'b0000;
+    end else begin
+      band0 = running ? {2'b00, sample_bits(0, sample_index)} : 4'b0000;
+      band1 = running ? {2'b00, sample_bits(1, sample_index)} : 4'b0000;
+    end
     l1_i <= band0[0];
     l1_q <= band0[1];
+    l1_i_mag <= band0[2];
+    l1_q_mag <= band0[3];
     l5_i <= band1[0];
     l5_q <= band1[1];
+    l5_i_mag <= band1[2];
+    l5_q_mag <= band1[3];
   end
 
   initial begin
@@ -100,6 +219,12 @@ module lfg_tb_front_end (
     l1_q = 1'b0;
     l5_i = 1'b0;
     l5_q = 1'b0;
+    l1_i_mag = 1'b0;
+    l1_q_mag = 1'b0;
+    l5_i_mag = 1'b0;
+    l5_q_mag = 1'b0;
+    last_gain[0] = 8'bx;
+    last_gain[1] = 8'bx;
   end
 
 endmodule

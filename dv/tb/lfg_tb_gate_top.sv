@@ -16,6 +16,12 @@ module lfg_top #(
     input  logic                           l1_q,
     input  logic                           l5_i,
     input  logic                           l5_q,
+    input  logic                           l1_i_mag,
+    input  logic                           l1_q_mag,
+    input  logic                           l5_i_mag,
+    input  logic                           l5_q_mag,
+    output logic [                    7:0] l1_gain,
+    output logic [                    7:0] l5_gain,
     input  logic                           pps_in,
     output logic                           pps_out,
     input  logic [  lfg_pkg::ApbAddrW-1:0] paddr,
@@ -93,8 +99,8 @@ module lfg_top #(
   end
 
   always @(negedge smp_clk) begin
-    if (core_reset_done && sample_reset_done && $isunknown(pps_out)) begin
-      $error("pps_out is unknown after both resets");
+    if (core_reset_done && sample_reset_done && $isunknown({pps_out, l1_gain, l5_gain})) begin
+      $error("pps_out or a gain port is unknown after both resets");
     end
   end
 

@@ -43,6 +43,12 @@ module lfg_tb_top;
   logic l1_q;
   logic l5_i;
   logic l5_q;
+  logic l1_i_mag;
+  logic l1_q_mag;
+  logic l5_i_mag;
+  logic l5_q_mag;
+  logic [7:0] l1_gain;
+  logic [7:0] l5_gain;
   logic pps_in = 1'b0;
   logic pps_out;
   logic [ApbAddrW-1:0] paddr;
@@ -111,6 +117,12 @@ module lfg_tb_top;
       .l1_q        (l1_q),
       .l5_i        (l5_i),
       .l5_q        (l5_q),
+      .l1_i_mag    (l1_i_mag),
+      .l1_q_mag    (l1_q_mag),
+      .l5_i_mag    (l5_i_mag),
+      .l5_q_mag    (l5_q_mag),
+      .l1_gain     (l1_gain),
+      .l5_gain     (l5_gain),
       .pps_in      (pps_in),
       .pps_out     (pps_out),
       .paddr       (paddr),
@@ -159,10 +171,16 @@ module lfg_tb_top;
   lfg_tb_front_end front_end (
       .smp_clk  (smp_clk),
       .smp_rst_n(smp_rst_n),
+      .l1_gain  (l1_gain),
+      .l5_gain  (l5_gain),
       .l1_i     (l1_i),
       .l1_q     (l1_q),
       .l5_i     (l5_i),
-      .l5_q     (l5_q)
+      .l5_q     (l5_q),
+      .l1_i_mag (l1_i_mag),
+      .l1_q_mag (l1_q_mag),
+      .l5_i_mag (l5_i_mag),
+      .l5_q_mag (l5_q_mag)
   );
 
   lfg_tb_apb_master apb (
@@ -948,6 +966,39 @@ module lfg_tb_top;
     board.note($sformatf("core clock held for %0d sample clock cycles", smp_cycles));
   endtask
 
+  // Gain ports and two-bit samples
+  // Register reads that a test's compare step judges are written to reads.txt
+  // with the sample being formed when the read ended.
+  int reads_file = 0;
+
+  task automatic wait_sample(input longint unsigned tick);
+    while (!front_end.running || front_end.sample_index < tick) @(negedge smp_clk);
+    @(posedge clk);
+  endtask
+
+  task automatic read_logged(input int unsigned address);
+    bit [RegW-1:0] value;
+    apb.read(20'(address), value);
+    if (reads_file != 0) begin
+      $fwrite(reads_file, "%05h %08h %0d\n", address, value, front_end.sample_index);
+    end
+    board.note($sformatf("read 0x%05h: 0x%08h", address, value));
+  endtask
+
+  task automatic end_gain_log();
+    if (front_end.levels_loaded && front_end.unknown_gain_samples != 0) begin
+      board.fail($sformatf(
+                 "%0d samples quantized while a gain port was unknown",
+                 front_end.unknown_gain_samples
+                 ));
+    end
+    board.note($sformatf("%0d gain port changes logged", front_end.gain_changes));
+    if (front_end.log_file != 0) $fclose(front_end.log_file);
+    if (reads_file != 0) $fclose(reads_file);
+    front_end.log_file = 0;
+    reads_file = 0;
+  endtask
+
   task automatic record_output(input string path);
     obs_check.record_file = $fopen(path, "w");
     if (obs_check.record_file == 0) board.fail($sformatf("cannot write records to %s", path));
@@ -977,6 +1028,9 @@ module lfg_tb_top;
     dir = ".";
     void'($value$plusargs("CASE_DIR=%s", dir));
     front_end.load(dir);
+    front_end.open_log({dir, "/gain_log.txt"});
+    reads_file = $fopen({dir, "/reads.txt"}, "w");
+    if (reads_file == 0) board.fail($sformatf("cannot write %s/reads.txt", dir));
     obs_check.load({dir, "/expect.txt"});
     snap_check.load({dir, "/snap_expect.txt"});
     file = $fopen({dir, "/", path}, "r");
@@ -1071,6 +1125,30 @@ module lfg_tb_top;
 
         // Interrupt outputs and the core clock, for halts by overrun and by lost words
         "IQ": check_irq(6'(a), 6'(b));
+
+        // Gain ports: a wait on the front end's own sample count, logged
+        // reads, and each reset alone followed by a read in its first cycle
+        "GT": wait_sample(a);
+        "RD": read_logged(int'(a));
+        "CG": begin
+          polling = 1'b0;
+          repeat (poll_interval) @(posedge clk);
+          resets.core_reset(int'(a));
+          apb.read_check(20'(b), 32'(c), (count > 4) ? 32'(d) : 32'hffff_ffff);
+          board.note($sformatf(
+                     "access in the first cycle after the core reset, %0d wait cycles",
+                     apb.last_wait
+                     ));
+        end
+        "PG": begin
+          resets.sample_reset(int'(a));
+          @(posedge clk);
+          apb.read_check(20'(b), 32'(c), (count > 4) ? 32'(d) : 32'hffff_ffff);
+          board.note($sformatf(
+                     "access in the first core cycle after the sample reset, %0d wait cycles",
+                     apb.last_wait
+                     ));
+        end
         "CH": hold_clock(a);
         "CK": begin
           clk_half = (a == 0) ? ClkHalf : ClkHalf * real'(a);
@@ -1080,6 +1158,7 @@ module lfg_tb_top;
       endcase
     end
     $fclose(file);
+    end_gain_log();
     if (obs_check.checked < obs_check.expected_units()) begin
       board.fail($sformatf(
                  "script ended with %0d of %0d units checked",

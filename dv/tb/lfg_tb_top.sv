@@ -993,7 +993,10 @@ module lfg_tb_top;
                  ));
     end
     board.note($sformatf("%0d gain port changes logged", front_end.gain_changes));
-    if (front_end.log_file != 0) $fclose(front_end.log_file);
+    if (front_end.log_file != 0) begin
+      $fwrite(front_end.log_file, "end %0d %0d\n", front_end.running, front_end.sample_index);
+      $fclose(front_end.log_file);
+    end
     if (reads_file != 0) $fclose(reads_file);
     front_end.log_file = 0;
     reads_file = 0;

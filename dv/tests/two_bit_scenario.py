@@ -17,6 +17,7 @@ from lfg_model.ring import BLOCK_MASK, SAMPLES_PER_BLOCK, TICK_MASK
 
 SAMPLE_RATE = 40.92e6
 GAIN_EXPECT = "gain_expect.txt"
+GAIN_MODEL = "gain_model.txt"
 SAMPLE_FILES = ("band0.hex", "band1.hex", "band0_levels.hex", "band1_levels.hex", "gain_threshold.hex",
                 "truth.json")
 AUTO = GainConfig.from_registers(GAIN_CFG_RESET | MODE_AUTO)
@@ -107,6 +108,17 @@ def port_changes(run, initial=RESET_WORD, last_tick=None):
 def save_gain_expect(path, entries):
     """Expected port log: band, running, tick and word per line, as the front end writes its log."""
     lines = [f"{band} {running} {tick} {word}" for band, running, tick, word in entries]
+    Path(path).write_text("\n".join(lines) + "\n")
+
+
+def save_gain_model(path, runs, offset=0):
+    """Words sent (S band decided word apply_tick) and windows (M band last_word count word) of each band, for
+    the compare step's check of logged register reads."""
+    lines = []
+    for band, run in enumerate(runs):
+        lines += [f"S {band} {sent.decided + offset} {sent.word} {sent.apply_tick + 64 * offset}"
+                  for sent in run.sent]
+        lines += [f"M {band} {window.last_word + offset} {window.count} {window.word}" for window in run.windows]
     Path(path).write_text("\n".join(lines) + "\n")
 
 
@@ -212,6 +224,7 @@ def build(out, words, truth, grid, plans, epochs, bands, runs, extra_events=None
     save_units(out / "expect.txt", units)
     (out / "model_trace.txt").write_text("\n".join(chain.trace) + "\n")
     save_gain_expect(out / GAIN_EXPECT, power_up_entries(runs))
+    save_gain_model(out / GAIN_MODEL, runs)
 
     script = Script()
     script.add("I")

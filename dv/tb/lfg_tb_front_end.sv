@@ -18,6 +18,7 @@ module lfg_tb_front_end (
   localparam int unsigned SignHexChars = SignWordW / 4;
   localparam int unsigned GainWords = 256;
   localparam logic [7:0] GainNominal = 8'd128;
+  localparam longint unsigned IntervalSamples = 32768;
 
   // Sign words of both bands, word w holding samples 64w to 64w + 63
   logic [SignWordW-1:0] band_words[NumBands][$];
@@ -42,6 +43,8 @@ module lfg_tb_front_end (
   // Gain port changes, logged with the tick of the first sample they govern
   logic [7:0] last_gain[NumBands];
   int log_file = 0;
+  int fraction_file = 0;
+  longint unsigned magnitudes_set[NumBands];
   longint unsigned gain_changes = 0;
   longint unsigned unknown_gain_samples = 0;
 
@@ -111,9 +114,15 @@ module lfg_tb_front_end (
     $display("front end: two-bit samples from level files, THR[128] = %0d", thresholds[GainNominal]);
   endtask
 
-  task automatic open_log(input string path);
-    log_file = $fopen(path, "w");
-    if (log_file == 0) $fatal(1, "front end: cannot write %s", path);
+  // Port changes go to gain_log.txt, and with level files the set magnitude
+  // bits of each interval of 512 words to fractions.txt
+  task automatic open_logs(input string dir);
+    log_file = $fopen({dir, "/gain_log.txt"}, "w");
+    if (log_file == 0) $fatal(1, "front end: cannot write %s/gain_log.txt", dir);
+    if (levels_loaded) begin
+      fraction_file = $fopen({dir, "/fractions.txt"}, "w");
+      if (fraction_file == 0) $fatal(1, "front end: cannot write %s/fractions.txt", dir);
+    end
   endtask
 
   function automatic longint unsigned samples_loaded();
@@ -172,6 +181,8 @@ module lfg_tb_front_end (
       edges_since_reset = 0;
       sample_index = 0;
       running = 1'b0;
+      magnitudes_set[0] = 0;
+      magnitudes_set[1] = 0;
     end else begin
       running = edges_since_reset + 1 >= lead;
       if (running) begin
@@ -204,6 +215,17 @@ module lfg_tb_front_end (
       band0 = running ? {2'b00, sample_bits(0, sample_index)} : 4'b0000;
       band1 = running ? {2'b00, sample_bits(1, sample_index)} : 4'b0000;
     end
+    if (running && sample_index != 0 && sample_index % IntervalSamples == 0) begin
+      for (int band = 0; band < NumBands; band++) begin
+        if (fraction_file != 0) begin
+          $fwrite(fraction_file, "%0d %0d %0d\n", band, sample_index - IntervalSamples,
+                  magnitudes_set[band]);
+        end
+        magnitudes_set[band] = 0;
+      end
+    end
+    magnitudes_set[0] += band0[2] + band0[3];
+    magnitudes_set[1] += band1[2] + band1[3];
     l1_i <= band0[0];
     l1_q <= band0[1];
     l1_i_mag <= band0[2];
@@ -225,6 +247,8 @@ module lfg_tb_front_end (
     l5_q_mag = 1'b0;
     last_gain[0] = 8'bx;
     last_gain[1] = 8'bx;
+    magnitudes_set[0] = 0;
+    magnitudes_set[1] = 0;
   end
 
 endmodule

@@ -997,6 +997,8 @@ module lfg_tb_top;
       $fwrite(front_end.log_file, "end %0d %0d\n", front_end.running, front_end.sample_index);
       $fclose(front_end.log_file);
     end
+    if (front_end.fraction_file != 0) $fclose(front_end.fraction_file);
+    front_end.fraction_file = 0;
     if (reads_file != 0) $fclose(reads_file);
     front_end.log_file = 0;
     reads_file = 0;
@@ -1031,7 +1033,7 @@ module lfg_tb_top;
     dir = ".";
     void'($value$plusargs("CASE_DIR=%s", dir));
     front_end.load(dir);
-    front_end.open_log({dir, "/gain_log.txt"});
+    front_end.open_logs(dir);
     reads_file = $fopen({dir, "/reads.txt"}, "w");
     if (reads_file == 0) board.fail($sformatf("cannot write %s/reads.txt", dir));
     obs_check.load({dir, "/expect.txt"});

@@ -88,6 +88,12 @@ isolation:
 	python3 dv/run.py --long top_iso_full
 	@grep -h "isolation:" $(BUILD)/tests/top_iso_full/s*/run.log
 
+# Gain loop settling after input steps of +6 dB and -6 dB, also part of the test target
+.PHONY: agc
+agc:
+	python3 dv/run.py -j 2 top_agc_step
+	@grep -h "^agc" $(BUILD)/tests/top_agc_step/s*/run.log
+
 # Carrier-phase accuracy of the loop processor, also part of the test target, then
 # through the engine arithmetic on three seeds, each against the 1.3 limit
 ACCURACY_SEEDS := 1 2 3

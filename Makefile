@@ -91,8 +91,9 @@ isolation:
 # Gain loop settling after input steps of +6 dB and -6 dB, also part of the test target
 .PHONY: agc
 agc:
-	python3 dv/run.py -j 2 top_agc_step
-	@grep -h "^agc" $(BUILD)/tests/top_agc_step/s*/run.log
+	@status=0; python3 dv/run.py -j 2 top_agc_step || status=1; \
+	grep -h "^agc" $(BUILD)/tests/top_agc_step/s*/run.log || status=1; \
+	exit $$status
 
 # Carrier-phase accuracy of the loop processor, also part of the test target, then
 # through the engine arithmetic on three seeds, each against the 1.3 limit

@@ -8,6 +8,8 @@ from pathlib import Path
 
 LATE_ENTRY = 2
 LATE_SPAN = 512
+RESEND_ENTRY = 3
+RESEND_SPAN = 2048
 
 
 def read_log(path):
@@ -45,7 +47,10 @@ def compare(expected, seen, end, label):
     """Every expected change up to the end of the run seen in order, and nothing else."""
     failures = 0
     for band in sorted({entry[0] for entry in expected} | {entry[0] for entry in seen}):
-        want = [entry for entry in expected if entry[0] == band and (entry[1] == 0 or entry[2] <= end)]
+        # Ticks restart at a sample reset, so only the changes after the last reset are cut at the end
+        listed = [entry for entry in expected if entry[0] == band]
+        last_reset = max((index for index, entry in enumerate(listed) if entry[1] == 0), default=-1)
+        want = listed[:last_reset + 1] + [entry for entry in listed[last_reset + 1:] if entry[2] <= end]
         got = [entry for entry in seen if entry[0] == band]
         for index in range(max(len(want), len(got))):
             left = want[index] if index < len(want) else None
@@ -54,6 +59,12 @@ def compare(expected, seen, end, label):
                 # A late word reaches the port on the edge after it enters the sample domain, which the model
                 # bounds only: at or after its tick and within a block
                 if right[1] == 1 and right[3] == left[3] and left[2] <= right[2] <= left[2] + LATE_SPAN:
+                    continue
+            if left is not None and right is not None and left[1] == RESEND_ENTRY:
+                # The word sent on the ring writer's first word w0 after a core reset applies at 64 (w0 + 2), and
+                # the bench knows w0 only within the reset's span
+                if (right[1] == 1 and right[3] == left[3] and right[2] % 64 == 0
+                        and left[2] <= right[2] <= left[2] + RESEND_SPAN):
                     continue
             if left != right:
                 print(f"{label} band {band} change {index}: expected {describe(left)}, seen {describe(right)}")
@@ -69,6 +80,8 @@ def describe(entry):
     _, running, tick, word = entry
     if running == LATE_ENTRY:
         return f"word {word} late, from tick {tick} to {tick + LATE_SPAN}"
+    if running == RESEND_ENTRY:
+        return f"word {word} resent after a core reset, from tick {tick} to {tick + RESEND_SPAN}"
     return f"word {word} at tick {tick}" if running else f"word {word} in reset"
 
 

@@ -7,7 +7,7 @@ module lfg_tb_top;
 
   localparam realtime ClkHalf = 1.111ns;
   localparam realtime SmpHalf = 12.219ns;
-  localparam int unsigned IdValue = 32'h4c46_4710;
+  localparam int unsigned IdValue = 32'h4c46_4711;
 
   // Reset value of the tick counter. A test of the 48-bit wrap starts it the
   // number of blocks before the wrap that LFG_TB_WRAP_BLOCKS gives.

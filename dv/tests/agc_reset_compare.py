@@ -4,7 +4,7 @@
 import sys
 from pathlib import Path
 
-sys.path.insert(0, str(Path(__file__).resolve().parent.parent))
+sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 from gain_compare import PAGE_BASE, PAGE_STRIDE, GAIN_TICK_LO, RESEND_ENTRY, read_expect, read_log  # noqa: E402
 

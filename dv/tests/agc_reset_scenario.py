@@ -1,15 +1,16 @@
 #!/usr/bin/env python3
-"""Each reset alone, short and long, while a channel tracks in two-bit mode on band 0 and both gain loops run:
-a core reset of 4 cycles, a sample reset of 4 sample cycles, a sample reset of 200 and a core reset of 3,000.
-Every gain port change against the specification's tables through the model, records of each phase against the
-model, and a gain register access in the first cycle after each reset."""
+"""Resets of one domain alone, short and then long, while a channel tracks in two-bit mode on band 0 and both
+gain loops run: core resets of 4 and 3,000 cycles, or sample resets of 4 and 200 sample cycles. Every gain port
+change against the specification's tables through the model, records of each phase against the model, and a
+gain register access in the first cycle after each reset."""
 
+import argparse
 import os
 import sys
 from dataclasses import replace
 from pathlib import Path
 
-sys.path.insert(0, str(Path(__file__).resolve().parent.parent))
+sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 from top_scenario import CYCLES_PER_TICK, EpochGrid, OBS_RING_BASE, OBS_RING_SIZE, Script, plan_channel  # noqa
 from two_bit_scenario import (AUTO, GAIN_EXPECT, Chain, make_level_samples, page, save_gain_expect,  # noqa
@@ -28,7 +29,7 @@ RESEND = 3
 # A core reset's first word w0 lies within the FIFO's eight words before the reset and a few after it
 RESEND_BACK_WORDS = 6
 
-RESETS = [("core", 4), ("sample", 4), ("sample", 200), ("core", 3000)]
+RESETS = {"core": [("core", 4), ("core", 3000)], "sample": [("sample", 4), ("sample", 200)]}
 
 
 class Band:
@@ -73,9 +74,12 @@ def mid_window(start_word, after_tick):
 
 
 def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--domain", choices=sorted(RESETS), required=True)
+    resets = RESETS[parser.parse_args().domain]
     out = Path(".")
     seed = int(os.environ.get("LFG_SEED", "1"))
-    words, truth, levels, table = make_level_samples(out, seed, 6.0)
+    words, truth, levels, table = make_level_samples(out, seed, 6.0 if resets[0][0] == "sample" else 9.5)
     bands = [Band(levels[band], table) for band in range(2)]
     for band in bands:
         band.entries.append((0, 0, RESET_WORD))
@@ -123,8 +127,8 @@ def main():
     phase(setup_block, grid, 0, full_streams(0), True, setup_block)
     reached = 0
 
-    for index, (kind, length) in enumerate(RESETS):
-        last = index == len(RESETS) - 1
+    for index, (kind, length) in enumerate(resets):
+        last = index == len(resets) - 1
         script.add("GT", reset_tick)
         if kind == "core":
             script.add("CG", length, page(0, "GAIN_STATUS"), GAIN_STATUS_RESET, STATUS_MASK)
@@ -172,7 +176,7 @@ def main():
     save_gain_expect(out / GAIN_EXPECT, entries)
     for band, item in enumerate(bands):
         print(f"band {band}: port log {item.entries}")
-    print(f"scenario: {len(RESETS)} resets, {len(units)} units expected")
+    print(f"scenario: {len(resets)} resets, {len(units)} units expected")
 
 
 if __name__ == "__main__":

@@ -1,0 +1,49 @@
+#!/usr/bin/env python3
+"""Isolation in two-bit mode with both gain loops automatic: a loop bandwidth commit on one of five channels,
+run with and without the commit. Each run's records and gain port words against the model."""
+
+import sys
+from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).resolve().parent.parent))
+
+from top_scenario import EpochGrid, arguments, plan_channel  # noqa: E402
+from rcfg_scenario import CommitPlan, bank_of, loop_gains  # noqa: E402
+from two_bit_scenario import AUTO, Band, GainWrite, build, copy_samples, gain_runs, make_level_samples, \
+    milliseconds_to, two_bit_words  # noqa: E402
+
+CHANGED = 1
+COMMIT_BLOCK = 60
+SWITCH_BLOCK = 10
+RUNS = ("with", "without")
+
+
+def main():
+    args = arguments()
+    grid = EpochGrid(first=45000, period=40920)
+    last_tick = grid.tick(grid.first_index + args.epochs - 1)
+    first = args.out / RUNS[0]
+    signs, truth, levels, table = make_level_samples(first, args.seed, milliseconds_to(last_tick))
+    bands = [Band(gain=[GainWrite(SWITCH_BLOCK, AUTO)], widths=[(SWITCH_BLOCK, 2)]) for _ in range(2)]
+    runs = gain_runs(levels, table, bands)
+    plans = [
+        plan_channel(truth, "L1CA-A", chan=CHANGED, engine=0, block=12),
+        plan_channel(truth, "L1CA-B", chan=2, engine=1, block=13, spacing=8192),
+        plan_channel(truth, "E1C", chan=3, engine=1, block=14, spacing=6554, integration_ms=4.0, side_peak=True),
+        plan_channel(truth, "L5-0", chan=9, engine=0, block=15, component=1, spacing=32768),
+        plan_channel(truth, "L5-1", chan=10, engine=1, block=16, component=0),
+    ]
+    changed = plans[0]
+    narrow = bank_of(changed, loop=loop_gains(changed.loop, "bpsk1", 1.0, pll_hz=5.0))
+    changed.commits.append(CommitPlan(COMMIT_BLOCK, narrow))
+    for run in RUNS:
+        folder = args.out / run
+        if folder != first:
+            copy_samples(first, folder)
+        print(f"run {run}")
+        build(folder, two_bit_words(runs), truth, grid, plans, args.epochs, bands, runs, record_file="records.txt",
+              with_commits=run == "with")
+
+
+if __name__ == "__main__":
+    main()

@@ -127,7 +127,7 @@ def main():
     parser.add_argument("--out", type=Path, default=Path("."))
     args = parser.parse_args()
     last_block = MANUAL_BLOCK if args.case == "modes" else LATE_BLOCK
-    grid = EpochGrid(first=40000, period=40920)
+    grid = EpochGrid(first=45000, period=40920)
     last_tick = max(grid.tick(grid.first_index + EPOCHS - 1), 512 * (last_block + 4))
     signs, truth, levels, table = make_level_samples(args.out, args.seed, milliseconds_to(last_tick))
     bands = [Band(gain=writes() if args.case == "modes" else late_writes()), Band()]

@@ -27,6 +27,7 @@ HOLD_TICKS = 220
 IRQ_ERROR = 1 << 5
 STICKY = 0x7 << 16
 LATE = 1 << 16
+PENDING = 1 << 10
 AT_MINIMUM = 1 << 17
 AT_MAXIMUM = 1 << 18
 BAND0_LIMIT = 1 << regs.GAIN_LIMIT_ERROR_BITS[0]
@@ -58,7 +59,7 @@ def late_checks(events, chain):
 
     def hold(script):
         script.write(regs.ERROR_ENABLE, BAND0_LIMIT)
-        script.read(page(0, "GAIN_STATUS"), 100, 0x7FFFF)
+        script.read(page(0, "GAIN_STATUS"), 100 | PENDING, 0x7FFFF)
         script.add("GT", late_tick - 96)
         script.add("CH", HOLD_TICKS)
     events.add(LATE_BLOCK, 5, lambda script: None, hold)

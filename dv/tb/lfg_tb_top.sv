@@ -329,20 +329,6 @@ module lfg_tb_top;
     apb.read_check('h200, 32'h0a);
     apb.read_check('h204, 0);
     apb.read_check('h218, 0);
-
-    // Width and gain pages of both bands, and the holes around them
-    for (int unsigned offset = 'h21c; offset < 'h300; offset += 4) begin
-      if (offset < 'h240 || offset >= 'h2c0 || (offset & 'h3f) >= 'h34) begin
-        apb.read_error(20'(offset));
-      end else begin
-        case (offset & 'h3f)
-          'h10: apb.read_check(20'(offset), 32'h5555_0560);
-          'h14: apb.read_check(20'(offset), 32'h0000_ff00);
-          'h18, 'h1c: apb.read_check(20'(offset), 32'h80);
-          default: apb.read_check(20'(offset), 0);
-        endcase
-      end
-    end
     for (int ring = 0; ring < NumRings; ring++) begin
       for (int unsigned offset = 0; offset <= 'h24; offset += 4) begin
         apb.read_check('h300 + 'h40 * ring + offset, 0);
@@ -396,6 +382,23 @@ module lfg_tb_top;
     apb.read_error('h1f000);
     apb.read_error('h28000);
     apb.read_error('hffffc);
+
+    // Width and gain pages of both bands, and the holes around them. They are
+    // read last, so that the capture command above still comes before the
+    // first block completes, when it must answer PSLVERR.
+    for (int unsigned offset = 'h21c; offset < 'h300; offset += 4) begin
+      if (offset < 'h240 || offset >= 'h2c0 || (offset & 'h3f) >= 'h34) begin
+        apb.read_error(20'(offset));
+      end else begin
+        case (offset & 'h3f)
+          'h10: apb.read_check(20'(offset), 32'h5555_0560);
+          'h14: apb.read_check(20'(offset), 32'h0000_ff00);
+          'h18, 'h1c: apb.read_check(20'(offset), 32'h80);
+          default: apb.read_check(20'(offset), 0);
+        endcase
+      end
+    end
+
     apb.read_check('h008, 32'ha534_5a78);
   endtask
 

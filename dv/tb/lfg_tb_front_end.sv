@@ -111,7 +111,8 @@ module lfg_tb_front_end (
       $fatal(1, "front end: level files or threshold table shorter than the sign files");
     end
     levels_loaded = 1'b1;
-    $display("front end: two-bit samples from level files, THR[128] = %0d", thresholds[GainNominal]);
+    $display("front end: two-bit samples from level files, THR[128] = %0d",
+             thresholds[GainNominal]);
   endtask
 
   // Port changes go to gain_log.txt, and with level files the set magnitude
@@ -152,8 +153,8 @@ module lfg_tb_front_end (
   function automatic logic [3:0] two_bit_sample(input int band, input longint unsigned n,
                                                 input logic [7:0] gain);
     logic [31:0] value;
-    logic [1:0] in_phase;
-    logic [1:0] quadrature;
+    logic [ 1:0] in_phase;
+    logic [ 1:0] quadrature;
     if (n >= samples_loaded()) return 4'b0000;
     value = (band == 0) ? band0_levels[n] : band1_levels[n];
     in_phase = quantize(value[31:16], gain);
@@ -176,7 +177,7 @@ module lfg_tb_front_end (
   always @(negedge smp_clk) begin
     logic [3:0] band0;
     logic [3:0] band1;
-    logic [7:0] gain[NumBands];
+    logic [7:0] gain  [NumBands];
     if (!smp_rst_n) begin
       edges_since_reset = 0;
       sample_index = 0;

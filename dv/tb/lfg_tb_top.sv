@@ -1004,10 +1004,9 @@ module lfg_tb_top;
 
   task automatic end_gain_log();
     if (front_end.levels_loaded && front_end.unknown_gain_samples != 0) begin
-      board.fail($sformatf(
-                 "%0d samples quantized while a gain port was unknown",
-                 front_end.unknown_gain_samples
-                 ));
+      board.fail(
+          $sformatf(
+          "%0d samples quantized while a gain port was unknown", front_end.unknown_gain_samples));
     end
     board.note($sformatf("%0d gain port changes logged", front_end.gain_changes));
     if (front_end.log_file != 0) begin
@@ -1157,10 +1156,9 @@ module lfg_tb_top;
           repeat (poll_interval) @(posedge clk);
           resets.core_reset(int'(a));
           apb.read_check(20'(b), 32'(c), (count > 4) ? 32'(d) : 32'hffff_ffff);
-          board.note($sformatf(
-                     "access in the first cycle after the core reset, %0d wait cycles",
-                     apb.last_wait
-                     ));
+          board.note(
+              $sformatf(
+              "access in the first cycle after the core reset, %0d wait cycles", apb.last_wait));
         end
         "PG": begin
           resets.sample_reset(int'(a));

@@ -7,13 +7,12 @@ import sys
 from dataclasses import dataclass, field, replace
 from pathlib import Path
 
-from top_scenario import (CYCLES_PER_TICK, OBS_RING_BASE, OBS_RING_SIZE, REPO, Chain, Script,  # noqa: F401
-                          load_samples, regs, save_units, truth_ram)
+from top_scenario import (CYCLES_PER_TICK, OBS_RING_BASE, OBS_RING_SIZE, REPO, Chain, Script, load_samples,
+                          regs, save_units, truth_ram)
 from lfg_model.frontend import load_levels, load_threshold_table
-from lfg_model.gain import (GAIN_CFG_RESET, GAIN_LIMIT_RESET, GAIN_MANUAL_RESET, MODE_AUTO, RESET_WORD,
-                            GainConfig, GainLoop, Write, run_closed_loop)
+from lfg_model.gain import GAIN_CFG_RESET, MODE_AUTO, RESET_WORD, GainConfig, GainLoop, Write, run_closed_loop
 from lfg_model.rcfg import CMD_COMMIT
-from lfg_model.ring import BLOCK_MASK, SAMPLES_PER_BLOCK, TICK_MASK
+from lfg_model.ring import BLOCK_MASK, SAMPLES_PER_BLOCK
 
 SAMPLE_RATE = 40.92e6
 GAIN_EXPECT = "gain_expect.txt"

@@ -125,7 +125,7 @@ def main():
     for band in bands:
         band.run(0, reset_tick, [Write(setup_block, CONFIG)], RESET_WORD)
     phase(setup_block, grid, 0, full_streams(0), True, setup_block)
-    reached = 0
+    reached = EPOCHS
 
     for index, (kind, length) in enumerate(resets):
         last = index == len(resets) - 1

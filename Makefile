@@ -88,6 +88,13 @@ isolation:
 	python3 dv/run.py --long top_iso_full
 	@grep -h "isolation:" $(BUILD)/tests/top_iso_full/s*/run.log
 
+# Gain loop settling after input steps of +6 dB and -6 dB, also part of the test target
+.PHONY: agc
+agc:
+	@status=0; python3 dv/run.py -j 2 top_agc_step || status=1; \
+	grep -h "^agc" $(BUILD)/tests/top_agc_step/s*/run.log || status=1; \
+	exit $$status
+
 # Carrier-phase accuracy of the loop processor, also part of the test target, then
 # through the engine arithmetic on three seeds in one-bit and in two-bit samples,
 # each against the 1.3 limit with its own quantization loss, then the C/N0 of both

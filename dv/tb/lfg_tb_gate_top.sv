@@ -99,8 +99,8 @@ module lfg_top #(
   end
 
   always @(negedge smp_clk) begin
-    if (core_reset_done && sample_reset_done && $isunknown(pps_out)) begin
-      $error("pps_out is unknown after both resets");
+    if (core_reset_done && sample_reset_done && $isunknown({pps_out, l1_gain, l5_gain})) begin
+      $error("pps_out or a gain port is unknown after both resets");
     end
   end
 

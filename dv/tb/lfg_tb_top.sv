@@ -394,6 +394,10 @@ module lfg_tb_top;
           'h10: apb.read_check(20'(offset), 32'h5555_0560);
           'h14: apb.read_check(20'(offset), 32'h0000_ff00);
           'h18, 'h1c: apb.read_check(20'(offset), 32'h80);
+          // GAIN_TICK_LO is 0 until the ring writer's first word w0 and then
+          // holds the resent word's tick 64 (w0 + 2), a multiple of 64 that
+          // depends on when the core left reset
+          'h2c: apb.read_check(20'(offset), 0, 32'hffff_f03f);
           default: apb.read_check(20'(offset), 0);
         endcase
       end

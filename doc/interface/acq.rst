@@ -388,8 +388,9 @@ through eight squarers into a store of eight 32-bit entries to a word, so
 the two passes of a bin take about 18,400 cycles and stay behind the wipe.
 The search is then 21 wipes (429,660 cycles), the array's work on the last
 bin, the selector's last 1,024 candidates, the division and the record. The
-code fill comes first and takes about 150 cycles for a 1,023-chip code, or
-up to about 2,300 when the third path is busy with a seek.
+code fill comes first. It takes 219 cycles at the code generator's port for
+a 1,023-chip LFSR code, also when the third path is busy with a seek, since
+the fill has a window generator of its own (`Acquisition fill`_).
 
 At 10.23 Mchip/s the wipe runs at the array's rate of one decimated sample
 per cycle, through a small FIFO and without the ping-pong buffer, so a bin

@@ -104,7 +104,7 @@ accuracy:
 	grep -h "worst" $(BUILD)/accuracy/seed*.log; \
 	exit $$status
 
-.PHONY: throughput-fast ordering-full synth-unit
+.PHONY: throughput-fast ordering-full synth-unit handover-narrow
 
 # The throughput run with every channel at 10.23 Mchip/s
 throughput-fast:
@@ -120,10 +120,18 @@ snap-stall:
 	python3 dv/run.py --long top_snap_stall
 	@grep -h "snapshot records:" $(BUILD)/tests/top_snap_stall/s*/sim.log
 
-# Full 1,023-chip search at the top level, in core cycles from the command to the interrupt
+# Full 1,023-chip search at the top level, in core cycles from the command to the interrupt,
+# alone and with a channel start's code seek in progress when the search's code fill begins
 acq-speed:
 	python3 dv/run.py top_acq_speed
-	@grep -h "acquisition speed:" $(BUILD)/tests/top_acq_speed/s*/sim.log
+	python3 dv/run.py --long -j 2 top_acq_speed_seek
+	@grep -h "acquisition speed:" $(BUILD)/tests/top_acq_speed/s*/sim.log $(BUILD)/tests/top_acq_speed_seek/s*/sim.log
+	@grep -h "fill and seek: fill" $(BUILD)/tests/top_acq_speed_seek/s*/sim.log
+
+# Handover, pull-in and narrowing by a guarded commit, on L1 at the reduced size and on L1 and an
+# aided L5 pilot at full size, outside the test target
+handover-narrow:
+	python3 dv/run.py --long -j 2 top_handover_narrow top_handover_narrow_l5
 
 elab:
 	$(MAKE) -s -f tools/tools.mk tool-elab ELAB_TOP=$(TOP) ELAB_LIST=$(FULL_LIST)

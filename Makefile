@@ -128,10 +128,10 @@ acq-speed:
 	@grep -h "acquisition speed:" $(BUILD)/tests/top_acq_speed/s*/sim.log $(BUILD)/tests/top_acq_speed_seek/s*/sim.log
 	@grep -h "fill and seek: fill" $(BUILD)/tests/top_acq_speed_seek/s*/sim.log
 
-# Handover, pull-in and narrowing by a guarded commit, on L1 at the reduced size and on L1 and an
-# aided L5 pilot at full size, outside the test target
+# Handover, pull-in and narrowing by a guarded commit on L1 and on an aided L5 pilot, at full
+# size and outside the test target
 handover-narrow:
-	python3 dv/run.py --long -j 2 top_handover_narrow top_handover_narrow_l5
+	python3 dv/run.py --long top_handover_narrow
 
 elab:
 	$(MAKE) -s -f tools/tools.mk tool-elab ELAB_TOP=$(TOP) ELAB_LIST=$(FULL_LIST)

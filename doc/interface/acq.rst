@@ -390,7 +390,10 @@ The search is then 21 wipes (429,660 cycles), the array's work on the last
 bin, the selector's last 1,024 candidates, the division and the record. The
 code fill comes first. It takes 219 cycles at the code generator's port for
 a 1,023-chip LFSR code, also when the third path is busy with a seek, since
-the fill has a window generator of its own (`Acquisition fill`_).
+the fill has a window generator of its own (`Acquisition fill`_). ``make
+acq-speed`` also runs the target case with a channel start's seek in
+progress when the fill begins, and measures the same 219 cycles for the
+fill and 449,213 for the search.
 
 At 10.23 Mchip/s the wipe runs at the array's rate of one decimated sample
 per cycle, through a small FIFO and without the ping-pong buffer, so a bin

@@ -257,10 +257,10 @@ with a single beat that has ``data_last`` and ``err``.
 The fill path has a window generator of its own, which steps the code 152
 chips a request, and it sends each window's 19 beats while the next window is
 made. From acceptance to the last beat, a fill of a 1,023-chip LFSR code takes
-219 cycles and one of a 10,230-chip LFSR code 1,980 (``code_gen_fill``), when
-no reader of higher priority meets its configuration reads. The first beat
-comes within 64 cycles of acceptance, and no two beats of a fill are more than
-64 cycles apart.
+219 cycles and one of a 10,230-chip LFSR code 1,980 (``code_gen_fill`` in
+``make test``), when no reader of higher priority meets its configuration
+reads. The first beat comes within 64 cycles of acceptance, and no two beats of
+a fill are more than 64 cycles apart.
 
 The path does not wait for the seek generator, so a fill takes the same 219
 cycles while a seek runs. A seek reads the configuration RAM once, as it

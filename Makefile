@@ -131,7 +131,7 @@ acq-speed:
 # Handover, pull-in and narrowing by a guarded commit on L1 and on an aided L5 pilot, at full
 # size and outside the test target
 handover-narrow:
-	python3 dv/run.py --long top_handover_narrow
+	python3 dv/run.py --long -j 2 top_handover_narrow top_handover_narrow_l5
 
 elab:
 	$(MAKE) -s -f tools/tools.mk tool-elab ELAB_TOP=$(TOP) ELAB_LIST=$(FULL_LIST)

@@ -9,7 +9,7 @@ module lfg_tb_code_gen_fill;
 
   // Fill times of the code generator's specification, from acceptance to the last beat
   localparam int unsigned FillCycles1023 = 219;
-  localparam int unsigned FillCycles10230 = 40000;
+  localparam int unsigned FillCycles10230 = 1980;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -150,13 +150,14 @@ module lfg_tb_code_gen_fill;
     seek.req_valid <= 1'b0;
     wait (seek.req_ready);
     @(posedge clk);
-    $display("fill of %0d chips: %0d cycles alone, %0d with a seek in progress%s, %0d seeks answered",
-             cfg.code_len, alone, cycles, hold ? " and seeks back to back" : "",
-             seeks_during_fill);
-    if (!seek_busy_at_fill) bench.fail($sformatf("chan %0d: no seek in progress at the fill", chan));
+    $display(
+        "fill of %0d chips: %0d cycles alone, %0d with a seek in progress%s, %0d seeks answered",
+        cfg.code_len, alone, cycles, hold ? " and seeks back to back" : "", seeks_during_fill);
+    if (!seek_busy_at_fill)
+      bench.fail($sformatf("chan %0d: no seek in progress at the fill", chan));
     if (!hold && cycles != alone) begin
-      bench.fail($sformatf("chan %0d: fill took %0d cycles beside a seek, %0d alone", chan, cycles,
-                           alone));
+      bench.fail($sformatf(
+                 "chan %0d: fill took %0d cycles beside a seek, %0d alone", chan, cycles, alone));
     end
     if (cycles > limit) begin
       bench.fail($sformatf("chan %0d: fill took %0d cycles, above %0d", chan, cycles, limit));
@@ -165,7 +166,7 @@ module lfg_tb_code_gen_fill;
 
   initial begin
     int unsigned cycles;
-    int unsigned alone[TestChannels];
+    int unsigned alone  [TestChannels];
 
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
@@ -192,22 +193,27 @@ module lfg_tb_code_gen_fill;
     fill_beside_seek(1, cfgs[1], alone[1], FillCycles10230, 1'b0);
     fill_beside_seek(1, cfgs[1], alone[1], FillCycles10230, 1'b1);
     if (alone[0] > FillCycles1023 || alone[1] > FillCycles10230) begin
-      bench.fail($sformatf("fills alone took %0d and %0d cycles, above %0d and %0d", alone[0],
-                           alone[1], FillCycles1023, FillCycles10230));
+      bench.fail($sformatf(
+                 "fills alone took %0d and %0d cycles, above %0d and %0d",
+                 alone[0],
+                 alone[1],
+                 FillCycles1023,
+                 FillCycles10230
+                 ));
     end
 
     // A seek taken in the fill's own cycle reads the configuration first, which
     // costs the fill one cycle
     @(posedge clk);
     seek.req_valid <= 1'b1;
-    seek.advance <= 40'd10229 + 40'd10230 * 40'd1000;
+    seek.advance   <= 40'd10229 + 40'd10230 * 40'd1000;
     fill_check(0, 1'b0, cfgs[0], 1'b0, cycles);
     seek.req_valid <= 1'b0;
     $display("fill of %0d chips: %0d cycles with a seek taken in the same cycle", cfgs[0].code_len,
              cycles);
     if (cycles > alone[0] + 1) begin
-      bench.fail($sformatf("fill took %0d cycles beside a seek taken with it, %0d alone", cycles,
-                           alone[0]));
+      bench.fail($sformatf(
+                 "fill took %0d cycles beside a seek taken with it, %0d alone", cycles, alone[0]));
     end
     wait (seek.req_ready);
 

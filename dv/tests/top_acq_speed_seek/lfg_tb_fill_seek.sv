@@ -39,8 +39,9 @@ module lfg_tb_fill_seek (
       end
       if (fill_data_valid && fill_data_last) begin
         fills <= fills + 1;
-        $display("fill and seek: fill from cycle %0d to %0d, %0d cycles, seek in progress at its start %0b",
-                 fill_start, cycle, cycle - fill_start, seek_at_fill);
+        $display(
+            "fill and seek: fill from cycle %0d to %0d, %0d cycles, seek in progress at its start %0b",
+            fill_start, cycle, cycle - fill_start, seek_at_fill);
         if (!seek_at_fill) $error("TEST FAILED: the code fill began with no seek in progress");
       end
     end

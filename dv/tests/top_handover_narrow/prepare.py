@@ -166,12 +166,12 @@ def search_registers(script, cfg, chan, aid_bits=0):
     script.write(regs.ACQ_TAG, cfg["tag"])
 
 
-def lock_block(grid, run, first_index, settle=LOCKED_EPOCHS):
-    """Epoch and block that end the first settle epochs of phase lock in a run without commits."""
+def lock_block(grid, run, first_index):
+    """Epoch and block that end the first LOCKED_EPOCHS epochs of phase lock in a run without commits."""
     indices = sorted(index for index in run.observables if index >= first_index)
-    for position, index in enumerate(indices):
-        window = indices[position:position + settle]
-        if len(window) == settle and all(run.observables[item]["lock"] & LOCK_PHASE for item in window):
+    for position in range(len(indices)):
+        window = indices[position:position + LOCKED_EPOCHS]
+        if len(window) == LOCKED_EPOCHS and all(run.observables[item]["lock"] & LOCK_PHASE for item in window):
             return window[-1], grid.tick(window[-1]) >> 9
     return None, None
 
@@ -196,10 +196,8 @@ def main():
     peaks1, noise1 = acq_case.search(*bits, first_chips, cfg1)
     record1 = acq_case.record(peaks1, noise1, cfg1, 1)
     check_truth(peaks1[0], *truth_cell(first_item, FIRST["component"], snap_tick, 1023, 0, cfg1["bins"]), 1023)
-    searches = [(FIRST, cfg1, record1, 0)]
-    sides = [(FIRST, first_plan, peaks1[0], first_part)]
-    if args.band == "l5":
-        searches, sides = [(None, cfg1, record1, 0)], []
+    searches = [(FIRST, cfg1, record1, 0, args.band == "l1")]
+    sides = [(FIRST, first_plan, peaks1[0], first_part)] if args.band == "l1" else []
 
     # L5 pilot: window aided from the L1 best peak, placed off the truth by WINDOW_OFFSET half chips
     if args.band == "l5":
@@ -223,7 +221,7 @@ def main():
         record2 = acq_case.record(peaks2, noise2, cfg2, 1)
         check_truth(peaks2[0], *truth_cell(second_item, SECOND["component"], snap_tick, second_config.length,
                                            centre, SECOND["bins"]), second_config.length)
-        searches.append((SECOND, cfg2, record2, AID_CENTRE | AID_PHASE))
+        searches.append((SECOND, cfg2, record2, AID_CENTRE | AID_PHASE, True))
         sides.append((SECOND, second_plan, peaks2[0], second_part))
 
     # Handover images, then the model without commits to find phase lock and the bit phase
@@ -303,14 +301,14 @@ def main():
 
     # Each search, then the handover of its best peak, since a handover takes the last result. The L1 result
     # only aids the L5 search when the L5 pilot is handed over.
-    for side, cfg, record, aid_bits in searches:
+    for side, cfg, record, aid_bits, handed_over in searches:
         script.note(f"search on band {cfg['band']}")
         if aid_bits:
             car_ratio, code_ratio, offset, centre, first_phase = cfg["aid"]
             script.write(regs.ACQ_AID_CAR_RATIO, car_ratio)
             script.write(regs.ACQ_AID_CODE_RATIO, code_ratio)
             script.write(regs.ACQ_AID_CODE_OFFSET, offset & 0xFFFF)
-        search_registers(script, cfg, (side or FIRST)["chan"], aid_bits)
+        search_registers(script, cfg, side["chan"], aid_bits)
         script.write(regs.ACQ_STATUS, STATUS_DONE | STATUS_HANDOVER)
         script.write(regs.ACQ_CMD, CMD_SEARCH)
         script.add("J", regs.ACQ_STATUS, STATUS_DONE, STATUS_DONE, SEARCH_LIMIT)
@@ -318,7 +316,7 @@ def main():
         if aid_bits:
             script.read(regs.ACQ_USED_CENTRE, centre)
             script.read(regs.ACQ_USED_FIRST, first_phase)
-        if side is None:
+        if not handed_over:
             continue
         script.note(f"handover of peak 1 into channel {side['chan']} at block {side['block']}")
         script.write(regs.ACQ_HO_CODE_NOM, side["code_nom"])

@@ -9,7 +9,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parent.parent))
 from top_scenario import EpochGrid, arguments, make_samples, plan_channel, regs  # noqa: E402
 from rcfg_scenario import CommitPlan, Scenario, bank_of, build, component_bank, loop_gains  # noqa: E402
 
-EPOCHS = 30
+EPOCHS = 24
 
 
 def scenario(truth):

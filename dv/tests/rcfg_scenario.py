@@ -13,8 +13,12 @@ from lfg_model.rcfg import (CMD_COMMIT, CMD_GUARDED, CMD_STOP, DECIDE_PERIOD, GU
                             OUTCOME_ROLLED_BACK, RCFG_STATE, RESULT, ROLLBACK_HI, ROLLBACK_LO, STATUS_CHECKED,
                             TARGET, ChannelConfig, CommitPlan)
 from lfg_model.ring import BLOCK_MASK, TICK_MASK
+from lfg_model.snapshot import Image, Restore, Snapshot, SnapshotChain
 
 READY_MARGIN = 2
+# Phase lock is set about 17 ms after a start, so a locked start takes its loop state from a model run to here
+LOCK_BLOCK = 1500
+LOCK_MILLISECONDS = 512 * (LOCK_BLOCK + 8) / 40920.0
 
 SAMPLE_RATE = 40.92e6
 RECORD_FILE = "records.txt"
@@ -47,6 +51,8 @@ class Scenario:
     header_only: bool = False
     apb_gap: int = 2
     on_dump: bool = False
+    restores: list = field(default_factory=list)
+    milliseconds: float = 0.0
 
 
 def bank_of(plan, **changes):
@@ -113,7 +119,10 @@ def run_model(words, truth, scenario, with_commits):
     last_index = scenario.grid.first_index + scenario.epochs - 1
     last_tick = scenario.grid.tick(last_index)
     last_block = min(len(words[0]) // 8 - 1, (last_tick >> 9) + 1)
-    chain = Chain(words, truth_ram(truth), scenario.grid, plans)
+    if scenario.restores:
+        chain = SnapshotChain(words, truth_ram(truth), scenario.grid, plans, scenario.restores)
+    else:
+        chain = Chain(words, truth_ram(truth), scenario.grid, plans)
     if scenario.header_only:
         checked = [plan for plan in plans if plan.commits or plan.chan in scenario.commits]
         chain = Chain(words, truth_ram(truth), scenario.grid, checked)
@@ -143,6 +152,11 @@ def write_script(path, scenario, chain, plans, last_tick, truth, with_commits, r
     for plan in sorted(plans, key=lambda item: item.block):
         script.restore_slot(plan.image)
         script.start(plan, scenario.grid.first_at_or_after(512 * plan.block))
+    for restore in sorted(scenario.restores, key=lambda item: item.block):
+        script.restore_slot(restore.image)
+        script.add("B", (restore.block - 1) & BLOCK_MASK, 1, 5)
+        script.add("S", restore.chan, 1, restore.block & BLOCK_MASK,
+                   scenario.grid.first_at_or_after((512 * restore.block) & TICK_MASK))
 
     # Commits, refusals and stops in block order. Both runs write the same shadow banks, and only the run with
     # commits issues them.
@@ -212,11 +226,13 @@ def status_reads(script, run, plan, with_commits):
         script.read(regs.channel(chan, RCFG_STATE), 0, 0x7F)
 
 
-def build(out, seed, scenario, runs=("with", "without")):
-    """Samples, scripts and expected records of each run; a run named without issues no commit."""
+def build(out, seed, scenario, runs=("with", "without"), check=None):
+    """Samples, scripts and expected records of each run; a run named without issues no commit. check, if
+    given, is called with each run's name and model chain."""
     out = Path(out)
     first = out / runs[0]
-    words, truth = make_samples(first, seed, milliseconds_for(scenario.grid, scenario.epochs))
+    milliseconds = max(milliseconds_for(scenario.grid, scenario.epochs), scenario.milliseconds)
+    words, truth = make_samples(first, seed, milliseconds)
     ready = ready_blocks(run_model(words, truth, scenario, True)[0], scenario)
     for run in runs:
         folder = out / run
@@ -241,6 +257,8 @@ def build(out, seed, scenario, runs=("with", "without")):
                       f"switch block {report.switch_block} sample {report.switch_sample} "
                       f"complete {report.complete_block} outcome {report.outcome} counted {report.counted} "
                       f"rollback {report.rollback_block}")
+        if check:
+            check(run, chain)
     return words, truth
 
 
@@ -272,3 +290,14 @@ def ready_blocks(chain, scenario):
                 raise ValueError(f"channel {chan}: commit {index} stamped too soon after block {done}")
             ready[(chan, index)] = done + READY_MARGIN
     return ready
+
+
+def locked_restore(words, truth, grid, plan, name, block, component=0):
+    """A restore at block that puts the plan's channel straight into phase lock. The NCO words follow the
+    generator's truth there, and the loop state is the one the model's run of the channel holds at LOCK_BLOCK."""
+    free = replace(plan, commits=[], stop_block=None)
+    chain = SnapshotChain(words, truth_ram(truth), grid, [free], [Snapshot(plan.chan, LOCK_BLOCK)])
+    chain.run(LOCK_BLOCK)
+    loop = chain.images[(plan.chan, LOCK_BLOCK)].loop
+    source = plan_channel(truth, name, chan=plan.chan, engine=plan.engine, block=block, component=component)
+    return Restore(plan.chan, block, image=Image(source.image, loop))

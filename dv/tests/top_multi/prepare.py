@@ -15,11 +15,11 @@ def main():
     words, truth = make_samples(args.out, args.seed, milliseconds_for(grid, args.epochs))
     plans = [
         plan_channel(truth, "L1CA-A", chan=3, engine=0, block=8),
-        plan_channel(truth, "L1CA-B", chan=17, engine=1, block=9, spacing=8192),
-        plan_channel(truth, "E1C", chan=40, engine=1, block=10, spacing=6554, integration_ms=4.0, side_peak=True),
-        plan_channel(truth, "L5-0", chan=62, engine=0, block=12, component=1, spacing=32768),
-        plan_channel(truth, "L5-1", chan=95, engine=1, block=14, component=1, spacing=16384),
-        plan_channel(truth, "L5-0", chan=70, engine=1, block=16, component=0, spacing=16384),
+        plan_channel(truth, "L1CA-B", chan=5, engine=1, block=9, spacing=8192),
+        plan_channel(truth, "E1C", chan=8, engine=1, block=10, spacing=6554, integration_ms=4.0, side_peak=True),
+        plan_channel(truth, "L5-0", chan=11, engine=0, block=12, component=1, spacing=32768),
+        plan_channel(truth, "L5-1", chan=15, engine=1, block=14, component=1, spacing=16384),
+        plan_channel(truth, "L5-0", chan=13, engine=1, block=16, component=0, spacing=16384),
     ]
     build(args.out, words, truth, grid, plans, args.epochs)
 

@@ -8,33 +8,38 @@ from pathlib import Path
 sys.path.insert(0, str(Path(__file__).resolve().parent.parent))
 
 from top_scenario import EpochGrid, arguments, make_samples, plan_channel  # noqa: E402
-from rcfg_scenario import CommitPlan, Scenario, bank_of, build, fast_lock, run_model  # noqa: E402
+from rcfg_scenario import (LOCK_MILLISECONDS, CommitPlan, Scenario, bank_of, build, fast_lock,  # noqa: E402
+                           locked_restore)
 from snap_scenario import SNAP_RING_BASE, SNAP_RING_SIZE  # noqa: E402
 
 from lfg_model.records import SNAP_GUARD  # noqa: E402
 from lfg_model.snapshot import Image, pack_loop, snapshot_record  # noqa: E402
 from lfg_model.top import ACTIVE_AFTER_START  # noqa: E402
 
-EPOCHS = 30
+EPOCHS = 11
 CHAN = 5
+LOCKED_BLOCK = 40
 SNAP_WAIT_CYCLES = 40000
 
 
 def main():
     args = arguments()
-    _, truth = make_samples(args.out / "with", args.seed, 0.01)
+    words, truth = make_samples(args.out / "with", args.seed, LOCK_MILLISECONDS)
     grid = EpochGrid(first=45000, period=40920)
     plans = [fast_lock(plan_channel(truth, "L1CA-A", chan=CHAN, engine=0, block=8)),
-             plan_channel(truth, "L1CA-B", chan=17, engine=1, block=9)]
-    commits = {CHAN: [CommitPlan(1800, bank_of(plans[0], spacing=12000), guarded=True, guard_len=4,
+             plan_channel(truth, "L1CA-B", chan=10, engine=1, block=9)]
+
+    # The guarded channel goes into phase lock by a restore before the first epoch, in place of a pull-in
+    restores = [locked_restore(words, truth, grid, plans[0], "L1CA-A", LOCKED_BLOCK)]
+    commits = {CHAN: [CommitPlan(300, bank_of(plans[0], spacing=12000), guarded=True, guard_len=4,
                                  guard_to_ring=True)]}
-    scenario = Scenario(grid, plans, EPOCHS, commits)
-    words, truth = build(args.out, args.seed, scenario, runs=("with",))
+    scenario = Scenario(grid, plans, EPOCHS, commits, restores=restores, milliseconds=LOCK_MILLISECONDS)
+    chains = {}
+    build(args.out, args.seed, scenario, runs=("with",), check=chains.__setitem__)
 
     # The first guarded commit of the channel takes slot 0, and the context is read with the commit pending and
-    # the guard window open, in the bank that the start made active
-    chain = run_model(words, truth, scenario, True)[0]
-    report = chain.runs[CHAN].commits[0]
+    # the guard window open, in the bank that the start made active and the restore kept
+    report = chains["with"].runs[CHAN].commits[0]
     image = Image(report.image, pack_loop(report.loop_image))
     beats = snapshot_record(CHAN, SNAP_GUARD, report.stamp, image, bank=ACTIVE_AFTER_START, pending=1,
                             guard_open=1, guard_slot=0)

@@ -19,6 +19,7 @@ READY_MARGIN = 2
 # Phase lock is set about 17 ms after a start, so a locked start takes its loop state from a model run to here
 LOCK_BLOCK = 1500
 LOCK_MILLISECONDS = 512 * (LOCK_BLOCK + 8) / 40920.0
+LATE_MILLISECONDS = 34.0
 
 SAMPLE_RATE = 40.92e6
 RECORD_FILE = "records.txt"
@@ -264,8 +265,9 @@ def build(out, seed, scenario, runs=("with", "without"), check=None):
 
 def build_late(out, seed, scenario_of, late, rate_change=False):
     """A test whose commits must each switch in the last samples of a block, and change the chip rate if asked."""
-    words, truth = make_samples(Path(out) / "with", seed, 34.0)
-    current = scenario_of(words, truth)
+    words, truth = make_samples(Path(out) / "with", seed, LATE_MILLISECONDS)
+    # The run takes the same samples, so that the switch dumps fall where they were placed
+    current = replace(scenario_of(words, truth), milliseconds=LATE_MILLISECONDS)
     chain, _, _, _ = run_model(words, truth, current, True)
     for chan, run in chain.runs.items():
         for report in run.commits:

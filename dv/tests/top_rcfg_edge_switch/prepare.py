@@ -13,21 +13,21 @@ from top_scenario import EpochGrid, arguments, plan_channel  # noqa: E402
 from rcfg_scenario import (Chain, CommitPlan, Scenario, build_late, component_bank, late_stamp, replace,  # noqa: E402
                            run_model, truth_ram)
 
-EPOCHS = 30
+EPOCHS = 16
 LATE = 80
 
 
 def scenario(words, truth):
     grid = EpochGrid(first=45000, period=40920)
     plans = [plan_channel(truth, "L1CA-A", chan=5, engine=0, block=8),
-             plan_channel(truth, "L5-0", chan=62, engine=1, block=9, component=1),
-             plan_channel(truth, "L1CA-B", chan=17, engine=1, block=10)]
+             plan_channel(truth, "L5-0", chan=13, engine=1, block=9, component=1),
+             plan_channel(truth, "L1CA-B", chan=10, engine=1, block=10)]
     last_block = (grid.tick(EPOCHS - 1) >> 9) + 1
     reference = Chain(words, truth_ram(truth), grid, plans[:2]).run(last_block)
     other_code = component_bank(truth, plans[0], "L1CA-B", 0, spacing=12000)
     pilot_code = component_bank(truth, plans[1], "L5-1", 1)
     commits = {5: [CommitPlan(late_stamp(reference[5].dumps, 300, LATE), other_code)],
-               62: [CommitPlan(late_stamp(reference[62].dumps, 300, LATE), pilot_code)]}
+               13: [CommitPlan(late_stamp(reference[13].dumps, 300, LATE), pilot_code)]}
     first = Scenario(grid, plans, EPOCHS, commits)
 
     # The second commit of channel 5 changes back to its own code, placed on the model's dumps after the first

@@ -14,9 +14,9 @@ from snap_scenario import (OBS_RING_BASE, SNAP_RING_BASE, SNAP_RING_SIZE, Reques
 
 SOURCE = 5
 OTHER = 9
-SNAP_BLOCK = 800
-RESTORE_BLOCK = 1600
-OTHER_BLOCK = 1700
+SNAP_BLOCK = 400
+RESTORE_BLOCK = 1200
+OTHER_BLOCK = 1300
 
 
 def main():
@@ -26,7 +26,7 @@ def main():
     plans = [
         plan_channel(truth, "L1CA-A", chan=SOURCE, engine=0, block=8),
         plan_channel(truth, "L1CA-A", chan=OTHER, engine=1, block=16, source_lead=7000),
-        plan_channel(truth, "L5-0", chan=40, engine=1, block=12, component=1),
+        plan_channel(truth, "L5-0", chan=12, engine=1, block=12, component=1),
     ]
     if grid.tick(grid.first_index + args.epochs - 1) < 512 * (OTHER_BLOCK + 600):
         sys.exit("scenario error: too few epochs after the restores")

@@ -49,8 +49,8 @@ def main():
     late_block = args.wrap_blocks + 6
     plans = [
         shifted(plan_channel(truth, "L1CA-A", chan=7, engine=0, block=8), first_block),
-        shifted(plan_channel(truth, "L5-0", chan=40, engine=1, block=9, component=1), first_block),
-        shifted(plan_channel(truth, "L1CA-B", chan=91, engine=1, block=late_block), first_block),
+        shifted(plan_channel(truth, "L5-0", chan=12, engine=1, block=9, component=1), first_block),
+        shifted(plan_channel(truth, "L1CA-B", chan=15, engine=1, block=late_block), first_block),
     ]
     late = plans[-1]
     if not (late.image.t_src > tick_start and (late.block & BLOCK_MASK) < first_block):

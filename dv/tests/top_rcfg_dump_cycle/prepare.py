@@ -13,16 +13,18 @@ sys.path.insert(0, str(Path(__file__).resolve().parent.parent))
 from top_scenario import EpochGrid, arguments, make_samples, plan_channel  # noqa: E402
 from rcfg_scenario import Chain, CommitPlan, Scenario, bank_of, build, truth_ram  # noqa: E402
 
-EPOCHS = 30
+EPOCHS = 27
 COMMITS = 12
 SPACINGS = (12000, 16384)
+# The commits are placed on the dumps of these samples, and the run takes the same ones
+SAMPLE_MILLISECONDS = 34.0
 
 
 def scenario(words, truth):
     grid = EpochGrid(first=45000, period=40920)
     plans = [plan_channel(truth, "L1CA-A", chan=5, engine=0, block=8),
-             plan_channel(truth, "L1CA-B", chan=20, engine=1, block=9),
-             plan_channel(truth, "L5-1", chan=33, engine=1, block=10, component=1)]
+             plan_channel(truth, "L1CA-B", chan=10, engine=1, block=9),
+             plan_channel(truth, "L5-1", chan=13, engine=1, block=10, component=1)]
     reference = Chain(words, truth_ram(truth), grid, plans[:2]).run((grid.tick(EPOCHS - 1) >> 9) + 1)
     commits = {}
     delays = {}
@@ -34,12 +36,12 @@ def scenario(words, truth):
             config = bank_of(plan, spacing=SPACINGS[index % 2])
             commits[plan.chan].append(CommitPlan(block + 2, config))
             delays[(plan.chan, index)] = 16 * index + 8 * offset
-    return Scenario(grid, plans, EPOCHS, commits, delays)
+    return Scenario(grid, plans, EPOCHS, commits, delays, milliseconds=SAMPLE_MILLISECONDS)
 
 
 def main():
     args = arguments()
-    words, truth = make_samples(args.out / "with", args.seed, 34.0)
+    words, truth = make_samples(args.out / "with", args.seed, SAMPLE_MILLISECONDS)
     build(args.out, args.seed, scenario(words, truth), runs=("with",))
 
 

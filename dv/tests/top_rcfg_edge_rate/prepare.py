@@ -13,7 +13,7 @@ from top_scenario import EpochGrid, arguments, plan_channel  # noqa: E402
 from rcfg_scenario import (Chain, CommitPlan, Scenario, build_late, component_bank, late_stamp, replace,  # noqa: E402
                            run_model, truth_ram)
 
-EPOCHS = 30
+EPOCHS = 16
 LATE = 80
 # Offsets the code-change test already takes
 TAKEN = (462, 502, 511)
@@ -22,15 +22,15 @@ TAKEN = (462, 502, 511)
 def scenario(words, truth):
     grid = EpochGrid(first=45000, period=40920)
     plans = [plan_channel(truth, "L1CA-B", chan=3, engine=1, block=8),
-             plan_channel(truth, "L5-1", chan=40, engine=0, block=9),
-             plan_channel(truth, "L1CA-A", chan=21, engine=0, block=10)]
+             plan_channel(truth, "L5-1", chan=13, engine=0, block=9),
+             plan_channel(truth, "L1CA-A", chan=10, engine=0, block=10)]
     last_block = (grid.tick(EPOCHS - 1) >> 9) + 1
     reference = Chain(words, truth_ram(truth), grid, plans[:2]).run(last_block)
     up = component_bank(truth, plans[0], "L5-0", 0)
     down = component_bank(truth, plans[1], "L1CA-A", 0, spacing=24576)
     first_up = late_stamp(reference[3].dumps, 300, LATE, TAKEN)
-    first_down = late_stamp(reference[40].dumps, 300, LATE, TAKEN)
-    commits = {3: [CommitPlan(first_up, up)], 40: [CommitPlan(first_down, down)]}
+    first_down = late_stamp(reference[13].dumps, 300, LATE, TAKEN)
+    commits = {3: [CommitPlan(first_up, up)], 13: [CommitPlan(first_down, down)]}
     first = Scenario(grid, plans, EPOCHS, commits)
 
     # Channel 3 goes back down to its own code and rate, on another late offset

@@ -14,22 +14,25 @@ from top_scenario import (Chain, EpochGrid, build, make_samples, plan_channel, t
 NAMES = ("L1CA-A", "L1CA-B", "E1C", "L5-0", "L5-1")
 FIRST_MIN = 46000
 PERIOD_MIN = 40920
+# The L5 channel and the late one, high in the channel range of each build size
+HIGH_CHANNELS = {"light": (13, 14), "full": (33, 50)}
 
 
 def plans_for(truth, load):
     """Light load is four channels; full load adds channels on both engines up to 96."""
     # Programming 96 channels takes several blocks before the first start
     shift = 12 if load == "full" else 0
+    high, late = HIGH_CHANNELS[load]
     plans = [
         plan_channel(truth, "L1CA-A", chan=1, engine=0, block=8 + shift),
         plan_channel(truth, "L1CA-B", chan=2, engine=1, block=9 + shift),
-        plan_channel(truth, "L5-0", chan=33, engine=0, block=10 + shift, component=1),
+        plan_channel(truth, "L5-0", chan=high, engine=0, block=10 + shift, component=1),
     ]
     if load == "full":
         chan = 0
         block = 11 + shift
         while len(plans) < 95:
-            if chan in (1, 2, 33, 50):
+            if chan in (1, 2, high, late):
                 chan += 1
                 continue
             name = NAMES[chan % len(NAMES)]
@@ -72,7 +75,7 @@ def main():
 
     # A late channel joins after four epochs
     late_block = (grid.tick(3) >> 9) + 2
-    plans.append(plan_channel(truth, "L1CA-A", chan=50, engine=1, block=late_block))
+    plans.append(plan_channel(truth, "L1CA-A", chan=HIGH_CHANNELS[args.load][1], engine=1, block=late_block))
 
     chain = build(args.out, words, truth, grid, plans, args.epochs)
     if args.busy_limit:

@@ -2,16 +2,18 @@
 
 Llanfyllin-GNSS is a dual-band, 96-channel GNSS baseband IP block in
 SystemVerilog for ASAP7, with a 450 MHz core clock and a 40.92 MHz sample
-clock. It takes one-bit complex samples from an L1/E1 and an L5/E5a front end,
+clock. It takes one-bit or two-bit complex samples from an L1/E1 and an
+L5/E5a front end and closes a gain-control loop through each front end,
 tracks channels on two time-shared correlator engines with a shared loop
 processor, and writes carrier-phase observables of every channel, latched on
 one common sample tick, into memory rings over AXI4. Software controls it
 over APB4.
 
 ```
-   L1 i/q, L5 i/q (smp_clk)                                   APB4
-        |                                                       |
-  lfg_sample_in: packers, async FIFOs, 2 ms rings, tick    lfg_regs, interrupts
+   L1 i/q sign and magnitude, L5 i/q (smp_clk)               APB4
+        |        ^ l1_gain, l5_gain                             |
+  lfg_sample_in: packers, async FIFOs, 2 ms rings, tick,   lfg_regs, interrupts
+                 width mode, gain loops
         |                      |
         |                 lfg_acq: snapshot, wipe, 1,024-lane array, peaks
         |                                                 ^ code fill
@@ -32,8 +34,18 @@ over APB4.
 
 These work and are tested (see `doc/verification.rst`):
 
-- Two one-bit complex sample ports, asynchronous FIFOs into the core clock,
-  2 ms sample rings and a 48-bit receiver time that wraps without effect.
+- Two complex sample ports with sign and magnitude bits, asynchronous FIFOs
+  into the core clock, 2 ms sample rings of 256-bit words and a 48-bit
+  receiver time that wraps without effect.
+- One-bit or two-bit samples per band, switched by a width mode whose writes
+  are stamped with a block like commits. The engines weight a sample by 3
+  when its magnitude bit is set, with 7-bit products, 10-bit group sums and
+  24-bit accumulators that saturate, and each channel's C/N0 window restarts
+  after a width switch. One-bit records are those of release 1.0.
+- A gain loop per band that counts the set magnitude bits over windows of
+  2^N words and drives an 8-bit gain word output, in manual, automatic or
+  frozen mode. Each word reaches its port at exactly the tick that the core
+  stamped on it, so records depend only on ticks and register writes.
 - Two correlator engines at eight samples per cycle, five taps with spacing
   from 0.05 to 0.5 chip, BPSK 1.023, BOC(1,1) and BPSK 10.23, dumps at each
   channel's own code period, split exactly at the dump sample.
@@ -62,13 +74,6 @@ These work and are tested (see `doc/verification.rst`):
   correlator array with noncoherent accumulation and the top three peaks,
   with the code buffer filled by the code generator, aiding from the other
   band and handover of a peak into a tracking channel.
-
-Two-bit samples with a gain-control output, the first of the later
-features, are specified for release 1.1 (`doc/interface.rst`, Two-bit
-samples and gain control) and modeled in `dv/model` and `dv/gen`, with the
-settling of the gain loop, the two-bit quantization loss and the expected
-C/N0 per width checked by the model's own tests. Their RTL is not built yet,
-so the block's ports and registers are still those of release 1.0.
 
 The design is explained in `doc/design.rst`. Everything seen at the ports
 and registers, with the arithmetic a bit-exact model needs, is in

@@ -292,8 +292,8 @@ Two-bit samples and gain control
 The plan's section on two-bit samples and gain control (release 1.1) was
 reviewed in the same way before design work, which gave DR-13 to DR-17, and
 writing its specification found the cases marked R4. A review of the
-specification by a reader who had no part in it found the cases marked R5. The RTL of the feature
-is not built yet, so every test named below is planned and none has run.
+specification by a reader who had no part in it found the cases marked R5. Every test named
+below has run and passes in `make test` unless its row says otherwise.
 
 .. list-table::
    :header-rows: 1
@@ -316,12 +316,12 @@ is not built yet, so every test named below is planned and none has run.
        word at which it was decided, and the sample domain changes the port
        exactly at that tick. A late word applies at once and sets a status
        bit.
-     - Planned: ``top_iso_two_bit`` in ``make isolation`` (both bands
-       two-bit, loop automatic, a commit on one channel, every record of
-       every other channel against the run without it), ``top_agc_load``
-       (the same scenario at light and at full engine load, gain words and
-       ticks identical and equal to the model's), and a checker assertion
-       that the port changes only on a stamped tick.
+     - ``top_iso_two_bit`` (both bands two-bit, loops automatic, a
+       bandwidth commit on one of five channels, every record of the other
+       four identical to the run without it), ``top_agc_load`` (2 channels
+       against 16, gain words and ticks identical and equal to the model's),
+       and the gain checker's assertion that the port changes only at a
+       stamped tick or on the edge after a late arrival.
    * - DR-14
      - A gain configuration written mid-window restarts the window at word w
        or w + 1 depending on a few core cycles, and every later window and
@@ -330,10 +330,11 @@ is not built yet, so every test named below is planned and none has run.
      - Writes of the gain registers are stamped with B_eff, take effect at
        the first word of that block, restart the windows there and report
        the block.
-     - Planned: ``top_agc_cfg_offsets`` (GAIN_CFG written at several cycle
-       offsets in one block, including the cycle the block completes and the
-       last word of a window, gain words, ticks and stamps against the
-       model).
+     - ``top_agc_cfg_offsets`` (six stamped gain writes at different cycle
+       offsets, two in a window's last word, stamps, port changes and logged
+       status reads against the model), and in the gain loop's own bench
+       ``gain_auto`` and ``gain_random`` (writes at offsets 0 to 3 of a
+       block's last word and mid-block).
    * - DR-15
      - A width switch while channels track changes the prompt amplitude by
        2.2 and the noise power by 3.5, and a C/N0 window with 20 to 50% of
@@ -344,9 +345,13 @@ is not built yet, so every test named below is planned and none has run.
        restarts at its first dump in the new width with the last estimate
        held (made exact by R4-2 and R4-3). Phase lock and slips use the
        phase-lock indicator only.
-     - Planned: ``top_width_switch`` (45 dB-Hz, one-bit to two-bit and back
-       800 blocks later, C/N0 and lock records against the model, phase lock
-       held, no slip), ``loop_cn0_restart`` in the loop processor's bench.
+     - ``top_width_switch`` (both bands one-bit to two-bit at block 720 and
+       back at block 1,520, four channels including a 10 ms one, C/N0, lock
+       and slip records against the model) and ``loop_cn0_restart`` in the
+       loop processor's bench. Phase lock with no slip is checked on the
+       48 dB-Hz channel only, because in the model the 45 dB-Hz channels
+       lose lock within the test's span with or without a switch (known
+       issues).
    * - DR-16
      - A core reset of four cycles while the sample side still holds the
        acknowledge of the last gain word. The core raises a request, sees the
@@ -356,11 +361,12 @@ is not built yet, so every test named below is planned and none has run.
      - The gain-word handshake uses the wrapper's reset exchange, and the
        core resends its current word, stamped, after a reset of either side
        or any time lost.
-     - Planned: ``top_agc_reset_core`` and ``top_agc_reset_smp`` (each reset
-       alone, short and long, in mid-traffic with the loop automatic, the
-       port's word over time against the Resets table of the specification,
-       an APB access in the first cycle after each reset), and checker
-       assertions on the gain-word handshake.
+     - ``top_agc_reset_core`` (core resets of 4 and 3,000 cycles) and
+       ``top_agc_reset_smp`` (sample resets of 4 and 200 cycles), in
+       mid-traffic with the loops automatic, the port's word over time
+       against the Resets tables and an APB access in the first cycle after
+       each reset; ``gain_resets`` and ``gain_late`` in the gain loop's
+       bench; checker assertions on the gain-word handshake.
    * - DR-17
      - Without a front end gain law the settling target cannot be derived,
        and at 1 dB a step neighbouring words differ by 5.6 points of
@@ -370,9 +376,9 @@ is not built yet, so every test named below is planned and none has run.
        nominal, 64 dB), and the specification derives the defaults from it:
        N = 6 and S = 5, a time constant of 0.9 ms and 2.5 ms to settle by
        calculation.
-     - Planned: ``make agc`` (``top_agc_step``, +6 dB and -6 dB steps at the
-       default settings, settling time and final fraction against the
-       target).
+     - ``make agc`` (``top_agc_step``, +6 dB and -6 dB steps at the default
+       settings on both bands, settled in 2.40 ms in all four cases, final
+       fraction 33.12% to 33.42%).
    * - R4-1
      - A 10,230-chip code at 1.023 Mchip/s (a 10 ms period, 409,200
        samples) on a two-bit band. With the dithered wipe table of R3-1 a
@@ -384,9 +390,9 @@ is not built yet, so every test named below is planned and none has run.
      - The accumulators stay 24 bits, as the requirements set, and saturate
        once per group of eight samples. No period of 164,482 samples or
        fewer can reach the limit, and one-bit sums never do.
-     - Planned: ``engine_two_bit_sat`` in the engine's bench (a two-bit input
-       matched to the replica over a 10 ms period, sums against the model's
-       saturating rule).
+     - ``engine_two_bit_sat`` in the engine's bench (a two-bit input matched
+       to the replica over a 10 ms period, prompt sums at both limits against
+       the model's saturating rule).
    * - R4-2
      - One-bit to two-bit and back within one 10 ms code period. A single
        generation bit is back at its old value at the channel's next dump, so
@@ -395,8 +401,8 @@ is not built yet, so every test named below is planned and none has run.
      - A WIDTH write answers PSLVERR until 799 blocks have completed since
        the last switch, so switches are at least 800 blocks apart, longer
        than any code period, and every channel dumps in every width.
-     - Planned: ``sample_in_width`` (writes refused until the 799th block)
-       and ``top_width_switch``.
+     - ``sample_in_width`` (writes refused until the 799th block) and
+       ``top_width_switch``.
    * - R4-3
      - A 20 ms integration of 1 ms periods with the switch in period 5. The
        window restarts at the dump of period 5, but the integration of
@@ -406,16 +412,18 @@ is not built yet, so every test named below is planned and none has run.
      - The window restarts with the first integration that begins at or
        after the first dump in the new width; the integration in progress
        is skipped.
-     - Planned: ``loop_cn0_restart`` (switches at each period of a 20 ms
-       integration, moments against the model).
+     - ``loop_cn0_restart`` (switches at each period of a 20 ms
+       integration, moments read through the image against the model).
    * - R4-4
      - A 55 dB-Hz channel at 1 ms with the C/N0 shift c = 4 chosen for one
        bit. After a switch to two-bit its prompt reaches 2^16.8, the shifted
        power exceeds 2^24 and saturates, and the estimate reads low.
      - Medium
      - A two-bit dump uses c + 1, so one rule for c serves both widths.
-     - Planned: the C/N0 comparison of two-bit against one-bit on the same
-       signal at 45 and 55 dB-Hz, each within 0.5 dB of the float model.
+     - ``loop_cn0_width`` in ``make accuracy`` (one signal in both widths,
+       each against the float model). It passes at 45 dB-Hz and at 55 dB-Hz
+       with 1 kHz of Doppler, and fails at 55 dB-Hz with 20 Hz by 0.89 and
+       1.18 dB against the 0.5 dB limit (known issues).
    * - R5-1
      - A switch takes effect at block s, and a WIDTH write is taken in the
        cycle that completes block s + 798. If that completion counts toward
@@ -430,11 +438,11 @@ is not built yet, so every test named below is planned and none has run.
        the stamp, so a completion in the cycle of the write does not count,
        and the rule does not apply before the first switch after a core
        reset (WIDTH_STATUS bit 2 resets to 0).
-     - Planned: ``sample_in_width`` (a write in the cycle that completes the
-       799th block is refused, one in the next cycle is accepted with
+     - ``sample_in_width`` (a write in the cycle that completes the 799th
+       block is refused, one in the next cycle is accepted with
        B_eff = s + 800, a write soon after reset is accepted) and
-       ``top_width_switch`` with a 10 ms channel whose dumps straddle the
-       shortest legal interval.
+       ``top_width_switch`` with a 10 ms channel and switches 800 blocks
+       apart.
    * - R5-2
      - A channel on a band switched from two-bit back to one-bit is
        snapshotted between its first one-bit dump and its next boundary
@@ -445,9 +453,8 @@ is not built yet, so every test named below is planned and none has run.
      - Low
      - The specification text is fixed to say which one-bit channels keep
        word 29 at zero and when it is not.
-     - Planned: ``loop_cn0_restart`` reads the image after a switch back to
-       one-bit before the boundary dump and after a restore of a two-bit
-       image.
+     - ``loop_cn0_restart`` reads the image after a switch back to one-bit
+       before the boundary dump and after a restore of a two-bit image.
    * - R5-3
      - ``clk`` is held for five word times with N = 0 in automatic mode.
        When it runs again the ring writer writes the five queued word pairs
@@ -460,8 +467,10 @@ is not built yet, so every test named below is planned and none has run.
      - The specification text is fixed: a word decided while the previous
        one crosses waits in one send register, and a later word replaces
        it. Such words are late in any case.
-     - Planned: ``top_agc_late`` (core clock held, then released, port
-       words, GAIN_TICK and GAIN_STATUS bit 16 against this rule).
+     - ``top_agc_late`` (core clock held for 220 sample cycles across a
+       word's tick, the late bit, GAIN_TICK and the port), ``gain_late`` and
+       ``gain_burst`` in the gain loop's bench (words queued four cycles
+       apart, replaced in the send register).
    * - R5-4
      - The settling derivation gave final words 104 and 151. Iterating the
        update on the law's expected fraction, and a run with Gaussian noise,
@@ -470,7 +479,7 @@ is not built yet, so every test named below is planned and none has run.
      - Low
      - The specification text is fixed to give the settled words 104 and
        152.
-     - Planned: ``top_agc_step`` checks the final word against the model.
+     - ``top_agc_step`` checks every port word against the model.
    * - R5-5
      - The sample input section says every other offset in 0x200-0x2ff
        answers PSLVERR "except the width and gain pages at 0x240-0x2b3",
@@ -479,8 +488,8 @@ is not built yet, so every test named below is planned and none has run.
      - Low
      - The sample input section names the ranges 0x240-0x273 and
        0x280-0x2b3.
-     - Planned: ``top_regs_smoke`` on a release 1.1 build sweeps 0x200-0x2ff
-       and expects PSLVERR at 0x21c-0x23f, 0x274-0x27f and 0x2b4-0x2ff.
+     - ``top_regs_smoke`` sweeps 0x21c-0x2ff and expects PSLVERR at
+       0x21c-0x23f, 0x274-0x27f and 0x2b4-0x2ff.
    * - R5-6
      - An engine bench written from the engine section's event field table
        and a scheduler bench written from the descriptor table have no
@@ -491,5 +500,8 @@ is not built yet, so every test named below is planned and none has run.
      - The descriptor table and the event field table each carry a release
        1.1 note for ``two_bit``, and the descriptor's note points to the
        two-bit section for the 256-bit words.
-     - Planned: ``engine_two_bit_sat`` and the scheduler's descriptor checks
-       compare ``two_bit`` with the model.
+     - ``engine_two_bit``, ``engine_two_bit_edge``,
+       ``engine_two_bit_switch`` and ``engine_two_bit_sat`` compare the dump
+       event's ``two_bit`` with the model. The scheduler bench compares the
+       descriptor's ``two_bit`` with its own ring model's block width, not
+       with the transaction model.

@@ -242,6 +242,7 @@ module lfg_chan_sched
       .refuse_restore   (rcfg.refuse_restore),
       .slot_free        (rcfg.slot_free),
       .armed            (rcfg.armed),
+      .switched         (switched),
       .accept_valid     (rcfg.accept_valid),
       .accept_chan      (rcfg.accept_chan),
       .accept_guarded   (rcfg.accept_guarded),
@@ -261,6 +262,8 @@ module lfg_chan_sched
       .rb_release_chan  (rcfg.rb_release_chan),
       .halt_out         (rcfg.halt),
       .halt_cause       (rcfg.halt_cause),
+      .halt_keep        (rcfg.halt_keep),
+      .halt_end         (rcfg.halt_end),
       .commit_cause_set (rcfg.cause_set)
   );
 

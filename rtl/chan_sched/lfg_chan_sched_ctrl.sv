@@ -71,6 +71,7 @@ module lfg_chan_sched_ctrl
     input  logic [  Channels-1:0]                   refuse_restore,
     input  logic                                    slot_free,
     input  logic [  Channels-1:0]                   armed,
+    input  logic [  Channels-1:0]                   switched,
     output logic                                    accept_valid,
     output logic [     ChanW-1:0]                   accept_chan,
     output logic                                    accept_guarded,
@@ -90,6 +91,8 @@ module lfg_chan_sched_ctrl
     input  logic [     ChanW-1:0]                   rb_release_chan,
     output logic [  Channels-1:0]                   halt_out,
     output logic [  Channels-1:0][             2:0] halt_cause,
+    output logic [  Channels-1:0]                   halt_keep,
+    output logic [  Channels-1:0]                   halt_end,
     input  logic [  Channels-1:0][CommitCauses-1:0] commit_cause_set,
 
     // Software and loop processor
@@ -143,6 +146,8 @@ module lfg_chan_sched_ctrl
   logic [             Channels-1:0]                member_q;
   logic [             Channels-1:0]                irq_q;
   logic [           NumEngines-1:0][ Channels-1:0] ready_q;
+  logic [             Channels-1:0]                switch_flight_q;
+  logic [             Channels-1:0]                kept_q;
 
   // Ring position
   logic                                            blk_seen_q;
@@ -169,6 +174,11 @@ module lfg_chan_sched_ctrl
   logic [             Channels-1:0]                abandon;
   logic [             Channels-1:0]                start_hit;
   logic [             Channels-1:0]                complete_hit;
+  logic [             Channels-1:0]                complete_seen;
+  logic [             Channels-1:0]                wb_hit;
+  logic [             Channels-1:0]                keep;
+  logic [             Channels-1:0]                kept_due;
+  logic [             Channels-1:0]                kept_end;
   logic [             Channels-1:0]                flip_hit;
   logic [             Channels-1:0]                arm_hit;
   logic [             Channels-1:0]                rb_hold_hit;
@@ -358,12 +368,24 @@ module lfg_chan_sched_ctrl
       arm_hit[chan] = arm_valid && (arm_chan == ChanW'(chan));
       rb_hold_hit[chan] = rb_hold_valid && (rb_hold_chan == ChanW'(chan));
       rb_release_hit[chan] = rb_release_valid && (rb_release_chan == ChanW'(chan));
-      complete_hit[chan] = 1'b0;
+      complete_seen[chan] = 1'b0;
+      wb_hit[chan] = 1'b0;
       for (int engine = 0; engine < NumEngines; engine++) begin
-        complete_hit[chan] = complete_hit[chan] ||
+        complete_seen[chan] = complete_seen[chan] ||
             (complete_valid[engine] && (complete_chan[engine] == ChanW'(chan)));
+        wb_hit[chan] = wb_hit[chan] || (wb_valid[engine] && (wb_chan[engine] == ChanW'(chan)));
       end
-      complete_hit[chan] = complete_hit[chan] && armed[chan] && counting[chan] && !halt[chan];
+
+      // Once the burst with the switch dump has issued, a halt no longer
+      // aborts the commit. A halt while a burst with the switch is in flight
+      // waits for its write-back, which shows whether it held the switch dump.
+      keep[chan] = armed[chan] &&
+          (switched[chan] || switch_flight_q[chan] || issue_any[chan] || complete_seen[chan]);
+      kept_due[chan] = kept_q[chan] && !switch_flight_q[chan];
+      complete_hit[chan] = armed[chan] &&
+          ((complete_seen[chan] && (counting[chan] || kept_due[chan])) ||
+           (kept_due[chan] && switched[chan]));
+      kept_end[chan] = kept_due[chan] && !complete_hit[chan];
     end
   end
 
@@ -408,8 +430,10 @@ module lfg_chan_sched_ctrl
   always_comb begin
     stamp_bad = !stamp_in_range || !blk_seen_q || time_lost || bit_at(hold_q, stamp_chan) ||
         (stamp_kind == STAMP_COMMIT);
+    // A halted channel whose commit is still being decided, or whose rollback
+    // is still with the sequencer, is not started until that ends
     if (stamp_kind == STAMP_START) begin
-      stamp_bad = stamp_bad || bit_at(armed_q, stamp_chan) ||
+      stamp_bad = stamp_bad || bit_at(armed_q, stamp_chan) || bit_at(refuse_restore, stamp_chan) ||
           !((state_at(state_q, stamp_chan) == CHAN_IDLE) ||
             (state_at(state_q, stamp_chan) == CHAN_HALTED));
     end
@@ -536,24 +560,26 @@ module lfg_chan_sched_ctrl
   // Channel fields
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      state_q     <= '0;
-      armed_q     <= '0;
-      lag_q       <= '0;
-      hold_q      <= '0;
-      rb_hold_q   <= '0;
-      flip_pend_q <= '0;
-      flip_copy_q <= '0;
-      complete_q  <= '0;
-      hold_kind_q <= '0;
-      dist_q      <= '0;
-      inflight_q  <= '0;
-      evc_q       <= '0;
-      causes_q    <= '0;
-      active_q    <= '0;
-      halt_pend_q <= '0;
-      member_q    <= '0;
-      irq_q       <= '0;
-      ready_q     <= '0;
+      state_q         <= '0;
+      armed_q         <= '0;
+      lag_q           <= '0;
+      hold_q          <= '0;
+      rb_hold_q       <= '0;
+      flip_pend_q     <= '0;
+      flip_copy_q     <= '0;
+      complete_q      <= '0;
+      hold_kind_q     <= '0;
+      dist_q          <= '0;
+      inflight_q      <= '0;
+      evc_q           <= '0;
+      causes_q        <= '0;
+      active_q        <= '0;
+      halt_pend_q     <= '0;
+      member_q        <= '0;
+      irq_q           <= '0;
+      ready_q         <= '0;
+      switch_flight_q <= '0;
+      kept_q          <= '0;
     end else begin
       ready_q <= ready_live;
       for (int chan = 0; chan < Channels; chan++) begin
@@ -566,6 +592,18 @@ module lfg_chan_sched_ctrl
           end
         end
         evc_q[chan] <= evc_next[chan];
+
+        // Bursts with the switch and halts that keep the commit
+        if (issue_any[chan] && armed[chan]) begin
+          switch_flight_q[chan] <= 1'b1;
+        end else if (wb_hit[chan]) begin
+          switch_flight_q[chan] <= 1'b0;
+        end
+        if (halt[chan] && keep[chan] && !complete_hit[chan]) begin
+          kept_q[chan] <= 1'b1;
+        end else if (kept_due[chan]) begin
+          kept_q[chan] <= 1'b0;
+        end
 
         // State
         if (halt[chan]) begin
@@ -719,5 +757,7 @@ module lfg_chan_sched_ctrl
   assign rb_block       = rb_block_q;
   assign halt_out       = halt;
   assign halt_cause     = halt_code;
+  assign halt_keep      = keep;
+  assign halt_end       = kept_end;
 
 endmodule

@@ -45,6 +45,8 @@ interface lfg_sched_rcfg_if;
   // Halts, retires and reports
   logic        [NumChannels-1:0]      halt;
   logic        [NumChannels-1:0][2:0] halt_cause;
+  logic        [NumChannels-1:0]      halt_keep;
+  logic        [NumChannels-1:0]      halt_end;
   logic                               retire_valid;
   logic        [      ChanW-1:0]      retire_chan;
   logic        [NumChannels-1:0][3:0] cause_set;
@@ -84,6 +86,8 @@ interface lfg_sched_rcfg_if;
       input rb_release_chan,
       output halt,
       output halt_cause,
+      output halt_keep,
+      output halt_end,
       output retire_valid,
       output retire_chan,
       input cause_set
@@ -123,6 +127,8 @@ interface lfg_sched_rcfg_if;
       output rb_release_chan,
       input halt,
       input halt_cause,
+      input halt_keep,
+      input halt_end,
       input retire_valid,
       input retire_chan,
       output cause_set

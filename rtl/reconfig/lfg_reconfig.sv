@@ -60,6 +60,10 @@ module lfg_reconfig
   logic       [  Channels-1:0]                 rollback_q;
   logic       [  Channels-1:0]                 rb_abort_q;
   logic       [  Channels-1:0][           2:0] rb_cause_q;
+  logic       [  Channels-1:0]                 kept_q;
+  logic       [  Channels-1:0][           2:0] kept_cause_q;
+  logic       [  Channels-1:0]                 kept_now;
+  logic       [  Channels-1:0][           2:0] kept_cause;
   logic       [  Channels-1:0]                 new_bank_q;
   logic       [  Channels-1:0][GuardSlotW-1:0] slot_q;
   logic       [  Channels-1:0]                 slot_held_q;
@@ -264,6 +268,8 @@ module lfg_reconfig
   // Per-channel events
   always_comb begin
     for (int chan = 0; chan < Channels; chan++) begin
+      kept_now[chan] = kept_q[chan] || sched.halt[chan];
+      kept_cause[chan] = kept_q[chan] ? kept_cause_q[chan] : sched.halt_cause[chan];
       accept_hit[chan] = sched.accept_valid && (sched.accept_chan == ChanW'(chan));
       arm_hit[chan] = arm_taken && (arm_chan == ChanW'(chan));
       arm_fail_hit[chan] = arm_valid && arm_failed && (arm_chan == ChanW'(chan));
@@ -310,26 +316,28 @@ module lfg_reconfig
   // Channel state
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      pending_q   <= '0;
-      armed_q     <= '0;
-      guarded_q   <= '0;
-      guard_q     <= '0;
-      window_q    <= '0;
-      pass_wait_q <= '0;
-      rollback_q  <= '0;
-      rb_abort_q  <= '0;
-      rb_cause_q  <= '0;
-      new_bank_q  <= '0;
-      slot_q      <= '0;
-      slot_held_q <= '0;
-      lock_q      <= '0;
-      tail_q      <= '0;
-      copy_pend_q <= '0;
-      soft_q      <= '0;
-      soft_sent_q <= '0;
-      result_q    <= '0;
-      cause_q     <= '0;
-      free_chan   <= '0;
+      pending_q    <= '0;
+      armed_q      <= '0;
+      guarded_q    <= '0;
+      guard_q      <= '0;
+      window_q     <= '0;
+      pass_wait_q  <= '0;
+      rollback_q   <= '0;
+      rb_abort_q   <= '0;
+      rb_cause_q   <= '0;
+      kept_q       <= '0;
+      kept_cause_q <= '0;
+      new_bank_q   <= '0;
+      slot_q       <= '0;
+      slot_held_q  <= '0;
+      lock_q       <= '0;
+      tail_q       <= '0;
+      copy_pend_q  <= '0;
+      soft_q       <= '0;
+      soft_sent_q  <= '0;
+      result_q     <= '0;
+      cause_q      <= '0;
+      free_chan    <= '0;
     end else begin
       for (int chan = 0; chan < Channels; chan++) begin
         cause_q[chan]   <= '0;
@@ -369,15 +377,27 @@ module lfg_reconfig
           lock_q[chan] <= 1'b0;
         end
 
-        // Completion at the write-back after the switch
+        // Completion at the write-back after the switch. A halt kept for the
+        // commit, or one in the completion cycle, then ends only the guard
+        // window that opens here.
         if (sched.complete[chan] && pending_q[chan]) begin
           pending_q[chan] <= 1'b0;
           armed_q[chan] <= 1'b0;
+          kept_q[chan] <= 1'b0;
           cause_q[chan][CauseDone] <= 1'b1;
-          result_q[chan] <= {CountW'(0), guarded_q[chan], 3'd0, OutCommitted};
-          if (guarded_q[chan]) begin
+          if (kept_now[chan] && guarded_q[chan]) begin
+            cause_q[chan][CauseAborted] <= 1'b1;
+            result_q[chan] <= {CountW'(0), 1'b1, kept_cause[chan], OutAborted};
+            guard_q[chan] <= 1'b0;
+            guarded_q[chan] <= 1'b0;
+            slot_held_q[chan] <= 1'b0;
+            free_chan[chan] <= slot_held_q[chan];
+            copy_pend_q[chan] <= 1'b1;
+          end else if (guarded_q[chan]) begin
+            result_q[chan] <= {CountW'(0), 1'b1, 3'd0, OutCommitted};
             window_q[chan] <= 1'b1;
           end else begin
+            result_q[chan] <= {CountW'(0), 1'b0, 3'd0, OutCommitted};
             copy_pend_q[chan] <= 1'b1;
           end
         end
@@ -427,11 +447,16 @@ module lfg_reconfig
         end
 
         // Halts end a pending commit or an open guard window, and let a
-        // rollback that has been decided finish
-        if (sched.halt[chan]) begin
+        // rollback that has been decided finish. A commit whose switch burst
+        // has issued is kept until the scheduler completes it or reports that
+        // the burst in flight held no switch dump.
+        if (sched.halt[chan] && !(sched.complete[chan] && pending_q[chan]) && !kept_q[chan]) begin
           if (rollback_q[chan]) begin
             rb_abort_q[chan] <= 1'b1;
             rb_cause_q[chan] <= sched.halt_cause[chan];
+          end else if (pending_q[chan] && sched.halt_keep[chan]) begin
+            kept_q[chan] <= 1'b1;
+            kept_cause_q[chan] <= sched.halt_cause[chan];
           end else if (pending_q[chan] || guard_q[chan]) begin
             cause_q[chan][CauseAborted] <= 1'b1;
             result_q[chan] <= {
@@ -454,6 +479,19 @@ module lfg_reconfig
               copy_pend_q[chan] <= 1'b1;
             end
           end
+        end
+
+        if (sched.halt_end[chan] && kept_q[chan] && pending_q[chan]) begin
+          kept_q[chan] <= 1'b0;
+          cause_q[chan][CauseAborted] <= 1'b1;
+          result_q[chan] <= {CountW'(0), guarded_q[chan], kept_cause_q[chan], OutAborted};
+          pending_q[chan] <= 1'b0;
+          armed_q[chan] <= 1'b0;
+          guard_q[chan] <= 1'b0;
+          guarded_q[chan] <= 1'b0;
+          slot_held_q[chan] <= 1'b0;
+          free_chan[chan] <= slot_held_q[chan];
+          lock_q[chan] <= 1'b0;
         end
 
         // Copies and the lock tail

@@ -110,31 +110,15 @@ module lfg_chan_sched_checker
   end
 
   for (genvar engine = 0; engine < NumEngines; engine++) begin : g_engine
-    logic [ChanW-1:0] slot_chan_q;
-    logic             slot_halted_q;
-
-    // Halt of the channel whose descriptor is in the prefetch slot
-    always_ff @(posedge clk) begin
-      if (rst_n !== 1'b1) begin
-        slot_chan_q   <= '0;
-        slot_halted_q <= 1'b0;
-      end else if (issue[engine]) begin
-        slot_chan_q   <= pick_chan[engine];
-        slot_halted_q <= halt[pick_chan[engine]];
-      end else if (halt[slot_chan_q]) begin
-        slot_halted_q <= 1'b1;
-      end
-    end
-
     // No dump mixes configurations: a descriptor carries the active bank, and
-    // the switch exactly while the channel's commit is armed, into the other bank.
-    // A burst issued before a halt keeps the switch it was issued with, since
-    // its window already holds the new bank's chips.
+    // the switch exactly while the channel's commit is armed, into the other
+    // bank. A halt leaves the commit armed while a burst with the switch is in
+    // flight, so this holds for a descriptor that waits in the prefetch slot
+    // at the halt too.
     assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
         desc_valid[engine] && desc_ready[engine] |->
         (desc[engine].bank == active[desc[engine].chan]) &&
-        ((desc[engine].sw.valid == armed[desc[engine].chan]) ||
-         (slot_halted_q && desc[engine].sw.valid)) &&
+        (desc[engine].sw.valid == armed[desc[engine].chan]) &&
         (!desc[engine].sw.valid || (desc[engine].sw.bank != desc[engine].bank)) &&
         (desc[engine].sw.valid || ((desc[engine].sw_rate == RATE_SAME) &&
                                    (desc[engine].sw_code_fw == '0) &&
@@ -297,10 +281,91 @@ module lfg_chan_sched_checker
   logic [NumChannels-1:0]              completed;
   logic [NumChannels-1:0]              flip_due;
 
+  // Halts of an armed commit. A burst issued with the switch is outstanding
+  // until its write-back. A halt at or after the issue of the burst that holds
+  // the switch dump must complete the commit, any other halt must abort it,
+  // and the outcome is known once no burst with the switch is outstanding.
+  logic [NumChannels-1:0]              switch_out;
+  logic [NumChannels-1:0]              halt_wait;
+  logic [NumChannels-1:0]              halt_switch;
+  logic [NumChannels-1:0]              old_bank;
+  logic [NumChannels-1:0]              issued_now;
+  logic [NumChannels-1:0]              switch_dump_now;
+
+  always_comb begin
+    for (int chan = 0; chan < NumChannels; chan++) begin
+      issued_now[chan] = 1'b0;
+      switch_dump_now[chan] = 1'b0;
+      for (int engine = 0; engine < NumEngines; engine++) begin
+        if (issue[engine] && (pick_chan[engine] == ChanW'(chan))) begin
+          issued_now[chan] = 1'b1;
+        end
+        if (wb_valid[engine] && (wb_chan[engine] == ChanW'(chan)) && wb_sw_dump[engine] &&
+            fifo_sw[engine][fifo_head[engine]]) begin
+          switch_dump_now[chan] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst_n !== 1'b1) begin
+      switch_out  <= '0;
+      halt_wait   <= '0;
+      halt_switch <= '0;
+      old_bank    <= '0;
+    end else begin
+      for (int chan = 0; chan < NumChannels; chan++) begin
+        if (arm_valid && (arm_chan == ChanW'(chan))) begin
+          old_bank[chan] <= active[chan];
+        end
+        if (issued_now[chan] && armed[chan]) begin
+          switch_out[chan] <= 1'b1;
+        end else begin
+          for (int engine = 0; engine < NumEngines; engine++) begin
+            if (wb_valid[engine] && (wb_chan[engine] == ChanW'(chan))) begin
+              switch_out[chan] <= 1'b0;
+            end
+          end
+        end
+        if (!armed[chan]) begin
+          halt_wait[chan]   <= 1'b0;
+          halt_switch[chan] <= 1'b0;
+        end else if (halt[chan] && !halt_wait[chan]) begin
+          halt_wait[chan]   <= 1'b1;
+          halt_switch[chan] <= dumped[chan] || switch_dump_now[chan];
+        end else if (halt_wait[chan] && switch_dump_now[chan]) begin
+          halt_switch[chan] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar chan = 0; chan < NumChannels; chan++) begin : g_halt
+    // The outcome shows when the switch is dropped
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+        $fell(armed[chan]) && halt_wait[chan] |->
+        ((active[chan] != old_bank[chan]) == halt_switch[chan]))
+    else begin
+      failures++;
+      $error("channel %0d halted commit ended with bank %0d against the switch burst's issue",
+             chan, active[chan]);
+    end
+
+    // A halt never drops the switch while a burst with it is outstanding
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+        $fell(armed[chan]) |-> !$past(switch_out[chan]))
+    else begin
+      failures++;
+      $error("channel %0d switch dropped with a burst of it outstanding", chan);
+    end
+  end
+
   always_comb begin
     for (int chan = 0; chan < NumChannels; chan++) begin
       flip_due[chan] = (rb_release_valid && (rb_release_chan == ChanW'(chan))) ||
-          (start_valid && (start_chan == ChanW'(chan)));
+          (start_valid && (start_chan == ChanW'(chan))) ||
+          (halt_wait[chan] && armed[chan] && !switch_out[chan] && halt_switch[chan]);
       for (int engine = 0; engine < NumEngines; engine++) begin
         if (complete_valid[engine] && (complete_chan[engine] == ChanW'(chan)) && armed[chan]) begin
           flip_due[chan] = 1'b1;

@@ -85,6 +85,8 @@ module lfg_chan_sched_commit_formal
   logic [Channels-1:0] complete;
   logic [Channels-1:0] halt;
   logic [Channels-1:0] switched;
+  logic [Channels-1:0] halt_keep;
+  logic [Channels-1:0] halt_end;
   logic [Channels-1:0][EvtCountW-1:0] evt_count;
   logic accept_valid;
   logic [ChanW-1:0] accept_chan;
@@ -110,6 +112,7 @@ module lfg_chan_sched_commit_formal
   logic [Channels-1:0] guarded_q;
   logic [Channels-1:0] window_q;
   logic [Channels-1:0] rollback_q;
+  logic [Channels-1:0] kept_q;
   logic [Channels-1:0] armed;
   logic [Channels-1:0] refuse;
 
@@ -126,6 +129,7 @@ module lfg_chan_sched_commit_formal
   logic [Channels-1:0] flip_due;
   logic [Channels-1:0] flip_due_q;
   logic [Channels-1:0] active_q;
+  logic [Channels-1:0] switch_out;
 
   // Bank engine choices, free at reset, and the shadow's free while unlocked
   logic [Channels-1:0][1:0] bank_engine_q;
@@ -304,7 +308,24 @@ module lfg_chan_sched_commit_formal
           completing[chan] = 1'b1;
         end
       end
-      flip_due[chan] = (completing_q[chan] && armed[chan] && !halt[chan]) ||
+      // A halt after the switch burst's issue keeps the commit, which then
+      // completes once no burst with the switch is out and the switch dump
+      // has been written back
+      switch_out[chan] = 1'b0;
+      for (int engine = 0; engine < NumEngines; engine++) begin
+        if (pf_busy_q[engine] && (pf_chan_q[engine] == ChanW'(chan)) && pf_sw_q[engine]) begin
+          switch_out[chan] = 1'b1;
+        end
+        for (int slot = 0; slot < 2; slot++) begin
+          if (burst_valid_q[engine][slot] && (burst_chan_q[engine][slot] == ChanW'(chan)) &&
+              burst_sw_q[engine][slot]) begin
+            switch_out[chan] = 1'b1;
+          end
+        end
+      end
+      flip_due[chan] = (completing_q[chan] && armed[chan]) ||
+          (kept_q[chan] && !complete[chan] && !switch_out[chan] && dumped_q[chan] &&
+           armed[chan]) ||
           (rb_release_valid && (rb_release_chan == ChanW'(chan))) || u_ctrl.start_hit[chan];
     end
   end
@@ -316,6 +337,7 @@ module lfg_chan_sched_commit_formal
       guarded_q    <= '0;
       window_q     <= '0;
       rollback_q   <= '0;
+      kept_q       <= '0;
       dumped_q     <= '0;
       done_q       <= '0;
       scope_q      <= '0;
@@ -360,7 +382,11 @@ module lfg_chan_sched_commit_formal
         if (complete[chan] && pending_q[chan]) begin
           pending_q[chan] <= 1'b0;
           armed_q[chan]   <= 1'b0;
-          window_q[chan]  <= guarded_q[chan];
+          kept_q[chan]    <= 1'b0;
+          window_q[chan]  <= guarded_q[chan] && !kept_q[chan] && !halt[chan];
+          if (kept_q[chan] || halt[chan]) begin
+            scope_q[chan] <= 1'b0;
+          end
         end
         if (guard_end && (guard_chan == ChanW'(chan))) begin
           window_q[chan] <= 1'b0;
@@ -373,10 +399,21 @@ module lfg_chan_sched_commit_formal
         if (rb_release_valid && (rb_release_chan == ChanW'(chan))) begin
           rollback_q[chan] <= 1'b0;
         end
-        if (halt[chan] && !rollback_q[chan]) begin
+        if (halt[chan] && !rollback_q[chan] && !(complete[chan] && pending_q[chan]) &&
+            !kept_q[chan]) begin
+          if (pending_q[chan] && halt_keep[chan]) begin
+            kept_q[chan] <= 1'b1;
+          end else begin
+            pending_q[chan] <= 1'b0;
+            armed_q[chan]   <= 1'b0;
+            window_q[chan]  <= 1'b0;
+            scope_q[chan]   <= 1'b0;
+          end
+        end
+        if (halt_end[chan] && kept_q[chan]) begin
+          kept_q[chan]    <= 1'b0;
           pending_q[chan] <= 1'b0;
           armed_q[chan]   <= 1'b0;
-          window_q[chan]  <= 1'b0;
           scope_q[chan]   <= 1'b0;
         end
       end
@@ -433,6 +470,7 @@ module lfg_chan_sched_commit_formal
       .refuse_restore   (refuse | refuse_other),
       .slot_free        (slot_free),
       .armed            (armed),
+      .switched         (switched),
       .accept_valid     (accept_valid),
       .accept_chan      (accept_chan),
       .accept_guarded   (accept_guarded),
@@ -452,6 +490,8 @@ module lfg_chan_sched_commit_formal
       .rb_release_chan  (rb_release_chan),
       .halt_out         (halt),
       .halt_cause       (),
+      .halt_keep        (halt_keep),
+      .halt_end         (halt_end),
       .commit_cause_set ('0),
       .stop_valid       (stop_valid),
       .stop_chan        (stop_chan),
@@ -776,7 +816,7 @@ module lfg_chan_sched_commit_formal
         assert (!(scope_q[chan] && rollback_q[chan]));
         assert (!scope_q[chan] || pending_q[chan] || done_q[chan]);
         assert (!pending_q[chan] || scope_q[chan]);
-        assert (!scope_q[chan] || (u_ctrl.state_q[chan] == 3'(CHAN_TRACKING)));
+        assert (!scope_q[chan] || (u_ctrl.state_q[chan] == 3'(CHAN_TRACKING)) || kept_q[chan]);
         assert (!window_q[chan] || (u_ctrl.state_q[chan] == 3'(CHAN_TRACKING)));
         assert (!(pending_q[chan] && !armed_q[chan]) ||
                 (u_ctrl.hold_q[chan] && (u_ctrl.hold_kind_q[chan] == HOLD_COMMIT)));
@@ -800,14 +840,24 @@ module lfg_chan_sched_commit_formal
         )));
         assert (!completing_q[chan] || done_q[chan] || !pending_q[chan]);
         assert (!(pending_q[chan] || (scope_q[chan] && done_q[chan])) ||
-                (active[chan] == (old_bank_q[chan] != (done_q[chan] &&
-                                                       !(completing_q[chan] && pending_q[chan])))));
+                (active[chan] == (old_bank_q[chan] != ((done_q[chan] &&
+                                                        !(completing_q[chan] && pending_q[chan])) ||
+                                                       (complete[chan] && kept_q[chan])))));
         assert (switched[chan] == (dumped_q[chan] && !done_q[chan] && pending_q[chan] &&
                                    armed_q[chan]) ||
                 (switched[chan] && !pending_q[chan]));
         assert (!switched[chan] || (dumped_q[chan] && !done_q[chan]));
         assert (u_ctrl.complete_q[chan] == complete[chan]);
-        assert (!complete[chan] || !scope_q[chan] || (done_q[chan] && pending_q[chan]));
+        assert (!complete[chan] || !scope_q[chan] || (done_q[chan] && pending_q[chan]) ||
+                (kept_q[chan] && pending_q[chan]));
+
+        // A kept halt against the scheduler's own view of it
+        assert (u_ctrl.switch_flight_q[chan] == switch_out[chan]);
+        assert (u_ctrl.kept_q[chan] == (kept_q[chan] && !complete[chan]));
+        assert (!kept_q[chan] || (pending_q[chan] && armed_q[chan] && scope_q[chan]));
+        assert (!kept_q[chan] || (u_ctrl.state_q[chan] == 3'(CHAN_HALTED)));
+        assert (!kept_q[chan] || !window_q[chan]);
+        assert (!u_ctrl.armed_q[chan] || !refuse[chan]);
         assert (completing_q[chan] ==
                 ((complete_valid[0] && (complete_chan[0] == ChanW'(chan))) ||
                  (complete_valid[1] && (complete_chan[1] == ChanW'(chan)))));
@@ -833,6 +883,8 @@ module lfg_chan_sched_commit_formal
   always_comb begin
     if (rst_n) begin
       cover (completing_q[0] && armed[0] && !halt[0]);
+      cover (complete[0] && kept_q[0] && !done_q[0]);
+      cover (halt_end[0] && kept_q[0]);
       cover (issue[1] && (pick_chan[1] == '0) && armed[0] && dumped_q[0] &&
             !bank_engine_q[0][old_bank_q[0]]);
     end

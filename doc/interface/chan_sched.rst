@@ -124,7 +124,9 @@ Every stamp is answered, and an error stamp has no effect. A stamp answers
 * the channel already holds a stamped block, including the hold of a commit
   that is not yet armed;
 * the kind is commit (commits come from CMD, never from the sequencer);
-* a start names a channel that is starting, tracking or has a start pending;
+* a start names a channel that is starting, tracking or has a start pending,
+  or a halted channel whose commit, guard window or rollback has not ended
+  (see `Halts`_);
 * a restore names an idle channel, or a channel with a commit pending, a guard
   window open or a rollback under way.
 
@@ -169,7 +171,9 @@ falls in the cycle after a halt.
 A channel with a start pending, starting or tracking halts on CMD stop, on an
 overrun, on ``time_lost`` and on ``band_lost[b]`` when CFG bit 0 selects band
 b. A halt sets the state to halted, drops any hold and pending start and sets
-the lag to 0. A burst already issued still completes and is written back.
+the lag to 0. A burst already issued still completes and is written back,
+and when it carries the switch of an armed commit the halt does not end the
+commit before that write-back (see `Halts`_).
 Each halt is reported once on ``halt_valid``/``halt_chan``, lowest channel
 first, one per cycle, so after a ``time_lost`` the last report comes within
 96 cycles. ``chan_irq_set[c]`` pulses in the cycle after a sticky cause of
@@ -215,7 +219,10 @@ moves the channel to the engine of the shadow bank from its next burst on. The
 write-back whose ``st.code.period`` is p_t or later (``period - p_t`` taken
 modulo 2^32 and read as signed) completes the commit: the active bank flips
 in the next cycle and the channel is issued from the new bank from then on. A
-completion is ignored for a channel that halts in the same cycle.
+halted channel whose commit was kept at the halt completes in the cycle after
+the write-back of its burst with the switch when that write-back holds the
+switch dump or completes the commit, or in the cycle after the halt when the
+switch dump had been written back and no burst was in flight.
 
 A rollback hold is raised by the reconfiguration unit after the deciding
 guard pulse. It holds the channel before its next block, which is b + 1 since

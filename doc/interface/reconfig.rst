@@ -295,7 +295,8 @@ Halts
 ~~~~~
 
 Every halt of a channel (CMD stop, overrun, time lost or band lost) with a
-commit pending or a guard window open ends it:
+commit pending or a guard window open ends it, unless the burst that holds
+the switch dump has already been issued:
 
 * the pending commit or the guard window is cancelled, and a guard
   snapshot that is still waiting at the sequencer is dropped;
@@ -310,12 +311,43 @@ the shadow again equals the active bank. A halt while a rollback is with the
 sequencer lets the rollback finish its steps, bank flip included, and
 reports the outcome as aborted. The abort cause is the
 first of time lost, band lost, overrun and stop that applies in the halt
-cycle. A burst of the channel already issued still completes, but it no
-longer completes the commit. A burst is issued when it is taken into the
-engine's prefetch slot, so a descriptor that waits there at the halt reaches
-the engine with the switch it was issued with, because its window was
-fetched with that switch and dropping the switch alone would mix the banks
-within a dump.
+cycle.
+
+The issue of the switching burst, the burst whose block holds the switch
+dump, is the point after which a halt no longer aborts the commit. A burst
+is issued when it is taken into the engine's prefetch slot. From the cycle
+of that issue on, the commit completes as usual: the active bank flips,
+STATUS bit 11 sets, and a plain commit reports outcome 1 in RESULT and is
+copied forward. A guarded commit completes too, and the halt then ends the
+guard window that opens with it, so RESULT shows outcome 4 with the halt's
+cause and a count of zero, STATUS bits 11 and 12 both set, the slot is
+freed and the copy-forward runs. The halted channel's last dumps, its
+context and every snapshot of it therefore agree with its active bank. We
+chose this point because the switching burst's window is fetched with the
+new bank's chips, and once it is issued it runs to its write-back whatever
+happens to the channel.
+
+The scheduler cannot tell at the issue whether a burst holds the switch
+dump, because the engine finds the dump sample. Every burst issued while the
+commit is armed carries the switch, and a halt while such a burst is in
+flight (in the prefetch slot or on the engine) leaves the commit pending and
+armed until that burst is written back. The write-back decides:
+
+* if it holds the switch dump, or completes the commit as any write-back
+  would, the commit completes as above, in the cycle after the write-back;
+* otherwise its samples all lie before p_t and were processed with the old
+  bank, and the commit is aborted with the halt's cause as in the list
+  above.
+
+A halt with no such burst in flight aborts the commit at once, unless the
+switch dump has already been written back, and then the commit completes in
+the cycle after the halt. As an example, a CMD stop that takes effect one
+cycle before the switching burst would have been issued aborts the commit,
+and the same stop one cycle later lets it complete at that burst's
+write-back. While the commit is kept in this way the channel already shows
+as halted, STATUS bit 5 stays set and a start stamp of the channel is
+refused. An overrun can never fall in the cycle of the channel's own issue
+or the cycle after, because an issue lowers the lag.
 
 Snapshots
 ~~~~~~~~~
@@ -554,6 +586,17 @@ The link ``lfg_sched_rcfg_if`` carries:
    * - ``halt``, ``halt_cause``
      - Scheduler
      - Per channel: halted in this cycle, with the RESULT cause
+   * - ``halt_keep``
+     - Scheduler
+     - Per channel, with ``halt``: the halt keeps the commit, because a
+       burst with the switch is in flight, is issued in this cycle or
+       completes the commit now, or the switch dump has been written back.
+       The unit leaves the commit pending and records the cause.
+   * - ``halt_end``
+     - Scheduler
+     - Per channel pulse: a kept commit's burst was written back without
+       the switch dump, and the commit ends aborted with the recorded cause.
+       A kept commit that completes is reported on ``complete`` instead.
    * - ``retire_valid``, ``retire_chan``
      - Scheduler
      - The loop processor's retires, for the retire cycle of a guard pass
@@ -702,7 +745,28 @@ normally.
        held until then. The order of service does not show in the
        observable records.
    * - Guard snapshot waiting at the sequencer and a halt
-     - The request is dropped and the slot freed
+     - The request is dropped, also when it waits behind software
+       snapshots, and the slot freed. The commit is aborted with the halt's
+       cause and the old bank stays active.
+   * - Halt and the issue of the switching burst (the burst whose block
+       holds the switch dump)
+     - A halt in a cycle before the issue aborts the commit, with the old
+       bank active. A halt in the cycle of the issue or later lets the
+       commit complete at that burst's write-back with the new bank active.
+       A guarded commit then ends its guard window at once with the halt's
+       cause (RESULT outcome 4, count 0).
+   * - Halt while a burst with the switch is in flight but does not hold
+       the switch dump
+     - The commit stays pending until that burst's write-back and is then
+       aborted with the halt's cause
+   * - Halt in the cycle the commit completes (the cycle STATUS bit 11
+       sets)
+     - The commit has completed. A guarded commit's window is ended with
+       the halt's cause.
+   * - Halt while a rollback is with the sequencer, queued or in service
+     - The rollback finishes, the bank flips back and is copied forward,
+       and RESULT reports outcome 4 with the halt's cause and the count of
+       the guard window
    * - Software snapshot stamped for block b + 1 and a rollback at the same
        block
      - The snapshot is already in service when the rollback arrives, so it
@@ -722,7 +786,8 @@ normally.
      - Rollback at the block after the deciding dump
      - STATUS bit 13, RESULT, channel pending
    * - Halt with a commit pending or a guard open
-     - Commit or guard cancelled, slot freed
+     - Commit or guard cancelled, slot freed, unless the switching burst
+       has issued (see `Halts`_)
      - STATUS bit 12, RESULT cause
    * - Guard snapshot failed
      - Commit aborted at arming, slot freed, old bank kept

@@ -981,6 +981,10 @@ module lfg_tb_chan_sched;
       "band_lost_prefetch": test_band_lost_prefetch();
       "commit_bit_start_ahead": test_commit_bit_start_ahead();
       "rcfg_regs": test_rcfg_regs();
+      "halt_switch": test_halt_switch();
+      "halt_switch_overrun": test_halt_switch_overrun();
+      "halt_rollback": test_halt_rollback();
+      "halt_guard_snap": test_halt_guard_snap();
       default: begin
         $error("unknown test %s", name);
         errors++;

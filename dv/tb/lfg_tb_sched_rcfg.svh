@@ -8,7 +8,7 @@
     REF_ARMED,
     REF_GUARD,
     REF_ROLLBACK,
-    REF_ABORTED
+    REF_KEPT
   } ref_state_e;
 
   ref_state_e ref_state[NumChannels];
@@ -29,6 +29,11 @@
   logic [PeriodW-1:0] ref_decide[NumChannels];
   int ref_outcome[NumChannels];
   int ref_slot[NumChannels];
+  bit ref_out_sw[NumChannels];
+  bit ref_kept_pending[NumChannels];
+  bit ref_rb_halted[NumChannels];
+  bit ref_switch_wb[NumChannels];
+  int halts_kept = 0;
   int commits_done = 0;
   int unsigned ref_done_cycle[NumChannels];
   int arms_seen = 0;
@@ -49,6 +54,11 @@
   int snap_fail_chan = -1;
   int guard_snaps = 0;
   int rollbacks_served = 0;
+  int soft_served = 0;
+  bit seq_pause = 1'b0;
+  bit seq_ack_off = 1'b0;
+  int rb_service_delay = 0;
+  bit rb_in_service = 1'b0;
 
   initial begin
     for (int chan = 0; chan < NumChannels; chan++) begin
@@ -132,14 +142,12 @@
                               input longint unsigned block);
     int chan;
     bank_switch_t sw;
-    bit aborted_burst = 1'b0;
+    bit kept_burst;
     chan = int'(desc.chan);
-    // A burst issued before the halt of an armed commit may reach the engine
-    // after it, with the armed switch or with none, and either is taken once
-    if (ref_state[chan] == REF_ABORTED) begin
-      ref_state[chan] = (desc.sw.valid) ? REF_ARMED : REF_NONE;
-      aborted_burst = 1'b1;
-    end
+    // A burst issued before a halt that keeps the commit reaches the engine
+    // with the switch it was issued with
+    kept_burst = (ref_state[chan] == REF_KEPT);
+    if (kept_burst) ref_state[chan] = ref_kept_pending[chan] ? REF_PENDING : REF_ARMED;
     if (desc.bank != ref_active[chan]) begin
       $error("channel %0d block %0d carries bank %0d, active is %0d", chan, block, desc.bank,
              ref_active[chan]);
@@ -190,18 +198,97 @@
       $error("channel %0d block %0d window request switch fields wrong", chan, block);
       errors++;
     end
-    if (aborted_burst) begin
+    if (kept_burst) begin
       $display("channel %0d block %0d reached the engine after the halt, switch %0d", chan, block,
                desc.sw.valid);
-      ref_state[chan] = REF_NONE;
+      ref_state[chan] = REF_KEPT;
+      ref_kept_pending[chan] = 1'b0;
     end
   endtask
+
+  // Completion of a commit: the new bank becomes active, and a guard window
+  // opens unless the channel has halted, which then ends that window at once
+  task automatic ref_complete(input int chan, input bit halted);
+    ref_active[chan] = !ref_active[chan];
+    chan_engine[chan] = ref_new_engine[chan];
+    ref_switched[chan] = 1'b0;
+    ref_done_cycle[chan] = cycle;
+    commits_done++;
+    if (ref_guarded[chan] && !halted) begin
+      ref_state[chan] = REF_GUARD;
+      ref_count[chan] = 0;
+      u_loop.guard_on[chan] = 1'b1;
+      u_loop.guard_bank[chan] = ref_active[chan];
+      u_loop.guard_count[chan] = 0;
+    end else begin
+      ref_state[chan] = REF_NONE;
+      ref_outcome[chan] = ref_guarded[chan] ? 4 : 1;
+    end
+  endtask
+
+  // Bursts issued with the switch, which the halt rule counts from their
+  // issue, then halts. A halt in the cycle of an issue comes after it.
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int engine = 0; engine < NumEngines; engine++) begin
+        if (dut.issue[engine]) begin
+          int chan;
+          chan = int'(dut.pick_chan[engine]);
+          ref_out_sw[chan] = (ref_state[chan] == REF_ARMED) ||
+              (ref_state[chan] == REF_PENDING && next_block[chan] >= ref_beff[chan] &&
+               !wb_pending[chan]);
+        end
+      end
+
+      // A halt of an armed commit once the burst with the switch dump has
+      // issued no longer aborts it. With a burst with the switch still out,
+      // the write-back of that burst decides.
+      for (int chan = 0; chan < NumChannels; chan++) begin
+        if (sched_rcfg.halt[chan]) begin
+          case (ref_state[chan])
+            REF_PENDING, REF_ARMED: begin
+              if (ref_state[chan] == REF_ARMED && ref_switched[chan] && !ref_out_sw[chan]) begin
+                halts_kept++;
+                ref_complete(chan, 1'b1);
+              end else if (ref_out_sw[chan]) begin
+                halts_kept++;
+                ref_kept_pending[chan] = (ref_state[chan] == REF_PENDING);
+                ref_state[chan] = REF_KEPT;
+              end else begin
+                ref_state[chan] = REF_NONE;
+                ref_outcome[chan] = 4;
+              end
+            end
+            REF_GUARD: begin
+              ref_state[chan] = REF_NONE;
+              ref_outcome[chan] = 4;
+              u_loop.guard_on[chan] = 1'b0;
+            end
+            REF_ROLLBACK: ref_rb_halted[chan] = 1'b1;
+            default: ;
+          endcase
+        end
+      end
+    end
+  end
 
   // Completion at the write-back whose next base reaches the target period
   task automatic ref_write_back(input burst_wb_t wb);
     int chan;
     chan = int'(wb.chan);
+    ref_out_sw[chan] = 1'b0;
+    if (ref_state[chan] == REF_KEPT) begin
+      if (period_reached(wb.st.code.period, ref_pt[chan]) || wb.sw_dump || ref_switched[chan]) begin
+        ref_switch_wb[chan] = ref_switch_wb[chan] || wb.sw_dump;
+        ref_complete(chan, 1'b1);
+      end else begin
+        ref_state[chan] = REF_NONE;
+        ref_outcome[chan] = 4;
+      end
+      return;
+    end
     if (ref_state[chan] != REF_ARMED) return;
+    ref_switch_wb[chan] = ref_switch_wb[chan] || wb.sw_dump;
     if (period_reached(wb.st.code.period, ref_pt[chan])) begin
       ref_active[chan] = !ref_active[chan];
       chan_engine[chan] = ref_new_engine[chan];
@@ -275,7 +362,7 @@
       seq_block_q.delete();
       seq_bank_q.delete();
     end else begin
-      if (rcfg_seq.req && !rcfg_seq.ack && $urandom_range(2) == 0) begin
+      if (rcfg_seq.req && !rcfg_seq.ack && !seq_ack_off && $urandom_range(2) == 0) begin
         rcfg_seq.ack <= 1'b1;
         seq_kind_q.push_back(rcfg_seq.kind);
         seq_chan_q.push_back(int'(rcfg_seq.chan));
@@ -316,7 +403,7 @@
     rcfg_seq.done_err = 1'b0;
     forever begin
       @(posedge clk);
-      if (rst_n && seq_kind_q.size() > 0) begin
+      if (rst_n && seq_kind_q.size() > 0 && !seq_pause) begin
         rseq_kind_e kind;
         int chan;
         int slot;
@@ -356,6 +443,8 @@
           end
           RSEQ_ROLLBACK: begin
             rollbacks_served++;
+            rb_in_service = 1'b1;
+            repeat (rb_service_delay) @(posedge clk);
             if (block != ref_rb_block[chan] || old_bank == ref_active[chan] ||
                 slot != ref_slot[chan]) begin
               $error("rollback of channel %0d: block %0d (expected %0d) bank %0d slot %0d", chan,
@@ -376,11 +465,14 @@
             ref_active[chan] = !ref_active[chan];
             chan_engine[chan] = ref_old_engine[chan];
             ref_state[chan] = REF_NONE;
-            ref_outcome[chan] = 3;
+            ref_outcome[chan] = ref_rb_halted[chan] ? 4 : 3;
+            ref_rb_halted[chan] = 1'b0;
             seq_done(kind, chan);
+            rb_in_service = 1'b0;
           end
           default: begin
             repeat (soft_delay) @(posedge clk);
+            soft_served++;
             seq_done(kind, chan);
           end
         endcase
@@ -408,6 +500,8 @@
       ref_rate[chan] = (new_mode == SIG_BPSK10) ? RATE_UP : RATE_DOWN;
     end
     ref_switched[chan] = 1'b0;
+    ref_switch_wb[chan] = 1'b0;
+    ref_out_sw[chan] = 1'b0;
     ref_guarded[chan] = guarded;
     blocks_before = u_ring.blocks_done;
     reg_access(1'b1, chan_addr(chan, 8'h00), guarded ? 32'h4 : 32'h2, 4'hf, data, err);
@@ -848,7 +942,6 @@
       @(posedge clk);
       waited++;
     end
-    ref_state[chan] = (ref_state[chan] == REF_ARMED) ? REF_ABORTED : REF_NONE;
     u_loop.guard_on[chan] = 1'b0;
   endtask
 
@@ -1165,4 +1258,425 @@
     reg_write(chan_addr(3, 8'he4), 32'h1);
     repeat (300) @(posedge clk);
     reg_expect(chan_addr(3, 8'he8), 32'h0);
+  endtask
+
+  // Halts placed against the issue of the switching descriptor, the burst
+  // whose block holds the switch dump. The channel runs alone on engine 0, and
+  // every burst dumps, so each burst moves the window base on by one period
+  // (or, with the late base, the switch dump's burst leaves it one behind).
+  localparam int CauseStop = 1;
+  localparam int CauseOverrun = 2;
+  localparam int CauseTimeLost = 3;
+  localparam int CauseBandLost = 4;
+
+  int switch_issue_cycle;
+  int switch_halt_cycle;
+  logic [ChanW-1:0] stop_force_chan;
+  bit watch_switch = 1'b0;
+  int watch_chan = 0;
+  logic [PeriodW-1:0] watch_target;
+
+  // The picker takes the channel for engine 0 in the next cycle
+  function automatic bit issue_next(input int chan);
+    logic [ChanW-1:0] next;
+    next = (dut.g_pick[0].u_pick.upper != '0) ? dut.g_pick[0].u_pick.upper_first :
+        dut.g_pick[0].u_pick.any_first;
+    return dut.g_pick[0].u_pick.take && (dut.g_pick[0].u_pick.ready != '0) &&
+        (next == ChanW'(chan));
+  endfunction
+
+  function automatic bit issue_now(input int chan);
+    return dut.issue[0] && (dut.pick_chan[0] == ChanW'(chan));
+  endfunction
+
+  // The next burst of the channel holds the switch dump
+  function automatic bit next_switches(input int chan, input logic [PeriodW-1:0] target);
+    return !wb_pending[chan] && (exp_state[chan].code.period + 1'b1 == target) &&
+        !exp_state[chan].acc[1][0];
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && watch_switch) begin
+      if (issue_now(watch_chan) && next_switches(watch_chan, watch_target) &&
+          switch_issue_cycle < 0) begin
+        switch_issue_cycle = int'(cycle);
+      end
+      if (sched_rcfg.halt[watch_chan] && switch_halt_cycle < 0) begin
+        switch_halt_cycle = int'(cycle);
+      end
+    end
+  end
+
+  // Drive a halt cause for the current cycle, from a negative edge. The stop
+  // is forced onto the control logic's input, because the register path
+  // cannot place it on a given cycle.
+  task automatic drive_halt(input int cause, input int chan);
+    case (cause)
+      CauseStop: begin
+        stop_force_chan = ChanW'(chan);
+        force dut.stop_valid = 1'b1;
+        force dut.stop_chan = stop_force_chan;
+      end
+      CauseTimeLost: status.time_lost = 1'b1;
+      CauseBandLost: status.band_lost = 2'b01;
+      default: begin
+        $error("cause %0d cannot be driven on a cycle", cause);
+        errors++;
+      end
+    endcase
+    @(negedge clk);
+    release dut.stop_valid;
+    release dut.stop_chan;
+    status.time_lost = 1'b0;
+    status.band_lost = 2'b00;
+  endtask
+
+  // Outcome of a halted commit: complete (new bank, shadow copied forward,
+  // RESULT 1, or for a guarded commit its window ended with the cause) or
+  // aborted (old bank, shadow as written), with the slot and the lock freed
+  task automatic check_halt_outcome(input int chan, input bit guarded, input int cause,
+                                    input bit complete, input bit old_bank,
+                                    input logic [SpacingW-1:0] old_spacing,
+                                    input logic [SpacingW-1:0] new_spacing,
+                                    input logic [PeriodW-1:0] target);
+    lfg_chan_sched_pkg::chan_cfg_t active_cfg;
+    if (ref_state[chan] != REF_NONE) begin
+      $error("channel %0d reference commit still in state %0d", chan, ref_state[chan]);
+      errors++;
+    end
+    if (ref_active[chan] != (old_bank != complete)) begin
+      $error("channel %0d reference bank %0d, complete %0d", chan, ref_active[chan], complete);
+      errors++;
+    end
+    if (ref_switch_wb[chan] != complete) begin
+      $error("channel %0d switch dump written back %0d, commit complete %0d", chan,
+             ref_switch_wb[chan], complete);
+      errors++;
+    end
+    repeat (300) @(posedge clk);
+    reg_expect(chan_addr(chan, 8'h04), 32'h3 | (RegW'(ref_active[chan]) << 3), 32'hf);
+    if (complete && !guarded) check_outcome(chan, 1, 1'b0, 0);
+    else check_outcome(chan, 4, guarded, 0, cause, complete);
+    reg_expect(chan_addr(chan, 8'he8), 32'h0, 32'h0000_0f7f);
+    reg_expect(chan_addr(chan, 8'hec), RegW'(target));
+    reg_expect(chan_addr(chan, 8'h14), RegW'(new_spacing));
+    active_cfg = ref_active[chan] ? dut.u_regs.bank1_q[chan] : dut.u_regs.bank0_q[chan];
+    if (active_cfg.spacing != (complete ? new_spacing : old_spacing)) begin
+      $error("channel %0d active bank spacing %0d, expected %0d", chan, active_cfg.spacing,
+             complete ? new_spacing : old_spacing);
+      errors++;
+    end
+    if (bank.lock[chan] || u_rcfg.slot_busy_q != '0 || u_rcfg.slot_held_q[chan]) begin
+      $error("channel %0d lock %0d or guard slots %b left after the halt", chan, bank.lock[chan],
+             u_rcfg.slot_busy_q);
+      errors++;
+    end
+  endtask
+
+  // One halt: offset -1, 0 or 1 from the switching issue for stop, time lost
+  // and band lost. An overrun cannot fall in the issue cycle or the next,
+  // because the issue lowers the lag, so it comes while the burst before the
+  // switching one (offset -1) or the switching one (offset 1) waits in the
+  // prefetch slot of a stalled engine.
+  task automatic halt_switch_case(input int cause, input int offset, input bit guarded,
+                                  input bit late);
+    int chan;
+    int waited;
+    bit placed;
+    bit old_bank;
+    logic [SpacingW-1:0] old_spacing;
+    logic [SpacingW-1:0] new_spacing;
+    logic [PeriodW-1:0] target;
+    logic [SecIdxW-1:0] sec;
+    chan = 0;
+    $display("halt against the switch: cause %0d offset %0d guarded %0d late base %0d", cause,
+             offset, guarded, late);
+    u_ring.word_period = (cause == CauseOverrun) ? 30 : 50;
+    u_engine0.dump_pct = 100;
+    u_engine0.late_base_pct = late ? 100 : 0;
+    wait_blocks(2);
+    repeat (4) @(posedge clk);
+    start_channel(chan, 0, 0);
+    wait_blocks(3);
+    old_spacing = 16'd8192;
+    new_spacing = 16'd5000 + 16'(100 * cause) + 16'(10 * (offset + 1)) + 16'(guarded);
+    set_lengths(chan, int'(exp_state[chan].code.period) + 6, 20, 20);
+    if (guarded) begin
+      reg_write(chan_addr(chan, 8'he0), 32'd200);
+      ref_guard_len[chan] = 200;
+      ref_slot[chan] = 0;
+      u_loop.guard_fail_at[chan] = 0;
+    end
+    old_bank = ref_active[chan];
+    commit(chan, guarded, 0, SIG_BPSK1, new_spacing);
+
+    // Target from the reference once the commit is armed at B_eff
+    waited = 0;
+    while (!sched_rcfg.armed[chan] && waited < 100000) begin
+      @(posedge clk);
+      waited++;
+    end
+    ref_target(chan, exp_state[chan], exp_words[chan], target, sec);
+    watch_chan = chan;
+    watch_target = target;
+    switch_issue_cycle = -1;
+    switch_halt_cycle = -1;
+    watch_switch = 1'b1;
+
+    placed = 1'b0;
+    waited = 0;
+    while (!placed && waited < 100000) begin
+      @(negedge clk);
+      waited++;
+      if (cause == CauseOverrun) begin
+        if (issue_now(chan) && ((offset < 0) ? (!wb_pending[chan] && !exp_state[chan].acc[1][0] &&
+                                                (exp_state[chan].code.period + 2'd2 == target)) :
+                                               next_switches(chan, target))) begin
+          u_engine0.stall = 1'b1;
+          placed = 1'b1;
+        end
+      end else if (offset < 0) begin
+        if (next_switches(chan, target) && issue_next(chan)) begin
+          drive_halt(cause, chan);
+          placed = 1'b1;
+        end
+      end else if (next_switches(chan, target) && issue_now(chan)) begin
+        if (offset > 0) @(negedge clk);
+        drive_halt(cause, chan);
+        placed = 1'b1;
+      end
+    end
+    if (!placed) begin
+      $error("switching issue of channel %0d never came", chan);
+      errors++;
+    end
+
+    // The overrun comes after 158 blocks behind the stalled engine
+    if (cause == CauseOverrun) begin
+      waited = 0;
+      while (switch_halt_cycle < 0 && waited < 400 * SamplesPerBlock) begin
+        @(posedge clk);
+        waited++;
+      end
+      repeat (20) @(posedge clk);
+      @(negedge clk) u_engine0.stall = 1'b0;
+    end
+    repeat (400) @(posedge clk);
+    watch_switch = 1'b0;
+
+    // Where the halt landed against the switching issue
+    if (switch_halt_cycle < 0) begin
+      $error("channel %0d never halted", chan);
+      errors++;
+    end else if (cause == CauseOverrun) begin
+      if ((offset < 0) != (switch_issue_cycle < 0)) begin
+        $error("overrun of channel %0d at cycle %0d, switching issue at %0d", chan,
+               switch_halt_cycle, switch_issue_cycle);
+        errors++;
+      end
+    end else if (offset < 0) begin
+      if (switch_issue_cycle >= 0) begin
+        $error("channel %0d issued its switching burst at %0d after the halt at %0d", chan,
+               switch_issue_cycle, switch_halt_cycle);
+        errors++;
+      end
+    end else if (switch_halt_cycle - switch_issue_cycle != offset) begin
+      $error("channel %0d halt at cycle %0d, switching issue at %0d, offset %0d wanted", chan,
+             switch_halt_cycle, switch_issue_cycle, offset);
+      errors++;
+    end
+
+    check_halt_outcome(chan, guarded, cause, offset >= 0, old_bank, old_spacing, new_spacing,
+                       target);
+    reg_write(chan_addr(chan, 8'h04), 32'h0000_ff00);
+    u_engine0.dump_pct = 50;
+    u_engine0.late_base_pct = 50;
+  endtask
+
+  task automatic test_halt_switch();
+    int causes[3] = '{CauseStop, CauseTimeLost, CauseBandLost};
+    for (int late = 0; late < 2; late++) begin
+      for (int guarded = 0; guarded < 2; guarded++) begin
+        foreach (causes[index]) begin
+          for (int offset = -1; offset <= 1; offset++) begin
+            halt_switch_case(causes[index], offset, guarded[0], late[0]);
+          end
+        end
+      end
+    end
+    $display("%0d halts kept their commit", halts_kept);
+  endtask
+
+  task automatic test_halt_switch_overrun();
+    for (int late = 0; late < 2; late++) begin
+      for (int guarded = 0; guarded < 2; guarded++) begin
+        halt_switch_case(CauseOverrun, -1, guarded[0], late[0]);
+        halt_switch_case(CauseOverrun, 1, guarded[0], late[0]);
+      end
+    end
+    $display("%0d halts kept their commit", halts_kept);
+  endtask
+
+  function automatic int queued(input rseq_kind_e kind, input int chan);
+    int count;
+    count = 0;
+    foreach (seq_kind_q[index]) begin
+      if (seq_kind_q[index] == kind && seq_chan_q[index] == chan) count++;
+    end
+    return count;
+  endfunction
+
+  task automatic wait_queued(input rseq_kind_e kind, input int chan);
+    int waited = 0;
+    while (queued(kind, chan) == 0 && waited < 400000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (queued(kind, chan) == 0) begin
+      $error("no request of kind %0d for channel %0d reached the sequencer", kind, chan);
+      errors++;
+    end
+  endtask
+
+  // A guarded commit whose second integration loses lock, with the bank
+  // configuration the tests below expect
+  task automatic guard_to_fail(input int chan, input int fail_at);
+    chan_mode[chan] = SIG_BPSK1;
+    set_lengths(chan, 0, 1, 1);
+    u_loop.guard_fail_at[chan] = fail_at;
+    ref_guard_len[chan] = 4;
+    reg_write(chan_addr(chan, 8'he0), 32'd4);
+  endtask
+
+  // A halt while a rollback is with the sequencer: queued behind a paused
+  // sequencer on channel 0, in service on channel 1. The rollback finishes,
+  // the bank flips back and the shadow follows it, and RESULT reports the
+  // abort with the halt's cause and the integrations counted.
+  task automatic test_halt_rollback();
+    u_ring.word_period = 50;
+    wait_blocks(2);
+    start_channel(0, 0, 0);
+    start_channel(1, 1, 1);
+    wait_blocks(4);
+    for (int chan = 0; chan < 2; chan++) begin
+      guard_to_fail(chan, 2);
+      ref_slot[chan] = chan;
+    end
+
+    commit(0, 1'b1, 1, SIG_BPSK1, 16'd6000);
+    wait_ref_state(0, REF_GUARD, 400000);
+    seq_pause = 1'b1;
+    wait_ref_state(0, REF_ROLLBACK, 400000);
+    wait_queued(RSEQ_ROLLBACK, 0);
+    reg_expect(chan_addr(0, 8'he8), 32'h0000_0828, 32'h0000_0f3f);
+    reg_write(chan_addr(0, 8'h00), 32'h1);
+    repeat (200) @(posedge clk);
+    reg_expect(chan_addr(0, 8'he8), 32'h0000_0828, 32'h0000_0f3f);
+    reg_expect(chan_addr(0, 8'h04), 32'h43 | (RegW'(ref_active[0]) << 3), 32'h7f);
+    seq_pause = 1'b0;
+    wait_ref_state(0, REF_NONE, 100000);
+    repeat (300) @(posedge clk);
+    reg_expect(chan_addr(0, 8'h04), 32'h3, 32'h7);
+    check_outcome(0, 4, 1'b1, 2, CauseStop, 1'b1);
+    reg_expect(chan_addr(0, 8'hf8), RegW'(ref_rb_block[0]));
+    reg_expect(chan_addr(0, 8'hfc), RegW'(ref_rb_block[0] >> 32));
+    reg_expect(chan_addr(0, 8'hf4), RegW'(ref_decide[0]));
+    reg_expect(chan_addr(0, 8'h14), 32'd8192);
+    reg_expect(chan_addr(0, 8'he8), 32'h0, 32'h0000_0f7f);
+
+    rb_service_delay = 3000;
+    commit(1, 1'b1, 0, SIG_BOC11, 16'd7000);
+    wait_ref_state(1, REF_ROLLBACK, 400000);
+    while (!rb_in_service) @(posedge clk);
+    repeat (100) @(posedge clk);
+    reg_write(chan_addr(1, 8'h00), 32'h1);
+    repeat (100) @(posedge clk);
+    reg_expect(chan_addr(1, 8'he8), 32'h0000_0928, 32'h0000_0f3f);
+    wait_ref_state(1, REF_NONE, 100000);
+    repeat (300) @(posedge clk);
+    reg_expect(chan_addr(1, 8'h04), 32'h3, 32'h7);
+    check_outcome(1, 4, 1'b1, 2, CauseStop, 1'b1);
+    reg_expect(chan_addr(1, 8'hf8), RegW'(ref_rb_block[1]));
+    reg_expect(chan_addr(1, 8'h10), cfg_word(1, 1, SIG_BPSK1), 32'hf);
+    reg_expect(chan_addr(1, 8'h14), 32'd8192);
+    if (rollbacks_served != 2 || u_rcfg.slot_busy_q != '0 || bank.lock[1:0] != '0) begin
+      $error("%0d rollbacks served, slots %b, locks %b after the halts", rollbacks_served,
+             u_rcfg.slot_busy_q, bank.lock[1:0]);
+      errors++;
+    end
+  endtask
+
+  // A halt while the guard snapshot waits: in the sequencer's queue (channel
+  // 0), not yet taken by the sequencer (channel 1), and queued behind several
+  // software snapshots (channel 2). The snapshot is dropped, the slot freed,
+  // the commit aborted with the old bank, and the software snapshots are all
+  // served.
+  task automatic test_halt_guard_snap();
+    u_ring.word_period = 50;
+    wait_blocks(2);
+    for (int chan = 0; chan < 7; chan++) start_channel(chan, chan % 2, chan % 2);
+    wait_blocks(4);
+    for (int chan = 0; chan < 3; chan++) begin
+      guard_to_fail(chan, 0);
+      ref_slot[chan] = 0;
+    end
+
+    seq_pause = 1'b1;
+    commit(0, 1'b1, 1, SIG_BPSK1, 16'd6000);
+    wait_queued(RSEQ_GUARD_SNAP, 0);
+    reg_expect(chan_addr(0, 8'he8), 32'h0000_0809, 32'h0000_0f3f);
+    reg_write(chan_addr(0, 8'h00), 32'h1);
+    repeat (20) @(posedge clk);
+    if (queued(RSEQ_GUARD_SNAP, 0) != 0) begin
+      $error("guard snapshot of channel 0 still queued after the halt");
+      errors++;
+    end
+    check_outcome(0, 4, 1'b1, 0, CauseStop);
+    reg_expect(chan_addr(0, 8'h14), 32'd6000);
+    seq_pause = 1'b0;
+
+    seq_ack_off = 1'b1;
+    commit(1, 1'b1, 0, SIG_BOC11, 16'd7000);
+    while (!(rcfg_seq.req && rcfg_seq.kind == RSEQ_GUARD_SNAP && rcfg_seq.chan == 1))
+      @(posedge clk);
+    repeat (20) @(posedge clk);
+    reg_write(chan_addr(1, 8'h00), 32'h1);
+    repeat (20) @(posedge clk);
+    if (rcfg_seq.req && rcfg_seq.kind == RSEQ_GUARD_SNAP) begin
+      $error("guard snapshot request of channel 1 not withdrawn after the halt");
+      errors++;
+    end
+    seq_ack_off = 1'b0;
+    check_outcome(1, 4, 1'b1, 0, CauseStop);
+    reg_expect(chan_addr(1, 8'h14), 32'd7000);
+
+    soft_delay = 3000;
+    for (int chan = 3; chan < 7; chan++) reg_write(chan_addr(chan, 8'he4), 32'h1);
+    repeat (100) @(posedge clk);
+    commit(2, 1'b1, 1, SIG_BPSK1, 16'd6500);
+    wait_queued(RSEQ_GUARD_SNAP, 2);
+    if (queued(RSEQ_SOFT_SNAP, 4) + queued(RSEQ_SOFT_SNAP, 5) + queued(RSEQ_SOFT_SNAP, 6) < 2) begin
+      $error("guard snapshot of channel 2 is not queued behind the software snapshots");
+      errors++;
+    end
+    reg_write(chan_addr(2, 8'h00), 32'h1);
+    repeat (20) @(posedge clk);
+    if (queued(RSEQ_GUARD_SNAP, 2) != 0) begin
+      $error("guard snapshot of channel 2 still queued after the halt");
+      errors++;
+    end
+    check_outcome(2, 4, 1'b1, 0, CauseStop);
+    reg_expect(chan_addr(2, 8'h10), cfg_word(2, 1, SIG_BPSK1), 32'hf);
+    while (soft_served < 4 && cycle < max_cycles) @(posedge clk);
+    repeat (50) @(posedge clk);
+    if (guard_snaps != 0 || soft_served != 4 || u_rcfg.slot_busy_q != '0 || bank.lock[2:0] != '0)
+    begin
+      $error("%0d guard and %0d software snapshots served, slots %b, locks %b", guard_snaps,
+             soft_served, u_rcfg.slot_busy_q, bank.lock[2:0]);
+      errors++;
+    end
+    for (int chan = 0; chan < 3; chan++) begin
+      reg_expect(chan_addr(chan, 8'h04), 32'h3 | (RegW'(ref_active[chan]) << 3), 32'hf);
+    end
+    for (int chan = 3; chan < 7; chan++) check_still_tracking(chan);
   endtask

@@ -400,7 +400,7 @@ module lfg_chan_sched_checker
         if (!armed[chan]) begin
           dumped[chan] <= 1'b0;
         end
-        if (halt[chan]) begin
+        if (halt[chan] || (start_valid && (start_chan == ChanW'(chan)))) begin
           completed[chan] <= 1'b0;
         end
       end

@@ -267,9 +267,16 @@ class CommitRun:
         return (EngineState(moved.car_cycles, moved.car_phase, moved.code_frac, base, (0,) * NUM_SUMS,
                             state.next_epoch, True), image.car_fw, image.code_fw)
 
-    def halt(self, cause, unarmed=()):
-        """A halt ends the pending commit, armed or not, and the open guard window."""
+    def halt(self, cause, block, unarmed=()):
+        """A halt ends the pending commit, armed or not, and the open guard window.
+
+        A stop at a block comes after the burst of the block before it has been issued. When that burst or an
+        earlier one held the switch dump, the switching burst was issued before the halt, and the commit
+        completes instead: a plain one reports the commit, and a guarded one ends the guard window that opens
+        with it."""
         self.sticky |= HALT_STATUS[cause]
+        if self.pending and self.pending[1].switch_block is not None:
+            self.complete(block)
         self.reports += unarmed
         for report in self.reports:
             if report is self.pending_report() or (self.guard and report is self.guard[1]) or report in unarmed:
@@ -330,7 +337,7 @@ class CommitRun:
             # A commit stamped for the halt's block was accepted before the halt, in the block before it
             unarmed = [CommitReport(stamp=commit.block & BLOCK_MASK) for commit in commits
                        if commit.block <= plan.stop_block]
-            self.halt(plan.stop_cause, unarmed)
+            self.halt(plan.stop_cause, final, unarmed)
         result.commits = self.reports
         result.status = self.status(plan.stop_block is not None and final == plan.stop_block - 1)
         return result

@@ -215,3 +215,43 @@ def test_rollback_restores_the_loop_state_of_the_guard_image(signal):
     after = [record for index, record in sorted(committed.observables.items())
              if grid.tick(index) >= 512 * report.rollback_block]
     assert after and after[0]["lock"] & 1
+
+
+def late_commit(dumps, earliest):
+    """A stamp whose switch dump falls in the last samples of its block, so the commit would complete one
+    burst later, with the block of that dump."""
+    previous = None
+    for block, sample, _ in dumps:
+        if previous is not None and block >= earliest and sample >= 512 - 60 and previous + 2 < block:
+            return previous + 2, block
+        previous = block
+    raise ValueError("no late dump")
+
+
+def test_halt_after_the_switching_burst_completes_the_commit(signal):
+    channel = plan(signal)
+    stamp, switch = late_commit(run(signal, channel, 700).dumps, 200)
+    new = replace(same_bank(channel), spacing=12000)
+    free = run(signal, replace(channel, commits=[CommitPlan(stamp, new)]), switch + 4)
+    assert free.commits[0].switch_block == switch and free.commits[0].complete_block == switch + 1
+
+    # Stopped after the switching burst's issue: the commit completes with the new bank active
+    after = run(signal, replace(channel, commits=[CommitPlan(stamp, new)], stop_block=switch + 1), switch + 4)
+    report = after.commits[0]
+    assert report.outcome == OUTCOME_COMMITTED and report.complete_block == switch
+    assert after.status & STATUS_DONE and not after.status & STATUS_ABORTED
+    assert after.status & 7 == 3 and after.status & STATUS_BANK == 0
+
+    # Stopped before it: aborted, old bank
+    before = run(signal, replace(channel, commits=[CommitPlan(stamp, new)], stop_block=switch), switch + 4)
+    report = before.commits[0]
+    assert report.outcome == OUTCOME_ABORTED and report.cause == 1 and report.switch_block is None
+    assert before.status & STATUS_ABORTED and not before.status & STATUS_DONE and before.status & STATUS_BANK
+
+    # A guarded commit completes and its window ends at once with the halt's cause
+    guarded = CommitPlan(stamp, new, guarded=True, guard_len=4)
+    halted = run(signal, replace(channel, commits=[guarded], stop_block=switch + 1), switch + 4)
+    report = halted.commits[0]
+    assert report.outcome == OUTCOME_ABORTED and report.cause == 1 and report.counted == 0
+    assert report.result_word() == 0x114
+    assert halted.status & STATUS_DONE and halted.status & STATUS_ABORTED and halted.status & STATUS_BANK == 0

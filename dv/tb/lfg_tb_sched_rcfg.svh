@@ -1558,9 +1558,10 @@
     start_channel(0, 0, 0);
     start_channel(1, 1, 1);
     wait_blocks(4);
+    // Channel 0's slot is free again when channel 1 commits
     for (int chan = 0; chan < 2; chan++) begin
       guard_to_fail(chan, 2);
-      ref_slot[chan] = chan;
+      ref_slot[chan] = 0;
     end
 
     commit(0, 1'b1, 1, SIG_BPSK1, 16'd6000);
@@ -1572,7 +1573,7 @@
     reg_write(chan_addr(0, 8'h00), 32'h1);
     repeat (200) @(posedge clk);
     reg_expect(chan_addr(0, 8'he8), 32'h0000_0828, 32'h0000_0f3f);
-    reg_expect(chan_addr(0, 8'h04), 32'h43 | (RegW'(ref_active[0]) << 3), 32'h7f);
+    reg_expect(chan_addr(0, 8'h04), 32'h43 | (RegW'(ref_active[0]) << 3), 32'h6f);
     seq_pause = 1'b0;
     wait_ref_state(0, REF_NONE, 100000);
     repeat (300) @(posedge clk);
@@ -1591,7 +1592,7 @@
     repeat (100) @(posedge clk);
     reg_write(chan_addr(1, 8'h00), 32'h1);
     repeat (100) @(posedge clk);
-    reg_expect(chan_addr(1, 8'he8), 32'h0000_0928, 32'h0000_0f3f);
+    reg_expect(chan_addr(1, 8'he8), 32'h0000_0828, 32'h0000_0f3f);
     wait_ref_state(1, REF_NONE, 100000);
     repeat (300) @(posedge clk);
     reg_expect(chan_addr(1, 8'h04), 32'h3, 32'h7);

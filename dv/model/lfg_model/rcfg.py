@@ -339,6 +339,7 @@ class CommitRun:
                        if commit.block <= plan.stop_block]
             self.halt(plan.stop_cause, final, unarmed)
         result.commits = self.reports
+        result.final = (state, car_fw, code_fw)
         result.status = self.status(plan.stop_block is not None and final == plan.stop_block - 1)
         return result
 

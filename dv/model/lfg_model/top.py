@@ -54,6 +54,8 @@ class ChannelRun:
     last_block: int = -1
     commits: list = field(default_factory=list)
     status: int = None
+    # Context and loop words after the last burst, as a snapshot of the halted channel reads them
+    final: tuple = None
 
 
 class Chain:
@@ -125,6 +127,7 @@ class Chain:
                     self.trace.append(f"L {event.chan} {event.epoch} {event.car_cycles:x} {event.car_phase:x} "
                                       f"{event.code_period} {event.chip} {event.code_frac:x}")
             result.last_block = block
+        result.final = (state, car_fw, code_fw)
         return result
 
     def width_at(self, band, block):

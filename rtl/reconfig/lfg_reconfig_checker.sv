@@ -14,6 +14,9 @@ module lfg_reconfig_checker
     input logic [ GuardSlotW-1:0]                 free_slot,
     input logic [NumChannels-1:0][           3:0] cause,
     input logic [NumChannels-1:0]                 halt,
+    input logic [NumChannels-1:0]                 halt_keep,
+    input logic [NumChannels-1:0]                 halt_end,
+    input logic [NumChannels-1:0]                 kept,
 
     input logic             accept_valid,
     input logic [ChanW-1:0] accept_chan,
@@ -89,6 +92,20 @@ module lfg_reconfig_checker
   else begin
     failures++;
     $error("banked registers unlocked during a commit");
+  end
+
+  // A halt that keeps the commit leaves it pending and locked until the
+  // scheduler completes it or ends it, and only a kept commit is ended so
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) (kept & ~(pending & lock)) == '0)
+  else begin
+    failures++;
+    $error("kept commit not pending or not locked");
+  end
+
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) (halt_end & ~kept) == '0)
+  else begin
+    failures++;
+    $error("halt end for a channel whose commit was not kept");
   end
 
   // Copies and software snapshots are picked a cycle ahead, so the pick must
@@ -180,6 +197,8 @@ module lfg_reconfig_checker
   cover property (@(posedge clk) disable iff (rst_n !== 1'b1) rolled_back != '0);
   c_halt_in_guard :
   cover property (@(posedge clk) disable iff (rst_n !== 1'b1) (halt & guard_open) != '0);
+  c_halt_kept :
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1) (halt & halt_keep & pending) != '0);
   c_guarded_accept :
   cover property (@(posedge clk) disable iff (rst_n !== 1'b1) accept_valid && accept_guarded);
 

@@ -35,19 +35,29 @@ UNITS = {
 }
 
 # Tests for lines drawn with --since, which hold the bank switch, commits, snapshots and restores,
-# and the re-pipelined lines of the DMA and the register block
+# the re-pipelined lines of the DMA and the register block, and the two-bit samples and gain loop
 SINCE_TESTS = {
-    "chan_sched": ("chan_sched_commit", {"lfg_chan_sched_regs.sv": "chan_sched_rcfg_regs"}),
+    "chan_sched": ("chan_sched_commit", {"lfg_chan_sched_regs.sv": "chan_sched_rcfg_regs",
+                                         "lfg_chan_sched_ctrl.sv": "chan_sched_halt_switch"}),
     "code_gen": ("code_gen_switch", {"lfg_code_gen_regs.sv": "code_gen_regs",
                                      "lfg_code_gen_fill.sv": "code_gen_fill"}),
-    "corr_engine": ("engine_model_switch", {}),
+    "corr_engine": ("engine_model_switch", {"lfg_corr_front.sv": "engine_two_bit",
+                                            "lfg_corr_accum.sv": "engine_two_bit_sat"}),
     "loop_proc": ("loop_bank_flip", {"lfg_loop_filter.sv": "loop_rate_change",
                                      "lfg_loop_status.sv": "loop_guard"}),
     "meas": ("meas_rollback", {"lfg_meas_queue.sv": "meas_queue"}),
-    "reconfig": ("chan_sched_guard_snap_fail", {"lfg_reconfig_regs.sv": "chan_sched_rcfg_regs"}),
+    "reconfig": ("chan_sched_guard_snap_fail", {"lfg_reconfig_regs.sv": "chan_sched_rcfg_regs",
+                                                "lfg_reconfig.sv": "chan_sched_halt_switch"}),
     "acq": ("acq_handover", {}),
     "dma": ("dma_random", {}),
     "regs": ("regs_sweep", {"lfg_regs_global.sv": "regs_globals"}),
+    "sample_in": ("sample_in_two_bit", {"lfg_sample_width.sv": "sample_in_width",
+                                        "lfg_sample_regs.sv": "sample_in_width",
+                                        "lfg_sample_gain_count.sv": "gain_auto",
+                                        "lfg_sample_gain_loop.sv": "gain_auto",
+                                        "lfg_sample_gain_regs.sv": "gain_auto",
+                                        "lfg_sample_gain_out.sv": "gain_resets",
+                                        "lfg_sample_gain.sv": "gain_resets"}),
 }
 
 HEADER = """\

@@ -104,7 +104,11 @@ coverage runs.
 | `make throughput` | The 96-channel, 20 ms throughput run (outside CI) |
 | `make throughput-fast` | The same with every channel at 10.23 Mchip/s (outside CI) |
 | `make ordering-full` | The ordering scenario at 96 channels (outside CI) |
-| `make accuracy` | The carrier-phase accuracy runs, the loop processor's (also part of `make test`) and the one through the engine arithmetic on seeds 1, 2 and 3 |
+| `make accuracy` | The carrier-phase accuracy runs, the loop processor's (also part of `make test`) and the one through the engine arithmetic on one-bit and on two-bit samples on seeds 1, 2 and 3, then the C/N0 of one signal in both widths against the float model (`loop_cn0_width`) |
+| `make agc` | The gain loop's +6 dB and -6 dB steps at the default settings, with the settling time and final magnitude fraction of each band (`top_agc_step`, also part of `make test`) |
+| `make acq-speed` | The full 1,023-chip search at the top level, alone and with a channel start's code seek in progress at the code fill (the second outside `make test`) |
+| `make isolation` | Isolation under change at 96 channels (outside CI) |
+| `make handover-narrow` | A search, a handover onto wide loops, pull-in and a guarded commit that narrows them, on L1/E1 and on an aided L5/E5a pilot, at full size (outside CI) |
 | `make synth` | Full-size synthesis with timing at the slow corner |
 | `make synth-reduced` | The reduced build's synthesis, for its figures and for layout |
 | `make synth-units` | Cells, registers and macro area by unit at both sizes |
@@ -182,13 +186,18 @@ build unless the row says otherwise. Every test of `make test` passes on
 | Engine busy, 96 channels (48 per engine, bands mixed, 1 ms, 1 kHz epochs) | 70% or less, no overrun over 20 ms | 55% on each engine, maximum lag 1 block, no overrun, all 22 epochs of every channel equal to the model | `make throughput` |
 | Same, every channel at 10.23 Mchip/s (data and pilot) | 70% or less, no overrun over 20 ms | 55% on each engine, maximum lag 1 block, no overrun, all 22 epochs of every channel bit-identical to the model | `make throughput-fast` |
 | Latch on a dump sample and on the next sample, 96 channels | Records bit-identical to the model | All 6 epochs identical, every record, and the dumps of every channel equal to its code periods at 572 latches | `make ordering-full` |
-| Full search of a 1,023-chip code, 2,046 half-chip phases by 21 bins, 1 ms x 4 | 520,000 cycles or fewer | 449,212 cycles at the top level from the search command to the result interrupt, code fill included, and 449,123 cycles in the acquisition unit's own test (`acq_search`); the 4 ms capture before it lasts 4 ms of receiver time by its nature and is not counted | `make test`, `make acq-speed` |
+| Isolation under change, both bands two-bit with the gain loops running | Other channels bit-identical, no slip, gain words independent of load | `top_iso_two_bit`: a bandwidth commit on one of five channels, 32 records of the other four identical to the run without it. `top_agc_load`: gain words and ticks identical with 2 and with 16 channels and equal to the model's | `make test` |
+| Full search of a 1,023-chip code, 2,046 half-chip phases by 21 bins, 1 ms x 4 | 520,000 cycles or fewer | 449,212 cycles at the top level from the search command to the result interrupt, code fill included, and 449,123 cycles in the acquisition unit's own test (`acq_search`); the 4 ms capture before it lasts 4 ms of receiver time by its nature and is not counted. With a channel start's code seek in progress when the search's code fill begins, 449,213 cycles, the fill taking 219 cycles as it does alone (`top_acq_speed_seek`) | `make test`, `make acq-speed` |
+| Handover, pull-in on a 50 Hz FLL-assisted PLL, then a guarded commit to a 10 Hz third-order PLL without FLL | Guard passes, change at the predicted dump, no slip, records equal to the model | L1/E1: guard of four 1 ms integrations passed, 32 epochs equal to the model (635 s). Aided L5/E5a pilot at 4 ms: guard of two integrations passed, 40 epochs equal to the model (679 s). Both at full size; see the known issues on the L1 channel after the checked span | `make handover-narrow` |
+| Gain loop, +6 dB and -6 dB input steps at the default settings, both bands two-bit | Magnitude fraction within 2 points of its target within 10 ms | Settled 2.40 ms after each step on each band, final fractions 33.12% to 33.42% against 33.33% | `make agc` |
 | Carrier-phase RMS error, 45 dB-Hz, 10 Hz PLL, 1 ms, 2,000 epochs | 1.3 times the thermal jitter with one-bit loss (0.00467 cycles) | 0.00328 and 0.00354 cycles (0.91 and 0.99 times the jitter), seeds 1 and 2, after 3,000 epochs of pull-in | `make accuracy`, `make test` |
 | Same, through the engine arithmetic on one-bit samples, latched phase against the true phase, Doppler held at 0, 2, 20, 60, 120 Hz and 1 kHz | 1.3 times the jitter | Worst of the six Doppler cases 1.14, 1.13 and 1.20 times the jitter for seeds 1, 2 and 3, no slip, after 1,000 epochs of pull-in (every figure in `doc/verification.rst`) | `make accuracy` |
+| Same, through the engine arithmetic on two-bit samples, the magnitude bit set on a third of the samples | 1.3 times the jitter with two-bit loss (0.00395 cycles) | Worst of the six Doppler cases 1.16, 1.29 and 1.17 times the jitter for seeds 1, 2 and 3, no slip | `make accuracy` |
+| C/N0 of one signal, two-bit against one-bit | Each width within 0.5 dB of the float model's figure for it | 45 dB-Hz: -0.19 dB one-bit and -0.20 dB two-bit. 55 dB-Hz at 1 kHz: -0.08 and +0.04 dB. 55 dB-Hz at 20 Hz: -0.89 and -1.18 dB, missed (known issues) | `make accuracy` (`loop_cn0_width`) |
 | Isolation under change | Other channels bit-identical, no slip | `top_iso_small` (6 channels, 3 changing) and `top_iso_modes` (11 channels, 8 changing): every record of the other channels identical, the changed channels equal to the model. At 96 channels with 9 changing, 845 records of the 87 other channels identical | `make test`, `make isolation` |
-| Core clock 450 MHz, full size, slow corner | Timing met | Met by the layout estimate with 29 ps to spare on the released RTL (490 ps short before the re-pipelining). The ideal-clock report shows -212.4 ps, at paths whose reasons are listed in `syn/README.rst` | `make synth` |
-| Same, reduced build | Timing met | Met by the layout estimate with 29 ps to spare; -200.3 ps in the ideal-clock report | `make synth-reduced` |
-| Size | | Full build 901,963 cells and 191,550 registers, 211,764 um2 with macros. Reduced build 535,374 cells and 124,722 registers. By unit in `syn/README.rst` | `make synth`, `make synth-reduced`, `make synth-units` |
+| Core clock 450 MHz, full size, slow corner | Timing met | Missed by the layout estimate by 13 ps with the two-bit RTL (met with 29 ps to spare on release 1.0). The ideal-clock report shows -281.2 ps, at the engines' setup-stage paths listed in `syn/README.rst` and the width mode's switch-spacing compare (known issues) | `make synth` |
+| Same, reduced build | Timing met | Release 1.0: met by the layout estimate with 29 ps to spare; -200.3 ps in the ideal-clock report. Not run on the two-bit RTL | `make synth-reduced` |
+| Size | | Full build with the two-bit RTL 946,776 cells and 204,011 registers, 232,420 um2 with macros (release 1.0: 901,963 cells). Release 1.0 reduced build 535,374 cells and 124,722 registers. By unit in `syn/README.rst` | `make synth`, `make synth-reduced`, `make synth-units` |
 | Layout, reduced build, 450 MHz | Every net routed, no DRC violation, no negative setup slack at WC or hold slack at BC | Released netlist assembled from units synthesized alone (534,408 cells, 125,794 registers): routed with 0 DRC violations, setup +165.2 ps at WC (no negative slack), hold +8.0 ps at BC, 604,437 cells with fill and taps, 103 macros, core 305,228 um2 at 41.7%, clock tree skew 31.3 ps on `clk`, GDS merged | `make pnr` (`make synth-pnr`, `make layout`, `make layout-report`) |
 | Layout, full build | Run once, outside CI | Stopped after 90 minutes in the clock tree step (floorplan, placement and its repair done), no routed figures, see the known issues | `make pnr-full` |
 | Equivalence, routed reduced netlist against the RTL | Proved, unit by unit where needed | Proved as a chain in one run of about 17 minutes: each of the twelve unit instances of the assembled netlist against its RTL with its own synthesis stages (8 s for the register block to 231 s for the loop processor), the glue with the units as boxes, and the routed netlist against the assembled one with 124,975 registers paired. Table in `syn/README.rst` | `make equivalence` |

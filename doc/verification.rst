@@ -502,6 +502,173 @@ capture copies 4 ms of samples as the ring writer writes them, so it takes
 about 1.8 million core cycles of receiver time whatever the design does,
 and it is not part of the figure.
 
+Two-bit samples and gain control
+--------------------------------
+
+The two-bit tests were written from the specification's section on two-bit
+samples and gain control. The top-level ones were written without reading
+the RTL bodies, against the transaction model, which applies the same front
+end law and quantizer to the generator's level files as the testbench does.
+The testbench front end reads ``band<b>_levels.hex`` and
+``gain_threshold.hex``, quantizes each sample with the word that the gain
+port held in the sample period before the capturing edge, and logs every
+change of each gain port with its tick. A test without level files runs the
+one-bit sample files as before, with the magnitudes low, so every one-bit
+test is unchanged. The times are simulator runs on a loaded machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it shows
+   * - ``top_two_bit_track``
+     - Five channels on both bands in two-bit mode (data bits, BOC(1,1)
+       with a 25-bit secondary code, L5 data and pilot with secondary
+       codes), both gain loops automatic; eight epochs of records and every
+       gain port change against the model
+   * - ``top_iso_two_bit``
+     - A bandwidth commit on one of five channels in two-bit mode with the
+       gain loops running, run with and without the commit; the 32 records
+       of the other four identical, both runs' records and gain words equal
+       to the model
+   * - ``top_agc_load``
+     - Two channels against sixteen, gain words and their ticks identical
+       between the runs and equal to the model
+   * - ``top_agc_cfg_offsets``
+     - Six stamped gain writes at different cycle offsets, two in a
+       window's last word; stamps, port changes and 30 logged status, count
+       and tick reads against the model
+   * - ``top_width_switch``
+     - Both bands one-bit to two-bit at block 720 and back at block 1,520,
+       four channels including a 10 ms one; C/N0, lock and slips against
+       the model, phase lock held with no slip on the 48 dB-Hz channel
+   * - ``top_agc_reset_core``, ``top_agc_reset_smp``
+     - Core resets of 4 and 3,000 cycles and sample resets of 4 and 200
+       cycles in mid-traffic with the loops automatic; the port's word over
+       time against the specification's Resets tables, and a read in the
+       first cycle after each reset
+   * - ``top_agc_step`` (``make agc``)
+     - +6 dB and -6 dB steps at the default settings on both bands; the
+       magnitude fraction of every 512-word interval against the target,
+       the settling time and final fraction printed, every port word against
+       the model
+   * - ``top_agc_modes``, ``top_agc_late``
+     - The word at MAX and at MIN with the status flags and the error
+       interrupt, frozen and manual modes, a manual word written in frozen
+       mode; a core clock held for 220 sample cycles across a word's tick,
+       with the late bit, GAIN_TICK and the port
+   * - ``gain_auto``, ``gain_random``, ``gain_resets``, ``gain_late``,
+       ``gain_burst``, ``gain_settle``
+     - The gain block alone with both clocks at their real ratio and a
+       front end model closing the loop: writes at offsets 0 to 3 of a
+       block's last word, MIN and MAX, W1C clears, every PSLVERR case,
+       random register traffic, each reset alone, a late word, windows of
+       one word with queued words replaced, the settling steps. Every
+       sample's port word and the registers after every window end are
+       compared with the model
+   * - ``sample_in_two_bit``, ``sample_in_width``,
+       ``sample_in_width_switch``, ``sample_in_width_lost``,
+       ``sample_in_width_resets``
+     - 256-bit words with the magnitudes of two-bit blocks and zeros on
+       one-bit blocks, the slot width on the read ports, the stamp of a
+       WIDTH write including one in the cycle a block completes, every
+       refused write, the 799-block rule at its edge, time lost with a
+       write pending, each reset alone, against a reference of the rules in
+       the bench
+   * - ``engine_two_bit``, ``engine_two_bit_edge``,
+       ``engine_two_bit_switch``, ``engine_two_bit_sat``
+     - The engine's model tests on two-bit samples with widths switching
+       every five blocks, products of 51, and a two-bit input matched to
+       the replica over a 10 ms period whose prompt sums sit at both limits
+   * - ``loop_cn0_restart``
+     - The specification's example of a switch in period 101, a switch at
+       each period of a 20-period integration with the moments read
+       through the image, and image word 29 around a switch back to one-bit
+       and a restore of a two-bit image
+   * - ``loop_cn0_width`` (``make accuracy``)
+     - The C/N0 of one signal at 45 and 55 dB-Hz in each width against the
+       float model's figure for that width, replayed bit for bit on the loop
+       processor. It fails at 55 dB-Hz with 20 Hz of Doppler (known
+       failure)
+
+The carrier-phase accuracy through the engine arithmetic
+(``engine_loop.py --two-bit`` in ``make accuracy``) quantizes the signal at
+the threshold where the gain loop settles, so the magnitude bit is set on a
+third of the samples. Its RMS phase error against the thermal jitter with
+two-bit loss, for Doppler held at 0, 2, 20, 60, 120 Hz and 1 kHz:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Seed
+     - 0 Hz
+     - 2 Hz
+     - 20 Hz
+     - 60 Hz
+     - 120 Hz
+     - 1 kHz
+   * - 1
+     - 1.16
+     - 1.07
+     - 1.01
+     - 1.03
+     - 1.05
+     - 1.05
+   * - 2
+     - 0.86
+     - 1.00
+     - 1.29
+     - 0.91
+     - 1.15
+     - 1.20
+   * - 3
+     - 1.17
+     - 1.15
+     - 0.90
+     - 0.86
+     - 1.03
+     - 1.09
+
+``make accuracy`` was run as its steps, not as one call, because one seed
+took 23 to 30 minutes on the loaded machine.
+
+Halts against the switching burst
+---------------------------------
+
+``chan_sched_halt_switch`` places a stop, a time lost and a band lost one
+cycle before, in, and one cycle after the cycle in which the switching
+descriptor is issued, for plain and guarded commits and with the switch
+dump in the last chips of a block. The bench checks that each halt landed on
+its cycle, and then the bank, the shadow, the active bank's contents,
+RESULT, STATUS, the commit state, the target, the guard slot and the lock
+against its reference, and that the commit completed exactly where a write
+-back of the switch dump was seen. ``chan_sched_halt_switch_overrun`` stalls
+an engine so that an overrun meets the burst before the switching one, or
+the switching burst itself, in the prefetch slot. ``chan_sched_halt_rollback``
+stops a channel while its rollback is queued and while it is served, and
+``chan_sched_halt_guard_snap`` while its guard snapshot is queued, taken, or
+queued behind four software snapshots. ``top_rcfg_halt_switch_reduced``
+stops a channel just after its switching burst at the top level, snapshots
+it and starts a channel from that snapshot, with every record and the
+snapshot record against the model. Both the bench test and the top-level
+test fail on the RTL from before the rule.
+
+Handover then narrowing
+-----------------------
+
+``top_handover_narrow`` and ``top_handover_narrow_l5`` (``make
+handover-narrow``, full size, outside CI) capture 4 ms, search L1/E1 in
+full or the L5/E5a pilot in a 1,024-phase window aided from the L1 result,
+hand the best peak over onto a 50 Hz third-order PLL with FLL assist, and
+once the model shows three epochs of phase lock make a guarded commit to a
+10 Hz third-order PLL without FLL, with 4 ms integration on L5 where the
+secondary code is aligned. The result records, the handover snapshot, every
+observable record and the commit's stamp, target and outcome are compared
+with the reference search and the model. ``code_gen_fill`` times each fill
+alone and beside a seek in progress against the code generator's figures,
+and ``top_acq_speed_seek`` (``make acq-speed``) runs the full search with a
+channel start's seek in progress at the code fill.
+
 Gate-level runs
 ---------------
 
@@ -1053,11 +1220,6 @@ only part of one.
 
    * - Case
      - Planned test
-   * - A halt while a rollback is with the sequencer, and a halt while a
-       guard snapshot waits there (R2-4)
-     - A top-level test. The script cannot yet place a halt inside the
-       few hundred cycles that a rollback or a guard snapshot spends at
-       the sequencer
    * - Isolation under change with 1 and with 48 other channels on the
        engine
      - The same commit at both loads, the changed channel's records

@@ -641,8 +641,8 @@ descriptor is issued, for plain and guarded commits and with the switch
 dump in the last chips of a block. The bench checks that each halt landed on
 its cycle, and then the bank, the shadow, the active bank's contents,
 RESULT, STATUS, the commit state, the target, the guard slot and the lock
-against its reference, and that the commit completed exactly where a write
--back of the switch dump was seen. ``chan_sched_halt_switch_overrun`` stalls
+against its reference, and that the commit completed exactly where a
+write-back of the switch dump was seen. ``chan_sched_halt_switch_overrun`` stalls
 an engine so that an overrun meets the burst before the switching one, or
 the switching burst itself, in the prefetch slot. ``chan_sched_halt_rollback``
 stops a channel while its rollback is queued and while it is served, and

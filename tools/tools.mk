@@ -9,13 +9,24 @@ FLOW_HOME  ?= /opt/orfs/flow
 SHELL      := /bin/bash
 
 SIM_FLAGS  ?= --timescale 1ns/1ps
+# One thread for the run and one for the build. Extra threads cost more CPU
+# time than they save, and the runners already fill the cores with runs.
+SIM_THREADS ?= --threads 1 --build-threads 1
 MACRO_LIST ?= rtl/macros/macros.f
 ELAB_RULES ?= --rules chip --no-latches --blackbox lfg_clk_gate
 
-# Simulation of one test run, from the run folder that dv/run.py made
+# Simulation of one test run, from the run folder that dv/run.py made. With
+# SIM_CACHE, poppy keeps its build there, keyed by its command line without
+# the seed and plusargs, so runs share a build only when they name the same
+# file list path. It checks the sources' contents and rebuilds a changed one
+# in place under the same key. The compiled code grows as later runs reach
+# more of the design.
+SIM_CACHE ?=
+
 .PHONY: tool-sim
 tool-sim:
-	cd $(RUN_DIR) && $(SIM) sim $(SIM_FLAGS) -f $(SIM_FILES) --top $(SIM_TOP) --seed $(SIM_SEED) $(SIM_ARGS)
+	cd $(RUN_DIR) && $(SIM) sim $(SIM_FLAGS) $(SIM_THREADS) $(if $(SIM_CACHE),--cache $(SIM_CACHE)) \
+	  -f $(SIM_FILES) --top $(SIM_TOP) --seed $(SIM_SEED) $(SIM_ARGS)
 
 # Elaboration of the whole design with the chip rules. The macro models are
 # trusted and not judged. The run also fails on SV-276, an index that can read

@@ -35,28 +35,27 @@ SLANG_LINT     := slang --quiet
 .PHONY: all check lint test throughput isolation accuracy acq-speed snap-stall elab synth synth-reduced coverage formal mutants pnr pnr-full layout layout-report equivalence synth-pnr gate format clean
 all: lint test elab
 
-# Every check of CI. The proofs, the coverage runs and the simulator runs share
-# nothing but the machine, so they run side by side, each with its share of the
-# cores. Their lines interleave in the log, since make does not hold back the
-# output of a recursive call. The proofs come first, because the cover task of
-# the scheduler commit proof is the longest job.
-CORES         := $(shell nproc)
-FORMAL_SHARE  ?= 2
-COVERAGE_SHARE ?= $(if $(filter 1 2 3 4 5 6 7,$(CORES)),1,2)
-SIM_SHARE     ?= $(shell echo $$(( $(CORES) - $(FORMAL_SHARE) - $(COVERAGE_SHARE) > 0 ? $(CORES) - $(FORMAL_SHARE) - $(COVERAGE_SHARE) : 1 )))
+# Every check of CI. The proofs, coverage, simulator runs and planted faults
+# share nothing but the machine, so they run side by side. One make jobserver
+# of CHECK_JOBS slots, one per core, holds them together: each runner starts
+# a job only when it holds a slot, and each starts its longest jobs first.
+# Their lines interleave in the log, since make does not hold back the output
+# of a recursive call. At the end the check prints the CPU time of every job
+# and of the whole run.
+CORES      := $(shell nproc)
+CHECK_JOBS ?= $(CORES)
+CPU_JOB    := python3 dv/jobs.py job
 
 check:
-	$(MAKE) -k -j3 --output-sync=target check-formal check-coverage check-sim
+	+python3 dv/jobs.py total -- $(MAKE) -k -j$(CHECK_JOBS) \
+	  formal coverage test mutants check-lint check-elab
 
-.PHONY: check-formal check-coverage check-sim
-check-formal:
-	$(MAKE) -j1 formal FORMAL_JOBS=$(FORMAL_SHARE)
+.PHONY: check-lint check-elab
+check-lint:
+	+$(CPU_JOB) lint lint -- $(MAKE) lint
 
-check-coverage:
-	$(MAKE) -j1 coverage JOBS=$(COVERAGE_SHARE)
-
-check-sim:
-	$(MAKE) -j1 -k lint test elab mutants JOBS=$(SIM_SHARE)
+check-elab:
+	+$(CPU_JOB) elab elab -- $(MAKE) elab
 
 $(BUILD)/lint/%.f: FORCE
 	@mkdir -p $(@D)
@@ -74,9 +73,14 @@ lint: $(LINT_LISTS)
 	done
 	@echo "lint: passed"
 
+# TESTS, PROOFS and MUTANTS pick a few tests, proofs or planted faults by name
+TESTS   ?=
+PROOFS  ?=
+MUTANTS ?=
+
 test:
-	python3 -m pytest -q -p no:cacheprovider dv/model/tests
-	python3 dv/run.py -j $(JOBS)
+	$(CPU_JOB) pytest "model tests" -- python3 -m pytest -q -p no:cacheprovider dv/model/tests
+	+python3 dv/run.py -j $(JOBS) $(TESTS)
 
 # Full-load throughput over a long span, outside the test target
 throughput:
@@ -164,37 +168,21 @@ synth-unit: $(if $(UNIT),$(BUILD)/lint/$(UNIT).f)
 # and the cover points' counts. A failed run still leaves the report to read.
 coverage:
 	rm -rf $(BUILD)/coverage
-	@started=$$(date +%s); status=0; \
-	python3 dv/run.py --coverage -j $(JOBS) || status=1; \
-	python3 dv/coverage_report.py || status=1; \
+	+@started=$$(date +%s); status=0; \
+	python3 dv/run.py --coverage -j $(JOBS) $(TESTS) || status=1; \
+	$(CPU_JOB) coverage report -- python3 dv/coverage_report.py || status=1; \
 	echo "coverage: $$(( $$(date +%s) - started )) s of wall clock on $(JOBS) jobs"; \
 	exit $$status
 
-# Proofs are heavy, so at most FORMAL_JOBS of them run at once
-FORMAL_JOBS ?= 2
+# Proof tasks, the longest first. Each task is one job, so on few cores the
+# proofs take their turn with the simulator runs.
+FORMAL_FIRST ?= chan_sched_commit.cover
 
 formal:
-	@mkdir -p $(BUILD)/formal
-	@rm -f $(BUILD)/formal/*.rc
-	@proofs="$(notdir $(wildcard dv/formal/*.sby))"; \
-	if [ -z "$$proofs" ]; then echo "formal: no proofs found in dv/formal"; exit 1; fi; \
-	printf '%s\n' $$proofs | xargs -P $(FORMAL_JOBS) -I{} sh -c \
-	  'cd dv/formal && sby -f --prefix ../../$(BUILD)/formal/$$(basename {} .sby) {} \
-	   > ../../$(BUILD)/formal/$$(basename {} .sby).log 2>&1; echo $$? > ../../$(BUILD)/formal/$$(basename {} .sby).rc'; \
-	status=0; \
-	for proof in $$proofs; do \
-	  name=$${proof%.sby}; \
-	  if [ "$$(cat $(BUILD)/formal/$$name.rc 2>/dev/null)" = 0 ]; then \
-	    echo "formal: $$name PASS"; \
-	  else \
-	    echo "formal: $$name FAIL, see $(BUILD)/formal/$$name.log"; status=1; \
-	  fi; \
-	  sed -n 's|.*/\([^/]*\)\] DONE (\([A-Z]*\).*|formal:   \1 \2|p' $(BUILD)/formal/$$name.log; \
-	done; \
-	exit $$status
+	+python3 dv/formal/run.py -j $(JOBS) --first "$(FORMAL_FIRST)" $(PROOFS)
 
 mutants:
-	python3 dv/mutants/run.py -j $(JOBS) $(MUTANTS)
+	+python3 dv/mutants/run.py -j $(JOBS) $(MUTANTS)
 
 # Layout of the reduced build, then the routed netlist against the RTL. The
 # synthesis estimate may miss here, since the routed result is what we judge.

@@ -14,8 +14,10 @@ import subprocess
 import sys
 import threading
 import time
-from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+import jobs  # noqa: E402
 
 REPO = Path(__file__).resolve().parent.parent
 TESTS = REPO / "dv" / "tests"
@@ -23,6 +25,11 @@ BUILD = REPO / "build"
 KNOWN_FAILURES = TESTS / "known_failures.txt"
 NOT_UNDER_COVERAGE = TESTS / "not_under_coverage.txt"
 PATH_OPTIONS = ("-v", "-y", "-I")
+# Every simulator run of one top and file list takes the build that the first of them left here
+SIM_CACHE = BUILD / "sim-cache"
+# The planted-fault runner files the jobs of its copies under its own class and name
+JOB_CLASS = os.environ.get("LFG_CPU_CLASS", "")
+JOB_LABEL = os.environ.get("LFG_CPU_LABEL", "")
 
 
 class ConfigError(Exception):
@@ -96,17 +103,15 @@ def known_failures(path=KNOWN_FAILURES):
     return known
 
 
-def run_command(command, cwd, log, timeout, env=None):
-    """Run a shell command in its own process group; returns (exit code, timed out)."""
-    with open(log, "ab") as handle:
-        process = subprocess.Popen(command, cwd=cwd, shell=True, stdout=handle, stderr=subprocess.STDOUT,
-                                   env=env, start_new_session=True)
-        try:
-            return process.wait(timeout=timeout), False
-        except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
-            return None, True
+def run_command(command, cwd, log, timeout, env=None, job=None):
+    """Run a shell command in its own process group; returns (exit code, timed out). A command named by
+    job, a pair of class and name, goes into the ledger of CPU time."""
+    started = time.monotonic()
+    code, timed_out, cpu = jobs.run(command, cwd=cwd, log=log, timeout=timeout, env=env, shell=True)
+    if job:
+        state = "timed out" if timed_out else "passed" if code == 0 else f"exit {code}"
+        jobs.record(JOB_CLASS or job[0], JOB_LABEL + job[1], cpu, time.monotonic() - started, state)
+    return code, timed_out
 
 
 def make_tool(target, variables):
@@ -153,7 +158,7 @@ def reusable(binary, files_list, words):
     return all(path.stat().st_mtime < started for path in sources_of(words))
 
 
-def coverage_build(top, words, jobs, deadline, reuse=False):
+def coverage_build(top, words, build_jobs, deadline, reuse=False):
     """Build one Verilator binary with coverage for a top module and file list; returns (binary, reason)."""
     digest = hashlib.sha1("\n".join([top] + words).encode()).hexdigest()[:10]
     build_dir = BUILD / "coverage" / "bin" / f"{top}_{digest}"
@@ -164,19 +169,34 @@ def coverage_build(top, words, jobs, deadline, reuse=False):
     files = build_dir / "files.f"
     files.write_text("\n".join(words) + "\n")
     log = build_dir / "build.log"
+    reduced = " reduced" if "+define+LFG_REDUCED" in words else ""
     # The simulator's default time unit is 1 ns. Verilator's is 1 ps, under which a clock of #1.111 would
     # round to 1 ps and the two clocks of a bench would lose their ratio.
     command = (f"verilator --binary --timing --timescale 1ns/1ps --assert --coverage-line --coverage-user "
-               f"-Wno-fatal -Wno-lint -Wno-style --x-initial unique --x-assign unique --build-jobs {jobs} "
+               f"-Wno-fatal -Wno-lint -Wno-style --x-initial unique --x-assign unique --build-jobs {build_jobs} "
                f"-MAKEFLAGS OPT_SLOW=-O0 "
                f"-Mdir {shlex.quote(str(build_dir / 'obj'))} --top-module {top} -f {shlex.quote(str(files))} "
                f"-o {shlex.quote('V' + top)}")
-    code, timed_out = run_command(command, build_dir, log, deadline)
+    code, timed_out = run_command(command, build_dir, log, deadline, job=("coverage", f"build {top}{reduced}"))
     binary = build_dir / "obj" / ("V" + top)
     if timed_out or code != 0 or not binary.is_file():
         where = log.relative_to(REPO)
         return None, f"Verilator build {'timed out' if timed_out else 'failed'}, see {where}"
     return binary, ""
+
+
+def shared_list(top, words):
+    """The file list of one top and set of sources, at one path for every run that uses it. The simulator
+    keys its cache by the command line, list path included, so runs share a build only through this path."""
+    digest = hashlib.sha1("\n".join([top] + words).encode()).hexdigest()[:12]
+    path = SIM_CACHE / "lists" / f"{top}_{digest}.f"
+    text = "\n".join(words) + "\n"
+    if not path.is_file() or path.read_text() != text:
+        path.parent.mkdir(parents=True, exist_ok=True)
+        temporary = path.with_name(f"{path.name}.{os.getpid()}.{threading.get_ident()}")
+        temporary.write_text(text)
+        os.replace(temporary, path)
+    return path
 
 
 def run_steps(name, config, seed, binary, deadline):
@@ -200,9 +220,11 @@ def run_steps(name, config, seed, binary, deadline):
     files.write_text("\n".join(words) + "\n")
     timeout = float(config["timeout"])
 
+    kind = "coverage" if coverage else "test"
     if config["prepare"]:
         env = dict(os.environ, LFG_SEED=str(seed), LFG_REPO=str(REPO))
-        code, timed_out = run_command(config["prepare"], run_dir, log, timeout, env)
+        code, timed_out = run_command(config["prepare"], run_dir, log, timeout, env,
+                                      job=(kind, f"{name} s{seed} prepare"))
         if timed_out or code != 0:
             return result(False, "prepare timed out" if timed_out else f"prepare exited {code}")
 
@@ -212,8 +234,9 @@ def run_steps(name, config, seed, binary, deadline):
             # guards against unknown enables before the first reset edge, where the simulator has X.
             return (f"{shlex.quote(str(binary))} +verilator+seed+{seed} "
                     f"+verilator+rand+reset+0 +verilator+coverage+file+{data} {plusargs}")
-        return make_tool("tool-sim", {"SIM_FILES": files, "SIM_TOP": config["top"], "SIM_SEED": seed,
-                                      "SIM_ARGS": plusargs, "RUN_DIR": run_dir})
+        return make_tool("tool-sim", {"SIM_FILES": shared_list(config["top"], words), "SIM_TOP": config["top"],
+                                      "SIM_SEED": seed, "SIM_ARGS": plusargs, "RUN_DIR": run_dir,
+                                      "SIM_CACHE": SIM_CACHE})
 
     # A test with several runs simulates each from its own case folder, and its compare step then judges them
     # together. Every run is simulated even when an earlier one failed, and under coverage each run writes its
@@ -224,7 +247,8 @@ def run_steps(name, config, seed, binary, deadline):
         sim_log = run_dir / (f"sim_{run}.log" if run else "sim.log")
         plusargs = f"{config['plusargs']} +CASE_DIR={run}" if run else config["plusargs"]
         data = f"coverage_{run}.dat" if run else "coverage.dat"
-        code, timed_out = run_command(sim_command(plusargs, data), run_dir, sim_log, timeout)
+        code, timed_out = run_command(sim_command(plusargs, data), run_dir, sim_log, timeout,
+                                      job=(kind, f"{name} s{seed}{' ' + run if run else ''}"))
         text = sim_log.read_text(errors="replace")
         lines = [line.strip() for line in text.splitlines()]
         label = f"run {run}: " if run else ""
@@ -240,7 +264,8 @@ def run_steps(name, config, seed, binary, deadline):
         return result(False, ", ".join(failures))
     if config["compare"]:
         env = dict(os.environ, LFG_SEED=str(seed), LFG_REPO=str(REPO))
-        code, timed_out = run_command(config["compare"], run_dir, log, timeout, env)
+        code, timed_out = run_command(config["compare"], run_dir, log, timeout, env,
+                                      job=(kind, f"{name} s{seed} compare"))
         if timed_out or code != 0:
             return result(False, "compare timed out" if timed_out else f"compare exited {code}")
     if coverage:
@@ -254,7 +279,7 @@ def run_steps(name, config, seed, binary, deadline):
     return result(True)
 
 
-def coverage_runs(jobs, workers, reuse=False):
+def coverage_runs(selected, workers, slots, reuse=False):
     """Build each distinct top module and file list once, then run its tests on the shared binary.
 
     Builds and runs share the workers. A run whose binary is ready goes before any build, and among runs and
@@ -263,13 +288,13 @@ def coverage_runs(jobs, workers, reuse=False):
     # Only the data of the tests in this run is replaced, so a few tests can be run again on their own
     data_dir = BUILD / "coverage" / "data"
     data_dir.mkdir(parents=True, exist_ok=True)
-    for name, _, seed in jobs:
+    for name, _, seed in selected:
         for data in data_dir.glob(f"{name}_s{seed}.dat"):
             data.unlink()
         for data in data_dir.glob(f"{name}_s{seed}_*.dat"):
             data.unlink()
     groups = {}
-    for name, config, seed in jobs:
+    for name, config, seed in selected:
         try:
             words = source_words(config, name)
         except ConfigError as error:
@@ -278,8 +303,9 @@ def coverage_runs(jobs, workers, reuse=False):
         groups.setdefault((config["top"], tuple(words)), []).append((name, config, seed))
 
     # Verilator compiles one C++ file per build job, and with one job the whole top level is a single file
-    # that takes many times longer, so every build gets at least two.
-    build_jobs = max(2, workers // 2)
+    # that takes many times longer, so every build gets two. A build holds one job slot all the same, since
+    # its two compilers overlap only part of the time.
+    build_jobs = 2
     tasks = queue.PriorityQueue()
     outcomes = queue.Queue()
     order = itertools.count()
@@ -306,6 +332,7 @@ def coverage_runs(jobs, workers, reuse=False):
             _, _, task, is_run = tasks.get()
             if task is None:
                 return
+            token = slots.acquire()
             try:
                 if is_run:
                     outcomes.put(task())
@@ -313,6 +340,8 @@ def coverage_runs(jobs, workers, reuse=False):
                     task()
             except Exception as error:
                 print(f"coverage: runner error: {error}", flush=True)
+            finally:
+                slots.release(token)
 
     threads = [threading.Thread(target=worker, daemon=True) for _ in range(max(1, workers))]
     for thread in threads:
@@ -321,6 +350,62 @@ def coverage_runs(jobs, workers, reuse=False):
         yield outcomes.get()
     for _ in threads:
         tasks.put(((2, 0.0), next(order), None, False))
+
+
+def simulator_runs(selected, workers, slots):
+    """Run every test in the simulator and yield each outcome as it ends.
+
+    Runs of one top module and file list share one build in the simulator's cache. The cheapest run of each
+    build goes first and builds it, and the other runs of that build wait for it, so that no two runs build
+    the same thing at once. The rest go longest first, judged by the test timeouts."""
+    outcomes = queue.Queue()
+    order = []
+    first = {}
+    for name, config, seed in selected:
+        try:
+            key = (config["top"], tuple(source_words(config, name)))
+        except ConfigError as error:
+            outcomes.put((name, seed, False, str(error), 0.0, BUILD / "tests" / name / f"s{seed}" / "run.log"))
+            continue
+        job = (float(config["timeout"]), name, config, seed, key)
+        order.append(job)
+        if key not in first or job[0] < first[key][0]:
+            first[key] = job
+    leaders = sorted(first.values(), key=lambda job: job[0])
+    rest = sorted((job for job in order if first[job[4]] is not job), key=lambda job: -job[0])
+    pending = leaders + rest
+    built = set()
+    condition = threading.Condition()
+
+    def next_job():
+        with condition:
+            while pending:
+                for index, job in enumerate(pending):
+                    if job[4] in built or first[job[4]] is job:
+                        return pending.pop(index)
+                condition.wait()
+            return None
+
+    def worker():
+        while True:
+            job = next_job()
+            if job is None:
+                return
+            token = slots.acquire()
+            try:
+                outcomes.put(run_one(job[1], job[2], job[3], None, 1800))
+            finally:
+                slots.release(token)
+                with condition:
+                    built.add(job[4])
+                    condition.notify_all()
+
+    count = len(order) + outcomes.qsize()
+    threads = [threading.Thread(target=worker, daemon=True) for _ in range(max(1, workers))]
+    for thread in threads:
+        thread.start()
+    for _ in range(count):
+        yield outcomes.get()
 
 
 def main():
@@ -340,7 +425,7 @@ def main():
     names = args.tests or sorted(d.name for d in TESTS.iterdir() if (d / "test.cfg").is_file())
     known = known_failures()
     skipped = known_failures(NOT_UNDER_COVERAGE) if args.coverage else {}
-    jobs = []
+    selected = []
     failed = 0
     passed = 0
     for name in names:
@@ -356,27 +441,26 @@ def main():
         if name in skipped:
             print(f"NOT RUN    {name} under coverage: {skipped[name]}", flush=True)
             continue
-        jobs += [(name, config, seed) for seed in seeds]
+        selected += [(name, config, seed) for seed in seeds]
 
     started = time.monotonic()
-    with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        if args.coverage:
-            results = coverage_runs(jobs, args.jobs, args.reuse)
+    slots = jobs.Slots()
+    if args.coverage:
+        results = coverage_runs(selected, args.jobs, slots, args.reuse)
+    else:
+        results = simulator_runs(selected, args.jobs, slots)
+    for name, seed, ok, reason, seconds, log in results:
+        label = f"{name} s{seed}"
+        where = log.parent.relative_to(REPO)
+        if name in known:
+            state = "KNOWN-FAIL now passes" if ok else "KNOWN-FAIL"
+            print(f"{state:10} {label} ({seconds:.1f} s) {where}: {known[name]}", flush=True)
+        elif ok:
+            passed += 1
+            print(f"PASS       {label} ({seconds:.1f} s)", flush=True)
         else:
-            futures = [pool.submit(run_one, name, config, seed, None, 1800) for name, config, seed in jobs]
-            results = (future.result() for future in futures)
-        for name, seed, ok, reason, seconds, log in results:
-            label = f"{name} s{seed}"
-            where = log.parent.relative_to(REPO)
-            if name in known:
-                state = "KNOWN-FAIL now passes" if ok else "KNOWN-FAIL"
-                print(f"{state:10} {label} ({seconds:.1f} s) {where}: {known[name]}", flush=True)
-            elif ok:
-                passed += 1
-                print(f"PASS       {label} ({seconds:.1f} s)", flush=True)
-            else:
-                failed += 1
-                print(f"FAIL       {label} ({seconds:.1f} s) {reason}, see {where}", flush=True)
+            failed += 1
+            print(f"FAIL       {label} ({seconds:.1f} s) {reason}, see {where}", flush=True)
 
     if args.coverage:
         print(f"coverage runs took {time.monotonic() - started:.0f} s of wall clock on {args.jobs} jobs")

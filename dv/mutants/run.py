@@ -9,12 +9,16 @@ import shutil
 import subprocess
 import sys
 import time
-from concurrent.futures import ThreadPoolExecutor
+from concurrent.futures import ThreadPoolExecutor, as_completed
 from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).resolve().parent.parent))
+import jobs  # noqa: E402
 
 REPO = Path(__file__).resolve().parent.parent.parent
 TABLE = REPO / "dv" / "mutants" / "mutants.tsv"
 WORK = REPO / "build" / "mutants"
+TESTS = REPO / "dv" / "tests"
 COLUMNS = ["id", "unit", "file", "line", "class", "operator", "test", "old", "new", "note"]
 TREE = ["rtl", "dv", "tools", "include", "Makefile"]
 MAX_WAIVED = 2
@@ -65,7 +69,7 @@ def apply(root, row):
     return None
 
 
-def builds(root, unit, test, log):
+def builds(root, unit, test, log, label):
     """Elaborate the unit's RTL in the copy with slang, so that a build error is never a kill."""
     config = runner(root).read_config(root / "dv" / "tests" / test)
     interfaces = sorted(str(path.relative_to(root)) for path in (root / "rtl" / "if").glob("*.sv"))
@@ -73,26 +77,31 @@ def builds(root, unit, test, log):
                "-f", "rtl/macros/macros.f", "rtl/pkg/lfg_pkg.sv", *interfaces, "-f", f"rtl/{unit}/{unit}.f"]
     if config["config"] == "reduced":
         command.append("+define+LFG_REDUCED")
-    with open(log, "w") as handle:
-        result = subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT, cwd=root)
-    return result.returncode == 0
+    log.unlink(missing_ok=True)
+    started = time.monotonic()
+    code, _, cpu = jobs.run(command, cwd=root, log=log)
+    jobs.record("mutants", f"{label} elaborate", cpu, time.monotonic() - started,
+                "passed" if code == 0 else f"exit {code}")
+    return code == 0
 
 
-def run_test(root, test, timeout, log):
-    """Run one test in the copy, a seed at a time, up to the first failing seed; returns (state, detail)."""
+def run_test(root, test, timeout, log, label):
+    """Run one test in the copy, a seed at a time, up to the first failing seed; returns (state, detail).
+    The copy keeps its own simulator cache, so that the seeds after the first share one build."""
     cfg = root / "dv" / "tests" / test / "test.cfg"
     text = cfg.read_text()
     config = runner(root).read_config(root / "dv" / "tests" / test)
     limit = min(timeout, int(float(config["timeout"])))
     text = re.sub(r"^\s*(timeout|seeds)\s*=.*$", "", text, flags=re.M).rstrip("\n")
     (root / "dv" / "tests" / "known_failures.txt").unlink(missing_ok=True)
+    env = dict(os.environ, LFG_CPU_CLASS="mutants", LFG_CPU_LABEL=f"{label} ", LFG_CPU_LEDGER=str(jobs.LEDGER))
     slowest = 0.0
     for seed in config["seeds"].split():
         cfg.write_text(f"{text}\ntimeout = {limit}\nseeds = {seed}\n")
         started = time.monotonic()
         try:
             with open(log, "a") as handle:
-                result = subprocess.run([sys.executable, "dv/run.py", "-j", "1", test], cwd=root,
+                result = subprocess.run([sys.executable, "dv/run.py", "-j", "1", test], cwd=root, env=env,
                                         stdout=handle, stderr=subprocess.STDOUT, timeout=limit * 4 + 120)
         except subprocess.TimeoutExpired:
             return "timeout", f"seed {seed}: the runner did not finish", slowest
@@ -126,15 +135,21 @@ def trim_logs(root, keep=1 << 20):
             path.write_bytes(head + b"\n[log cut by the mutant runner]\n" + tail)
 
 
-def baseline(unit, test, timeout):
-    # Rows of two units can share a test, and each pair needs its own copy
-    root = WORK / "baseline" / unit / test
+def drop_cache(root):
+    """A copy's simulator builds serve no later copy, since the cache keys them by path"""
+    shutil.rmtree(root / "build" / "sim-cache", ignore_errors=True)
+
+
+def baseline(units, test, timeout):
+    """The test unmutated in a copy of its own, after the RTL of every unit that has rows on it elaborates"""
+    root = WORK / "baseline" / test
     copy_tree(root)
-    log = root / "test.log"
-    if not builds(root, unit, test, root / "build.log"):
-        where = (root / "build.log").relative_to(REPO)
-        return test, "error", f"the unmutated sources do not elaborate, see {where}", 0
-    state, detail, slowest = run_test(root, test, timeout, log)
+    for unit in units:
+        log = root / f"build_{unit}.log"
+        if not builds(root, unit, test, log, f"baseline {test} {unit}"):
+            return test, "error", f"the unmutated sources do not elaborate, see {log.relative_to(REPO)}", 0
+    state, detail, slowest = run_test(root, test, timeout, root / "test.log", "baseline")
+    drop_cache(root)
     return test, state, detail, slowest
 
 
@@ -151,12 +166,100 @@ def mutant(row, timeout, good):
     problem = apply(root, row)
     if problem:
         return row, "error", problem
-    if not builds(root, row["unit"], row["test"], root / "build.log"):
+    if not builds(root, row["unit"], row["test"], root / "build.log", row["id"]):
         return row, "build-error", f"see {(root / 'build.log').relative_to(REPO)}"
-    state, detail, _ = run_test(root, row["test"], limit, root / "test.log")
+    state, detail, _ = run_test(root, row["test"], limit, root / "test.log", row["id"])
+    drop_cache(root)
     if state == "passed":
         return row, "survived", detail
     return row, state, detail
+
+
+def test_costs():
+    """CPU seconds of the first seed of each test, with its preparation and comparison, from the ledger of an
+    earlier make test or make check. The latest entry of each job counts."""
+    latest = {}
+    if jobs.LEDGER.is_file():
+        entries, _ = jobs.read_ledger(jobs.LEDGER)
+        for kind, name, cpu, _, _ in entries:
+            if kind == "test" and cpu is not None:
+                latest[name] = cpu
+    costs = {}
+    for name, cpu in latest.items():
+        words = name.split()
+        if len(words) >= 2 and words[1] == "s1":
+            costs[words[0]] = costs.get(words[0], 0.0) + cpu
+    return costs
+
+
+def readers(path):
+    """Every test whose file list reads the given RTL file"""
+    own = runner(REPO)
+    target = (REPO / path).resolve()
+    found = []
+    for folder in sorted(TESTS.iterdir()):
+        if not (folder / "test.cfg").is_file():
+            continue
+        try:
+            config = own.read_config(folder)
+            words = own.source_words(config, folder.name)
+        except own.ConfigError:
+            continue
+        if str(target) in words:
+            found.append(folder.name)
+    return found
+
+
+def find_cheaper(row, timeout, every, slots, workers):
+    """Run one row against the tests that read its file and cost less than its own test. A test kills it only
+    where the same test passes unmutated."""
+    costs = test_costs()
+    own_cost = costs.get(row["test"])
+    if own_cost is None:
+        print(f"mutants: no CPU time of {row['test']} in {jobs.LEDGER}; run make test first, or give --every")
+        if not every:
+            return 1
+    known = runner(REPO).known_failures()
+    candidates = [test for test in readers(row["file"]) if test != row["test"] and test not in known]
+    if not every:
+        candidates = [test for test in candidates if costs.get(test, float("inf")) < own_cost]
+    candidates.sort(key=lambda test: costs.get(test, float("inf")))
+    if not candidates:
+        print(f"mutants: no test cheaper than {row['test']} reads {row['file']}")
+        return 0
+    print(f"mutants: {row['id']} against {len(candidates)} tests: {' '.join(candidates)}", flush=True)
+
+    def one(test):
+        token = slots.acquire()
+        try:
+            _, state, detail, slowest = baseline([row["unit"]], test, timeout)
+            if state != "passed":
+                return test, "error", f"does not pass unmutated: {detail}"
+            limit = min(timeout, int(60 + 10 * slowest))
+            root = WORK / f"{row['id']}-{test}"
+            copy_tree(root)
+            problem = apply(root, row)
+            if problem:
+                return test, "error", problem
+            if not builds(root, row["unit"], test, root / "build.log", row["id"]):
+                return test, "build-error", f"see {(root / 'build.log').relative_to(REPO)}"
+            state, detail, _ = run_test(root, test, limit, root / "test.log", row["id"])
+            drop_cache(root)
+            return test, "survived" if state == "passed" else state, detail
+        finally:
+            slots.release(token)
+
+    with ThreadPoolExecutor(max_workers=max(1, workers)) as pool:
+        outcomes = list(pool.map(one, candidates))
+    for test, state, detail in outcomes:
+        cost = f"{costs[test]:.0f} s" if test in costs else "CPU time unknown"
+        print(f"{state.upper():11} {row['id']} by {test} ({cost}): {detail}", flush=True)
+    killers = [test for test, state, _ in outcomes if state == "killed"]
+    if killers:
+        print(f"mutants: the cheapest test seen to kill {row['id']} is {killers[0]}")
+    else:
+        print(f"mutants: no cheaper test was seen to kill {row['id']}")
+    return 0
 
 
 def main():
@@ -164,7 +267,19 @@ def main():
     parser.add_argument("select", nargs="*", help="mutant ids or unit names (default: every row)")
     parser.add_argument("-j", "--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
     parser.add_argument("--timeout", type=int, default=300, help="wall-clock seconds per seed at most")
+    parser.add_argument("--find-cheaper", metavar="ID",
+                        help="run one row against every test that reads its file and costs less CPU time than "
+                        "its own test, by the ledger of an earlier make test, and name those that kill it")
+    parser.add_argument("--every", action="store_true",
+                        help="with --find-cheaper, try every test that reads the file, whatever it costs")
     args = parser.parse_args()
+
+    if args.find_cheaper:
+        chosen = [row for row in read_rows() if row["id"] == args.find_cheaper]
+        if not chosen:
+            print(f"mutants: no row {args.find_cheaper}")
+            return 1
+        return find_cheaper(chosen[0], args.timeout, args.every, jobs.Slots(), args.jobs)
 
     rows = [row for row in read_rows() if not args.select or row["id"] in args.select or
             row["unit"] in args.select]
@@ -174,15 +289,43 @@ def main():
         return 1
     WORK.mkdir(parents=True, exist_ok=True)
 
-    tests = sorted({(row["unit"], row["test"]) for row in rows if not row["note"].startswith("waived:")})
+    units = {}
+    for row in rows:
+        if not row["note"].startswith("waived:"):
+            units.setdefault(row["test"], set()).add(row["unit"])
+    slots = jobs.Slots()
+
+    def in_slot(function, *arguments):
+        token = slots.acquire()
+        try:
+            return function(*arguments)
+        finally:
+            slots.release(token)
+
+    # Each test's rows start as soon as its own baseline has passed, the slowest tests first
     good = {}
-    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for test, state, detail, slowest in pool.map(lambda pair: baseline(*pair, args.timeout), tests):
+    results = []
+    waiting = []
+    own = runner(REPO)
+    limits = {test: float(own.read_config(TESTS / test)["timeout"]) if (TESTS / test / "test.cfg").is_file()
+              else 0.0 for test in units}
+    with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        baselines = [pool.submit(in_slot, baseline, sorted(units[test]), test, args.timeout)
+                     for test in sorted(units, key=lambda test: -limits[test])]
+        for row in rows:
+            if row["note"].startswith("waived:"):
+                results.append(pool.submit(mutant, row, args.timeout, good))
+        for done in as_completed(baselines):
+            test, state, detail, slowest = done.result()
             if state == "passed":
                 good[test] = slowest
             else:
                 print(f"BASELINE   {test}: {state}, {detail}", flush=True)
-        results = list(pool.map(lambda row: mutant(row, args.timeout, good), rows))
+            waiting += [pool.submit(in_slot, mutant, row, args.timeout, good) for row in rows
+                        if row["test"] == test and not row["note"].startswith("waived:")]
+        results = [future.result() for future in results + waiting]
+    order = {row["id"]: index for index, row in enumerate(rows)}
+    results.sort(key=lambda result: order[result[0]["id"]])
 
     passed = failed = 0
     waived = [row["id"] for row in read_rows() if row["note"].startswith("waived:")]

@@ -174,9 +174,9 @@ coverage:
 	echo "coverage: $$(( $$(date +%s) - started )) s of wall clock on $(JOBS) jobs"; \
 	exit $$status
 
-# Proof tasks, the longest first. Each task is one job, so on few cores the
-# proofs take their turn with the simulator runs.
-FORMAL_FIRST ?= chan_sched_commit.cover
+# Proof tasks, each one job, with these five first. Their CPU times were 242,
+# 73, 70, 60 and 39 s in one measurement, and every other task took under 31 s.
+FORMAL_FIRST ?= chan_sched_commit.cover corr_prompt.bmc dma_no_loss chan_sched_commit.prove corr_switch.select
 
 formal:
 	+python3 dv/formal/run.py -j $(JOBS) --first "$(FORMAL_FIRST)" $(PROOFS)

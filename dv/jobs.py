@@ -18,6 +18,11 @@ LEDGER = Path(os.environ.get("LFG_CPU_LEDGER", REPO / "build" / "cpu" / "jobs.ts
 CLASSES = ("lint", "pytest", "test", "elab", "coverage", "formal", "mutants")
 
 
+def cores():
+    """The cores this process may run on, which taskset can make fewer than the machine has"""
+    return len(os.sched_getaffinity(0))
+
+
 def group_cpu(group):
     """User plus system seconds of every live process of a process group, with the children they have
     reaped. Read from /proc just before the group is killed, since the kill loses what it had not reaped."""
@@ -37,12 +42,13 @@ def group_cpu(group):
 
 
 def run(command, cwd=None, log=None, timeout=None, env=None, shell=False):
-    """Run a command in its own process group and wait for it with wait4, so that the CPU time of the
-    command and of every descendant it waited for is known. Returns (exit code or None, timed out, CPU
-    seconds). A command cut at its time-out reports the CPU its group had used up to the cut."""
+    """Run a command and wait for it with wait4, so that the CPU time of the command and of every
+    descendant it waited for is known. Returns (exit code or None, timed out, CPU seconds). A command with
+    a time-out runs in its own process group, and one cut at its time-out reports the CPU its group had
+    used up to the cut."""
     handle = open(log, "ab") if log else None
     try:
-        process = subprocess.Popen(command, cwd=cwd, shell=shell, env=env, start_new_session=True,
+        process = subprocess.Popen(command, cwd=cwd, shell=shell, env=env, start_new_session=bool(timeout),
                                    stdout=handle, stderr=subprocess.STDOUT if handle else None)
     finally:
         if handle:
@@ -144,7 +150,7 @@ def report(total=None, wall=None, top=10):
     print("cpu: CPU time (user plus system) of the check's jobs")
     if total is not None:
         print(f"cpu: total {total:.0f} s ({total / 3600:.2f} h) over all processes, "
-              f"{wall:.0f} s of wall clock on {os.cpu_count()} cores")
+              f"{wall:.0f} s of wall clock on {cores()} cores")
     print(f"cpu: {len(jobs)} jobs, {measured:.0f} s ({measured / 3600:.2f} h) reported by the jobs themselves")
     if total is not None:
         print(f"cpu: {total - measured:.0f} s in make and the runners outside any job")

@@ -411,7 +411,7 @@ def simulator_runs(selected, workers, slots):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("tests", nargs="*", help="test names (default: every folder with a test.cfg)")
-    parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("-j", "--jobs", type=int, default=jobs.cores())
     parser.add_argument("--coverage", action="store_true", help="build and run in Verilator with coverage")
     parser.add_argument("--reuse", action="store_true",
                         help="under coverage, keep a binary built from the same file list after its last source change")

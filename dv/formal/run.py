@@ -53,7 +53,7 @@ def prove(proof, task):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("-j", "--jobs", type=int, default=jobs.cores())
     parser.add_argument("--first", default="", help="tasks to start before the rest, in this order, "
                         "named file.task (or file alone for a file without tasks)")
     parser.add_argument("select", nargs="*", help="proof files or file.task names (default: every task)")

@@ -265,7 +265,7 @@ def find_cheaper(row, timeout, every, slots, workers):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("select", nargs="*", help="mutant ids or unit names (default: every row)")
-    parser.add_argument("-j", "--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    parser.add_argument("-j", "--jobs", type=int, default=max(1, jobs.cores() // 2))
     parser.add_argument("--timeout", type=int, default=300, help="wall-clock seconds per seed at most")
     parser.add_argument("--find-cheaper", metavar="ID",
                         help="run one row against every test that reads its file and costs less CPU time than "

@@ -16,6 +16,9 @@ from pathlib import Path
 REPO = Path(__file__).resolve().parent.parent
 LEDGER = Path(os.environ.get("LFG_CPU_LEDGER", REPO / "build" / "cpu" / "jobs.tsv"))
 CLASSES = ("lint", "pytest", "test", "elab", "coverage", "formal", "mutants")
+# Process groups of the jobs that run now, for stop_all
+RUNNING = set()
+RUNNING_LOCK = threading.Lock()
 
 
 def cores():
@@ -54,23 +57,42 @@ def run(command, cwd=None, log=None, timeout=None, env=None, shell=False):
         if handle:
             handle.close()
     deadline = time.monotonic() + timeout if timeout else None
-    pause = 0.01
-    while True:
-        pid, status, usage = os.wait4(process.pid, os.WNOHANG)
-        if pid:
-            process.returncode = os.waitstatus_to_exitcode(status)
-            return process.returncode, False, usage.ru_utime + usage.ru_stime
-        if deadline and time.monotonic() > deadline:
+    if timeout:
+        with RUNNING_LOCK:
+            RUNNING.add(process.pid)
+    try:
+        pause = 0.01
+        while True:
+            pid, status, usage = os.wait4(process.pid, os.WNOHANG)
+            if pid:
+                process.returncode = os.waitstatus_to_exitcode(status)
+                return process.returncode, False, usage.ru_utime + usage.ru_stime
+            if deadline and time.monotonic() > deadline:
+                try:
+                    used = group_cpu(process.pid)
+                except OSError:
+                    used = None
+                os.killpg(process.pid, signal.SIGKILL)
+                _, status, usage = os.wait4(process.pid, 0)
+                process.returncode = os.waitstatus_to_exitcode(status)
+                return None, True, used
+            time.sleep(pause)
+            pause = min(0.2, pause * 1.5)
+    finally:
+        with RUNNING_LOCK:
+            RUNNING.discard(process.pid)
+
+
+def stop_all(signal_number, frame):
+    """Signal handler of a runner. Jobs with a time-out run in process groups of their own, which a signal
+    to the runner does not reach, so it kills them before it exits."""
+    with RUNNING_LOCK:
+        for group in RUNNING:
             try:
-                used = group_cpu(process.pid)
+                os.killpg(group, signal.SIGKILL)
             except OSError:
-                used = None
-            os.killpg(process.pid, signal.SIGKILL)
-            _, status, usage = os.wait4(process.pid, 0)
-            process.returncode = os.waitstatus_to_exitcode(status)
-            return None, True, used
-        time.sleep(pause)
-        pause = min(0.2, pause * 1.5)
+                pass
+    sys.exit(128 + signal_number)
 
 
 class Slots:

@@ -443,6 +443,8 @@ def main():
             continue
         selected += [(name, config, seed) for seed in seeds]
 
+    for number in (signal.SIGINT, signal.SIGTERM, signal.SIGHUP):
+        signal.signal(number, jobs.stop_all)
     started = time.monotonic()
     slots = jobs.Slots()
     if args.coverage:

@@ -1472,3 +1472,184 @@ simulation: the switch fields of each descriptor against the arming, a
 burst with the switch starting before p_t, the first burst after completion
 starting in p_t or later without the switch, the bank flips, and the engine
 of every issue of an armed channel against the bank registers.
+
+CPU time of CI
+--------------
+
+``make check`` runs the proofs, the coverage builds and runs, the simulator
+runs, the planted faults, lint and elaboration side by side under one make
+jobserver with one slot per core (``CHECK_JOBS``, by default what ``nproc``
+gives, so ``taskset`` lowers it). Every runner takes a slot for each job it
+starts and gives it back at the end, so the check never runs more jobs at
+once than there are cores, on two cores as on eight. Two kinds of job use a
+little more than their core for part of their time: a coverage build runs
+two compilers, and the simulator compiles in a second thread while a run
+reaches code that no earlier run of its build had reached. Each runner starts
+its longest jobs first: the proof tasks named in ``FORMAL_FIRST``, the
+simulator and coverage runs by their test timeouts with the coverage builds
+ahead of their runs, and the planted faults of a test as soon as that test
+has passed unmutated.
+
+The simulator runs with one thread for its build and one for the run
+(``SIM_THREADS`` in ``tools/tools.mk``). By default it starts a thread per
+core for each, which cost twice the CPU time on a unit run with its build
+ready (below). Runs of one top module and file list share one build. The
+simulator keys its cache by the command line, so the runner hands every run
+of a build the same file list in ``build/sim-cache/lists``, and the cheapest
+run of each build goes first, so that the others find the build ready. The
+cache checks the contents of every source, and an edited file is always
+rebuilt. The simulator compiles the design's code as a run first reaches
+it, so a test that reaches code no earlier run of its build reached still
+pays for that part. A planted fault is applied to its own copy of the tree
+and cannot share the unmutated build, but the seeds of one fault share one.
+
+Every job writes its CPU time into ``build/cpu/jobs.tsv``, as user plus
+system seconds over the job and all the processes it waited for (``wait4``).
+``make check`` ends with the total over all its processes, the time by
+class and the ten largest jobs, and ``python3 dv/jobs.py report`` prints the
+same for the ledger as it stands. A job cut at its time-out reports what its
+processes had used up to the cut, and a job whose time could not be read is
+listed as ``CPU NOT READ``, never as zero. CPU time depends far less on the
+load of the machine than wall time, so the figures below can be compared
+between runs. All of them were taken on a machine at a load of 30 to 50 on
+8 cores, where runs share cores and caches and the same job can cost 10 to
+20% more than on an idle one.
+
+The requirements aim at half an hour for CI on 8 cores, and CI has 120
+minutes on a runner that may have only two cores. Both call for ``make
+check`` to take no more than about 3 CPU-hours.
+
+Before and after
+~~~~~~~~~~~~~~~~
+
+Each pair below is the same run of the same test on this tree, before with
+the simulator's default threads and no cache, after with the settings of
+``make test``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Before (CPU s)
+     - After (CPU s)
+   * - ``chan_sched_throughput``, one unit run
+     - 42.7
+     - 38.6 as the first run of its build, 11.5 with the build ready
+       (23.1 with the default threads and the build ready)
+   * - ``sample_in_stream``, three seeds with the runner
+     - 3.6
+     - 1.7
+   * - ``top_rcfg_commit_reduced``, preparation and run
+     - 37.0
+     - 24.9
+   * - ``top_rcfg_dump_cycle_reduced``, the run alone
+     - 69.5
+     - 59.4
+
+The unit runs gain most, because their builds are large against their
+runs. A long top-level run gains little, since its cost is the simulation
+itself, which one thread does about as cheaply as many.
+
+By class
+~~~~~~~~
+
+``make check`` was not run whole on this tree. The table gives each class
+as measured with the runners of ``make check``, one class at a time and
+with at most three jobs at once, and says where a figure is projected.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class
+     - Jobs
+     - CPU time
+     - How it was found
+   * - Lint (``make lint``)
+     - 1
+     - 30 s
+     - Measured
+   * - Elaboration (``make elab``)
+     - 1
+     - 3 s
+     - Measured
+   * - Model tests (pytest)
+     - 1
+     - 82 s
+     - Measured
+   * - Proofs (``make formal``)
+     - 14 tasks
+     - 652 s
+     - Measured, each task alone
+   * - Unit-level simulator runs (``make test``)
+     - 204 runs of 109 tests
+     - 495 s
+     - Measured
+   * - Top-level simulator runs (``make test``)
+     - 29 tests
+     - 2.2 to 2.6 h
+     - Six tests measured (1,968 s together). The rest projected from
+       their wall times in the last CI run (13,177 s), at the ratio of CPU
+       time here to wall time there of ``top_iso_modes`` (0.46) and
+       ``top_iso_small`` (0.58)
+   * - Planted faults (``make mutants``)
+     - 62 rows
+     - 598 s
+     - Measured on one job, 531 s of it in the jobs and 188 s of that in
+       the unmutated runs of the 34 tests
+   * - Coverage (``make coverage``)
+     - 33 builds, about 210 runs
+     - 1.5 to 2 h
+     - Projected from two unit builds (63 s and 156 s), unit runs of about
+       1 s, and the full-size build and the reduced dump-cycle run of the
+       notes above (about 540 s and 923 s)
+
+The total comes to about 4 to 5 CPU-hours, against the aim of 3 CPU-hours,
+so this target is not met by the runners alone. The top-level simulator runs
+and the coverage builds and top-level coverage runs make up nearly all of
+it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Largest jobs measured
+     - Class
+     - CPU s
+   * - ``top_iso_small`` run ``without``
+     - test
+     - 398
+   * - ``top_iso_modes`` run ``with``
+     - test
+     - 390
+   * - ``top_iso_small`` run ``with``
+     - test
+     - 369
+   * - ``top_iso_modes`` run ``without``
+     - test
+     - 365
+   * - ``chan_sched_commit.cover``
+     - formal
+     - 242
+   * - Coverage build of ``lfg_tb_loop_proc``
+     - coverage
+     - 169
+   * - ``top_iso_modes`` preparation
+     - test
+     - 134
+   * - ``top_tick_wrap``
+     - test
+     - 133
+   * - ``pytest`` of the model
+     - pytest
+     - 82
+   * - ``top_iso_small`` preparation
+     - test
+     - 74
+
+Of the jobs not measured, the full-size coverage build (about 540 s) and the
+coverage run of ``top_rcfg_dump_cycle_reduced`` (923 s) would rank first,
+and most of the top-level tests not yet measured would rank among these.
+
+We tried building the coverage benches with ``OPT_FAST=-O0`` as well. The
+loop processor's bench then built in 56 s instead of 156 s, but its run took
+7.6 s instead of 1.0 s, so benches with many runs would lose what the build
+gains, and the builds keep their flags.

@@ -210,18 +210,19 @@ def readers(path):
     return found
 
 
-def find_cheaper(row, timeout, every, slots, workers):
+def find_cheaper(row, timeout, every, slots, workers, named=()):
     """Run one row against the tests that read its file and cost less than its own test. A test kills it only
     where the same test passes unmutated."""
     costs = test_costs()
     own_cost = costs.get(row["test"])
-    if own_cost is None:
+    if own_cost is None and not (every or named):
         print(f"mutants: no CPU time of {row['test']} in {jobs.LEDGER}; run make test first, or give --every")
-        if not every:
-            return 1
+        return 1
     known = runner(REPO).known_failures()
     candidates = [test for test in readers(row["file"]) if test != row["test"] and test not in known]
-    if not every:
+    if named:
+        candidates = [test for test in candidates if test in named]
+    elif not every:
         candidates = [test for test in candidates if costs.get(test, float("inf")) < own_cost]
     candidates.sort(key=lambda test: costs.get(test, float("inf")))
     if not candidates:
@@ -251,14 +252,23 @@ def find_cheaper(row, timeout, every, slots, workers):
 
     with ThreadPoolExecutor(max_workers=max(1, workers)) as pool:
         outcomes = list(pool.map(one, candidates))
+
+    # What each run of the fault cost, from the jobs that the copies filed
+    spent = {}
+    entries, _ = jobs.read_ledger(jobs.LEDGER)
+    for kind, name, cpu, _, _ in entries:
+        words = name.split()
+        if kind == "mutants" and len(words) >= 2 and words[0] == row["id"] and cpu is not None:
+            spent[words[1]] = spent.get(words[1], 0.0) + cpu
     for test, state, detail in outcomes:
-        cost = f"{costs[test]:.0f} s" if test in costs else "CPU time unknown"
-        print(f"{state.upper():11} {row['id']} by {test} ({cost}): {detail}", flush=True)
-    killers = [test for test, state, _ in outcomes if state == "killed"]
+        cost = f"test {costs[test]:.1f} s" if test in costs else "test CPU time unknown"
+        print(f"{state.upper():11} {row['id']} by {test} ({cost}, this run {spent.get(test, 0.0):.1f} s): {detail}",
+              flush=True)
+    killers = sorted((spent.get(test, 0.0), test) for test, state, _ in outcomes if state == "killed")
     if killers:
-        print(f"mutants: the cheapest test seen to kill {row['id']} is {killers[0]}")
+        print(f"mutants: the cheapest run seen to kill {row['id']} was {killers[0][1]} ({killers[0][0]:.1f} s)")
     else:
-        print(f"mutants: no cheaper test was seen to kill {row['id']}")
+        print(f"mutants: no other test was seen to kill {row['id']}")
     return 0
 
 
@@ -272,6 +282,8 @@ def main():
                         "its own test, by the ledger of an earlier make test, and name those that kill it")
     parser.add_argument("--every", action="store_true",
                         help="with --find-cheaper, try every test that reads the file, whatever it costs")
+    parser.add_argument("--tests", nargs="+", default=[],
+                        help="with --find-cheaper, try these tests, of those that read the file")
     args = parser.parse_args()
 
     if args.find_cheaper:
@@ -279,7 +291,7 @@ def main():
         if not chosen:
             print(f"mutants: no row {args.find_cheaper}")
             return 1
-        return find_cheaper(chosen[0], args.timeout, args.every, jobs.Slots(), args.jobs)
+        return find_cheaper(chosen[0], args.timeout, args.every, jobs.Slots(), args.jobs, args.tests)
 
     rows = [row for row in read_rows() if not args.select or row["id"] in args.select or
             row["unit"] in args.select]

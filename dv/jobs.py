@@ -5,6 +5,7 @@ slots they share with make's jobserver."""
 import argparse
 import os
 import re
+import select
 import threading
 import signal
 import subprocess
@@ -44,20 +45,22 @@ def group_cpu(group):
     return total / ticks
 
 
-def run(command, cwd=None, log=None, timeout=None, env=None, shell=False):
+def run(command, cwd=None, log=None, timeout=None, env=None, shell=False, own_group=None):
     """Run a command and wait for it with wait4, so that the CPU time of the command and of every
     descendant it waited for is known. Returns (exit code or None, timed out, CPU seconds). A command with
-    a time-out runs in its own process group, and one cut at its time-out reports the CPU its group had
-    used up to the cut."""
+    a time-out, or with own_group, runs in a process group of its own that stop_all can end, and one cut at
+    its time-out reports the CPU its group had used up to the cut."""
+    if own_group is None:
+        own_group = bool(timeout)
     handle = open(log, "ab") if log else None
     try:
-        process = subprocess.Popen(command, cwd=cwd, shell=shell, env=env, start_new_session=bool(timeout),
+        process = subprocess.Popen(command, cwd=cwd, shell=shell, env=env, start_new_session=own_group,
                                    stdout=handle, stderr=subprocess.STDOUT if handle else None)
     finally:
         if handle:
             handle.close()
     deadline = time.monotonic() + timeout if timeout else None
-    if timeout:
+    if own_group:
         with RUNNING_LOCK:
             RUNNING.add(process.pid)
     try:
@@ -84,16 +87,22 @@ def run(command, cwd=None, log=None, timeout=None, env=None, shell=False):
 
 
 def stop_all(signal_number, frame):
-    """Signal handler of a runner. Jobs with a time-out run in process groups of their own, which a signal
-    to the runner does not reach, so it kills them before it exits."""
+    """Signal handler of a runner. Its jobs run in process groups of their own, which a signal to the
+    runner does not reach. They get the same signal first, so that a runner among them can stop its own
+    jobs, and are killed a few seconds later."""
     with RUNNING_LOCK:
-        for group in RUNNING:
+        groups = list(RUNNING)
+    for number in (signal_number, signal.SIGKILL):
+        for group in groups:
             try:
-                os.killpg(group, signal.SIGKILL)
+                os.killpg(group, number)
             except OSError:
                 pass
-    sys.exit(128 + signal_number)
-
+        if number != signal.SIGKILL:
+            time.sleep(3)
+    # Worker threads would go on to start queued jobs, so the runner leaves at once
+    sys.stdout.flush()
+    os._exit(128 + signal_number)
 
 class Slots:
     """Job slots. Under make -j a runner holds one slot from make and takes every further one from make's
@@ -107,22 +116,26 @@ class Slots:
         match = re.search(r"--jobserver-auth=fifo:(\S+)", os.environ.get("MAKEFLAGS", ""))
         if match:
             try:
-                self.fifo = os.open(match.group(1), os.O_RDWR)
+                self.fifo = os.open(match.group(1), os.O_RDWR | os.O_NONBLOCK)
             except OSError:
                 self.fifo = None
 
     def acquire(self):
-        with self.lock:
-            if self.own_free:
-                self.own_free = False
-                return b""
-        if self.fifo is None:
-            return b""
+        """A slot: the runner's own (an empty token) as soon as it is free, or else a token from make.
+        Both are watched, so that a runner whose own slot comes free never waits on make meanwhile."""
         while True:
-            try:
-                return os.read(self.fifo, 1)
-            except InterruptedError:
-                continue
+            with self.lock:
+                if self.own_free or self.fifo is None:
+                    self.own_free = False
+                    return b""
+            ready, _, _ = select.select([self.fifo], [], [], 0.2)
+            if ready:
+                try:
+                    token = os.read(self.fifo, 1)
+                except (BlockingIOError, InterruptedError):
+                    continue
+                if token:
+                    return token
 
     def release(self, token):
         if token:

@@ -4,6 +4,7 @@
 import argparse
 import os
 import re
+import signal
 import sys
 import threading
 import time
@@ -42,7 +43,7 @@ def prove(proof, task):
     command = ["sby", "-f", "--prefix", str(WORK / proof), f"{proof}.sby"] + ([task] if task else [])
     started = time.monotonic()
     try:
-        code, _, cpu = jobs.run(command, cwd=FORMAL, log=log, env=dict(os.environ, TMPDIR="/tmp"))
+        code, _, cpu = jobs.run(command, cwd=FORMAL, log=log, env=dict(os.environ, TMPDIR="/tmp"), own_group=True)
     except OSError as error:
         log.write_text(f"formal: sby could not start: {error}\n")
         jobs.record("formal", name, None, time.monotonic() - started, "not started")
@@ -70,6 +71,8 @@ def main():
     pending = sorted(everything, key=lambda pair: (rank.get(label(*pair), len(first)), label(*pair)))
 
     WORK.mkdir(parents=True, exist_ok=True)
+    for number in (signal.SIGINT, signal.SIGTERM, signal.SIGHUP):
+        signal.signal(number, jobs.stop_all)
     slots = jobs.Slots()
     results = {}
     lock = threading.Lock()

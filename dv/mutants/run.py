@@ -6,7 +6,7 @@ import importlib.util
 import os
 import re
 import shutil
-import subprocess
+import signal
 import sys
 import time
 from concurrent.futures import ThreadPoolExecutor, as_completed
@@ -100,13 +100,12 @@ def run_test(root, test, timeout, log, label):
         cfg.write_text(f"{text}\ntimeout = {limit}\nseeds = {seed}\n")
         started = time.monotonic()
         try:
-            with open(log, "a") as handle:
-                result = subprocess.run([sys.executable, "dv/run.py", "-j", "1", test], cwd=root, env=env,
-                                        stdout=handle, stderr=subprocess.STDOUT, timeout=limit * 4 + 120)
-        except subprocess.TimeoutExpired:
-            return "timeout", f"seed {seed}: the runner did not finish", slowest
+            code, timed_out, _ = jobs.run([sys.executable, "dv/run.py", "-j", "1", test], cwd=root, env=env,
+                                          log=log, timeout=limit * 4 + 120)
         finally:
             trim_logs(root)
+        if timed_out:
+            return "timeout", f"seed {seed}: the runner did not finish", slowest
         slowest = max(slowest, time.monotonic() - started)
         lines = log.read_text().splitlines()
         failures = [line.split(None, 1)[1] for line in lines if line.startswith("FAIL")]
@@ -119,8 +118,8 @@ def run_test(root, test, timeout, log, label):
         if failures:
             return "killed", failures[0], slowest
         passes = [line for line in lines if line.startswith("PASS") and f" s{seed} " in line]
-        if result.returncode != 0 or not passes:
-            return "error", f"seed {seed}: runner exited {result.returncode} with no result line", slowest
+        if code != 0 or not passes:
+            return "error", f"seed {seed}: runner exited {code} with no result line", slowest
     return "passed", f"seeds {config['seeds']} passed", slowest
 
 
@@ -287,6 +286,8 @@ def main():
     args = parser.parse_args()
 
     if args.find_cheaper:
+        for number in (signal.SIGINT, signal.SIGTERM, signal.SIGHUP):
+            signal.signal(number, jobs.stop_all)
         chosen = [row for row in read_rows() if row["id"] == args.find_cheaper]
         if not chosen:
             print(f"mutants: no row {args.find_cheaper}")
@@ -300,6 +301,8 @@ def main():
         print("0 passed, 1 failed")
         return 1
     WORK.mkdir(parents=True, exist_ok=True)
+    for number in (signal.SIGINT, signal.SIGTERM, signal.SIGHUP):
+        signal.signal(number, jobs.stop_all)
 
     units = {}
     for row in rows:

@@ -40,6 +40,7 @@ def prove(proof, task):
     """One task with sby in its own folder; returns (passed, log)."""
     name = label(proof, task)
     log = WORK / f"{name}.log"
+    log.unlink(missing_ok=True)
     command = ["sby", "-f", "--prefix", str(WORK / proof), f"{proof}.sby"] + ([task] if task else [])
     started = time.monotonic()
     try:

@@ -1488,7 +1488,8 @@ reaches code that no earlier run of its build had reached. Each runner starts
 its longest jobs first: the proof tasks named in ``FORMAL_FIRST``, the
 simulator and coverage runs by their test timeouts with the coverage builds
 ahead of their runs, and the planted faults of a test as soon as that test
-has passed unmutated.
+has passed unmutated. The one exception is the first simulator run of each
+build, which is its cheapest and goes ahead of the rest (below).
 
 The simulator runs with one thread for its build and one for the run
 (``SIM_THREADS`` in ``tools/tools.mk``). By default it starts a thread per
@@ -1498,10 +1499,12 @@ simulator keys its cache by the command line, so the runner hands every run
 of a build the same file list in ``build/sim-cache/lists``, and the cheapest
 run of each build goes first, so that the others find the build ready. The
 cache checks the contents of every source, and an edited file is always
-rebuilt. The simulator compiles the design's code as a run first reaches
-it, so a test that reaches code no earlier run of its build reached still
-pays for that part. A planted fault is applied to its own copy of the tree
-and cannot share the unmutated build, but the seeds of one fault share one.
+rebuilt. The compiled code in the cache grows as runs of other tests reach
+more of the design, and ``chan_sched_throughput`` took 39 s in ``make test``
+as a later test of its build, against 11.5 s for a second run of its own, so
+sharing saves the build itself but not all of the compiling. A planted
+fault is applied to its own copy of the tree and cannot share the unmutated
+build, but the seeds of one fault share one.
 
 Every job writes its CPU time into ``build/cpu/jobs.tsv``, as user plus
 system seconds over the job and all the processes it waited for (``wait4``).
@@ -1511,9 +1514,8 @@ same for the ledger as it stands. A job cut at its time-out reports what its
 processes had used up to the cut, and a job whose time could not be read is
 listed as ``CPU NOT READ``, never as zero. CPU time depends far less on the
 load of the machine than wall time, so the figures below can be compared
-between runs. All of them were taken on a machine at a load of 30 to 50 on
-8 cores, where runs share cores and caches and the same job can cost 10 to
-20% more than on an idle one.
+between runs. Most of them were taken on a machine at a load of 30 to 50 on
+8 cores.
 
 The requirements aim at half an hour for CI on 8 cores, and CI has 120
 minutes on a runner that may have only two cores. Both call for ``make
@@ -1599,7 +1601,7 @@ with at most three jobs at once, and says where a figure is projected.
    * - Coverage (``make coverage``)
      - 33 builds, about 210 runs
      - 1.5 to 2 h
-     - Projected from two unit builds (63 s and 156 s), unit runs of about
+     - Projected from three unit builds (52 to 169 s), unit runs of about
        1 s, and the full-size build and the reduced dump-cycle run of the
        notes above (about 540 s and 923 s)
 

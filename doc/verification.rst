@@ -1605,8 +1605,9 @@ with at most three jobs at once, and says where a figure is projected.
        1 s, and the full-size build and the reduced dump-cycle run of the
        notes above (about 540 s and 923 s)
 
-The total comes to about 4 to 5 CPU-hours, against the aim of 3 CPU-hours,
-so this target is not met by the runners alone. The top-level simulator runs
+The total comes to about 4.2 to 5.1 CPU-hours, against the aim of 3
+CPU-hours, so the runners alone do not meet it. On two cores that would be
+at least 126 to 153 minutes of wall time. The top-level simulator runs
 and the coverage builds and top-level coverage runs make up nearly all of
 it.
 

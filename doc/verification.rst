@@ -1597,7 +1597,7 @@ with at most three jobs at once, and says where a figure is projected.
      - 62 rows
      - 598 s
      - Measured on one job, 531 s of it in the jobs and 188 s of that in
-       the unmutated runs of the 34 tests. Six rows were then moved to
+       the unmutated runs of the 32 tests. Six rows were then moved to
        cheaper tests that were seen to kill them, which saves about 23 s
    * - Coverage (``make coverage``)
      - 33 builds, about 210 runs

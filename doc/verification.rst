@@ -1549,8 +1549,8 @@ the simulator's default threads and no cache, after with the settings of
      - 59.4
 
 The unit runs gain most, because their builds are large against their
-runs. A long top-level run gains little, since its cost is the simulation
-itself, which one thread does about as cheaply as many.
+runs. A long top-level run gains much less, because its cost is mostly the
+simulation itself.
 
 By class
 ~~~~~~~~
@@ -1590,9 +1590,9 @@ with at most three jobs at once, and says where a figure is projected.
      - 29 tests
      - 2.2 to 2.6 h
      - Six tests measured (1,968 s together). The rest projected from
-       their wall times in the last CI run (13,177 s), at the ratio of CPU
-       time here to wall time there of ``top_iso_modes`` (0.46) and
-       ``top_iso_small`` (0.58)
+       their wall times in a CI run of ``main`` on 8 cores (13,177 s), at
+       the ratio of CPU time here to wall time there of ``top_iso_modes``
+       (0.46) and ``top_iso_small`` (0.58)
    * - Planted faults (``make mutants``)
      - 62 rows
      - 598 s
@@ -1604,7 +1604,7 @@ with at most three jobs at once, and says where a figure is projected.
      - 1.5 to 2 h
      - Projected from three unit builds (52 to 169 s), unit runs of about
        1 s, and the full-size build and the reduced dump-cycle run of the
-       notes above (about 540 s and 923 s)
+       notes above (about nine minutes and 923 s)
 
 The total comes to about 4.2 to 5.1 CPU-hours, against the aim of 3
 CPU-hours, so the runners alone do not meet it. On two cores that would be
@@ -1649,9 +1649,11 @@ it.
      - test
      - 74
 
-Of the jobs not measured, the full-size coverage build (about 540 s) and the
-coverage run of ``top_rcfg_dump_cycle_reduced`` (923 s) would rank first,
-and most of the top-level tests not yet measured would rank among these.
+Of the jobs not measured here, the full-size coverage build (about nine
+minutes) and the coverage run of ``top_rcfg_dump_cycle_reduced`` (923 s)
+would rank first, and most of the top-level tests not measured would rank
+among these. The jobs above were measured by the runners of ``make test``,
+``make formal`` and ``make coverage``.
 
 We tried building the coverage benches with ``OPT_FAST=-O0`` as well. The
 loop processor's bench then built in 56 s instead of 156 s, but its run took

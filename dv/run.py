@@ -10,7 +10,6 @@ import queue
 import shlex
 import shutil
 import signal
-import subprocess
 import sys
 import threading
 import time

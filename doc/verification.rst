@@ -1602,9 +1602,9 @@ with at most three jobs at once, and says where a figure is projected.
    * - Coverage (``make coverage``)
      - 33 builds, about 210 runs
      - 1.5 to 2 h
-     - Projected from three unit builds (52 to 169 s), unit runs of about
-       1 s, and the full-size build and the reduced dump-cycle run of the
-       notes above (about nine minutes and 923 s)
+     - Projected from three unit builds (52 to 169 s) and the full-size
+       build (642 s) as measured, unit runs of about 1 s, and the reduced
+       dump-cycle run of the notes above (923 s)
 
 The total comes to about 4.2 to 5.1 CPU-hours, against the aim of 3
 CPU-hours, so the runners alone do not meet it. On two cores that would be
@@ -1649,10 +1649,11 @@ it.
      - test
      - 74
 
-Of the jobs not measured here, the full-size coverage build (about nine
-minutes) and the coverage run of ``top_rcfg_dump_cycle_reduced`` (923 s)
-would rank first, and most of the top-level tests not measured would rank
-among these. The jobs above were measured by the runners of ``make test``,
+The full-size coverage build took 642 s and ranks second among the jobs
+measured. Of those not measured here, the coverage run of
+``top_rcfg_dump_cycle_reduced`` (923 s in the notes above) would rank
+first, and most of the top-level tests not measured would rank among
+these. The jobs above were measured by the runners of ``make test``,
 ``make formal`` and ``make coverage``.
 
 We tried building the coverage benches with ``OPT_FAST=-O0`` as well. The

@@ -1618,6 +1618,9 @@ it.
    * - Largest jobs measured
      - Class
      - CPU s
+   * - Coverage build of ``lfg_tb_top`` at full size
+     - coverage
+     - 642
    * - ``top_iso_small`` run ``without``
      - test
      - 398
@@ -1645,12 +1648,8 @@ it.
    * - ``pytest`` of the model
      - pytest
      - 82
-   * - ``top_iso_small`` preparation
-     - test
-     - 74
 
-The full-size coverage build took 642 s and ranks second among the jobs
-measured. Of those not measured here, the coverage run of
+Of the jobs not measured here, the coverage run of
 ``top_rcfg_dump_cycle_reduced`` (923 s in the notes above) would rank
 first, and most of the top-level tests not measured would rank among
 these. The jobs above were measured by the runners of ``make test``,

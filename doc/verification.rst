@@ -320,18 +320,19 @@ comparison with no records fails it.
        switch burst, and going down one burst later
    * - ``top_rcfg_guard_pass``
      - 2, 1 changed
-     - Two guarded commits after phase lock, each passing after four
-       integrations, the second on the other engine in the slot the first
-       freed
+     - Two guarded commits on a channel restored into phase lock, each
+       passing after four integrations, the second on the other engine in
+       the slot the first freed
    * - ``top_rcfg_guard_rollback``
      - 3, 1 changed
-     - A guarded commit to a wrong code that rolls back at its second
-       complete integration and tracks on from the propagated guard image
+     - A guarded commit to a wrong code that rolls back after three counted
+       integrations and tracks on from the propagated guard image
    * - ``top_rcfg_guard_slots``
      - 9, 9 changed
-     - Eight guard windows open at once, a ninth guarded commit refused, a
-       stop of each of the eight inside its window, and a guarded commit
-       accepted afterwards
+     - Eight guard windows opened one or two periods after their stamps by
+       bit starts on p0, a ninth guarded commit refused, a stop of each of
+       the eight inside its window, and a guarded commit accepted afterwards
+       on a channel restored into phase lock, which passes
    * - ``top_rcfg_halt_reset``, ``top_rcfg_halt_lost_words``,
        ``top_rcfg_halt_overrun``
      - 2, 2 changed
@@ -403,8 +404,13 @@ with a bit start that puts p_t 19 periods after p0, and it is armed and
 still pending when the channel overruns.
 
 The guarded tests use a lock indicator smoothed over four integrations
-(LOCK_CFG = 2), so phase lock is set about 17 ms after the start and the
-guards can be armed at 22 ms.
+(LOCK_CFG = 2). Phase lock is set about 17 ms after a start, so the tests
+restore the guarded channel at block 40, before the first epoch, from an
+image whose NCO words follow the generator's truth there and whose loop
+state is the one the model's own run of that channel holds at block 1500,
+after lock. The channel holds phase lock from its first record, the guarded
+commits are stamped from block 300 on, and each prepare step fails unless
+the model gives the outcome the test is for.
 
 A script writes a channel's next shadow bank only from the block the model
 gives for the end of its previous commit plus two, because banked writes
@@ -468,13 +474,14 @@ observable record of the started channel from it. The L5 search is a
 the aiding registers, with ratios chosen from the generator's truth for the
 pair of satellites in the sample file. A 500 Hz bin leaves up to 250 Hz
 of carrier error (about 170 Hz for the L1 satellite), which the default
-10 Hz loops do not pull in within the test's 40 epochs. The script therefore starts the
+10 Hz loops do not pull in within the test's 30 epochs. The script therefore starts the
 L1 channel as software would, with a 50 Hz third-order PLL assisted by an
 FLL (FLL_K1 from 60 Hz and FLL_K2 from 20 Hz), and the L5 channel, whose
 aided window centre lands on the true Doppler, with the 50 Hz PLL alone.
 Phase lock is set at 22.5 degrees of mean phase error and lost at 33.75.
-The model then reaches phase lock on both channels by epoch 23, and the
-prepare step fails unless both hold it at the last epoch. The records that
+In the model the L5 channel holds phase lock from epoch 20 and the L1
+channel from epoch 27, and the prepare step fails unless both hold it at
+the last epoch. The records that
 the testbench compares carry the lock flags.
 
 ``top_snap_stall`` predicts its drops from staging space. Nothing leaves the

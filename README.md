@@ -87,19 +87,19 @@ The test command, which CI runs through `.ci/run`, is:
 make check
 ```
 
-It runs `make lint test elab mutants` in that order beside `make formal`
-and `make coverage`, each with its share of the cores, and fails if any of
-them fails. On a clean clone on 8 cores `.ci/run` took 63 minutes
-(3,782 s), with 236 simulator runs, 62 planted faults, 10 proofs and 211
-coverage runs.
+It runs the proofs, coverage, the simulator runs, the planted faults, lint
+and elaboration side by side under one make jobserver with one slot per core
+(`CHECK_JOBS`, by default what `nproc` gives), and fails if any of them
+fails. It ends with the CPU time of the whole check, by class and of the ten
+largest jobs (`doc/verification.rst`, CPU time of CI). CI_TIME_PLACEHOLDER
 
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the full and reduced builds |
 | `make test` | Every self-checking test under `dv/tests` in the simulator, and the model's own tests |
 | `make elab` | Synthesis reads the whole design and checks for latches, loops, undriven and multiply driven nets |
-| `make formal` | SymbiYosys proofs in `dv/formal`, two at a time |
-| `make mutants` | Each planted fault of `dv/mutants/mutants.tsv` (deliberate test bugs) applied to a copy of the tree and run against its test |
+| `make formal` | SymbiYosys proofs in `dv/formal`, one job per task, the longest first |
+| `make mutants` | Each planted fault of `dv/mutants/mutants.tsv` (deliberate test bugs) applied to a copy of the tree and run against its test; `python3 dv/mutants/run.py --find-cheaper ID` tries a row against cheaper tests |
 | `make coverage` | The suite in Verilator with line, branch and cover-point counts per unit, failing on a unit under 90% of lines or branches and on a cover point never hit |
 | `make throughput` | The 96-channel, 20 ms throughput run (outside CI) |
 | `make throughput-fast` | The same with every channel at 10.23 Mchip/s (outside CI) |
@@ -254,23 +254,24 @@ Failing checks and misses:
   inside the design and is left out of gate-level builds. The gate runs
   take about 36 minutes each for one epoch of one channel on a loaded
   machine, so they stay outside CI.
-- Coverage: 24 top-level traffic tests stay out of `make coverage`
-  (`dv/tests/not_under_coverage.txt`, each with its reason). A profile of
-  the coverage build found about 1% of the time in the bench and the rest
-  in the design and its checkers, which Verilator evaluates every cycle:
-  about 2,000 core cycles per CPU second at full size and 4,500 at reduced
-  size, so each of these tests would take from 25 minutes to over four
-  hours. Their times in the list are projected from those rates and the
+- Coverage: 35 top-level traffic tests stay out of `make coverage`
+  (`dv/tests/not_under_coverage.txt`, each with its reason), the two-bit
+  and halt tests among them. A profile of the coverage build found about 1%
+  of the time in the bench and the rest in the design and its checkers,
+  which Verilator evaluates every cycle: about 2,000 core cycles per CPU
+  second at full size and 4,500 at reduced size, so each of these tests
+  would take from 6 minutes (`top_agc_late`) to about two and a half hours
+  (`top_handover`, full size). Every top-level test that does not need 96
+  channels, the 1,024-lane array or the 4 ms snapshot now runs at the
+  reduced size, and only `top_handover`, `top_axi_stress` and the three
+  acquisition tests stay at full size. Their times in the list are projected from those rates and the
   tests' cycle limits, not measured to the end. The coverage figures rest on
   the unit benches, the top-level register tests and the two reduced
   top-level commit tests. Verilator does not count `return` arms inside
   functions, so 49 lines of the loop processor's register functions count
   as missed although they run, and the default arms of 16 state machines
   that no state reaches count as missed too.
-- CI time: `.ci/run` on a clean clone, with coverage beside the proofs and
-  the simulator runs, took 63 minutes (3,782 s) on 8 cores against the aim
-  of 60 minutes. Coverage on its two jobs was the last to end, about 20
-  minutes after the simulator runs, so its share of the cores is too small.
+- CI cost: CI_COST_PLACEHOLDER
 - Proofs: the sample FIFO proof (32 steps, PDR did not converge in 18
   minutes), the DMA no-loss proof with three rings (38 cycles) and the
   engine's prompt walk (11 steps) stay bounded. The engine half of "no dump

@@ -768,6 +768,23 @@ register state of the fill's first window for a memory code, which the
 window generator ignores, so the beats stay right and only the code
 generator checker's assertion on that window's start state catches it.
 
+The two-bit samples, the gain loop and the new halt rule got a draw with
+``--since`` from the commit before that work, eight rows (m77 to m84): two
+control and two datapath in the sample input unit (its width mode, gain loop
+and output register, with the gain block's tests), one datapath row in the
+engine and one control row each in the scheduler, the reconfiguration unit
+and the loop processor. The table was committed before any of them ran. Two
+survived their first tests and now run against tests seen to kill them: the
+stamp guard left set out of reset (m80) by ``sample_in_width``, which writes
+WIDTH before the first block completes, and the channel interrupt pulse left
+set out of reset (m82) by ``chan_sched_overrun``, which checks which
+channels raised an interrupt.
+
+Each row runs against the cheapest test seen to kill it. ``python3
+dv/mutants/run.py --find-cheaper ID`` tries a row against the cheaper tests
+that read its file, and a row moves only once it has been seen killed
+there. Six rows moved that way (m09, m13, m24, m56, m61, m62).
+
 Some faults survived every test because the line they changed did nothing.
 A borrow clear was always overwritten before the borrow was read, the lag
 lookup's default was never reached by a caller's channel, the engine's end

@@ -18,6 +18,8 @@ Block diagram
                                       |
    L1 i/q --> packer --> async FIFO ---+--> ring writer --> ring L1 (2 ms)
    L5 i/q --> packer --> async FIFO ---+-->      |     --> ring L5 (2 ms)
+   (sign and magnitude)                |          +--> width mode, gain loops
+   l1_gain, l5_gain <-- gain registers <---------+    (one per band)
               tick counter            |          | blocks, tick
                                       |          v
                                       |    +-------------+   windows   +----------+
@@ -179,9 +181,9 @@ the ASAP7 macros and keep a one-cycle read latency either way.
 Two-bit samples and gain control
 --------------------------------
 
-Release 1.1 adds two-bit samples and a gain control loop; the RTL of
-release 1.0 has neither. Each band gains magnitude inputs beside its signs
-and an 8-bit gain output, and the interface specification gives the
+Release 1.1 adds two-bit samples and a gain control loop, which the RTL of
+release 1.0 does not have. Each band gains magnitude inputs beside its
+signs and an 8-bit gain output, and the interface specification gives the
 arithmetic exactly.
 
 We capture both bits in every mode and widen the word to 256 bits, signs in
@@ -222,6 +224,15 @@ acknowledge can never complete a transfer. After either reset, or any time
 lost, the core resends its current word stamped from the first word the
 ring writer writes. The port holds its word through a core reset and drops
 to mid-scale for a sample-domain reset.
+
+In the RTL each band has a width block (``lfg_sample_width``) beside the
+ring writer and a gain block (``lfg_sample_gain``) that spans both clocks.
+The gain block counts the 128 magnitude bits of a word in three pipeline
+stages, updates the integrator in three more (error, add, clamp), and keeps
+one send register that a later word replaces. The word and its tick cross
+through one handshake wrapper and the late report comes back through a
+second. The sample side holds one word and compares its tick with the
+counter on every sample edge.
 
 The default window of 64 words and error shift of 5 come from the test
 front end's law of 0.25 dB per step. They give a time constant of about

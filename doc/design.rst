@@ -18,8 +18,8 @@ Block diagram
                                       |
    L1 i/q --> packer --> async FIFO ---+--> ring writer --> ring L1 (2 ms)
    L5 i/q --> packer --> async FIFO ---+-->      |     --> ring L5 (2 ms)
-   (sign and magnitude)                |          +--> width mode, gain loops
-   l1_gain, l5_gain <-- gain registers <---------+    (one per band)
+   (sign and magnitude)               |          +--> width modes, gain loops
+   l1_gain, l5_gain <-- port regs <---+----------- words with apply ticks
               tick counter            |          | blocks, tick
                                       |          v
                                       |    +-------------+   windows   +----------+

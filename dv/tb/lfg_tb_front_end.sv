@@ -88,14 +88,27 @@ module lfg_tb_front_end (
     samples = samples_loaded();
     band0_levels = new[samples];
     band1_levels = new[samples];
+    // Read line by line, because Verilator's $readmemh does not fill a
+    // dynamic array
     for (int band = 0; band < NumBands; band++) begin
       string path;
+      string line;
+      longint unsigned count;
       path = $sformatf("%s/band%0d_levels.hex", dir, band);
       file = $fopen(path, "r");
       if (file == 0) $fatal(1, "front end: cannot open %s", path);
+      count = 0;
+      while (count < samples && $fgets(
+          line, file
+      )) begin
+        logic [31:0] level;
+        if (line.len() < 8) continue;
+        void'($sscanf(line, "%h", level));
+        if (band == 0) band0_levels[count] = level;
+        else band1_levels[count] = level;
+        count++;
+      end
       $fclose(file);
-      if (band == 0) $readmemh(path, band0_levels);
-      else $readmemh(path, band1_levels);
     end
     file = $fopen({dir, "/gain_threshold.hex"}, "r");
     if (file == 0) $fatal(1, "front end: cannot open %s/gain_threshold.hex", dir);

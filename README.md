@@ -175,6 +175,29 @@ state of the reconfiguration unit's arming sequence and in the checker, and
 the fixed RTL has not been through `make pnr`. Each item is listed in the
 known issues.
 
+## Release 1.1, not yet tagged
+
+Release 1.1 adds two-bit samples with a gain-control output, the first of
+the requirements' later features. Its RTL is on `main` in every unit it
+touches (sample input, engines, scheduler, loop processor, registers and
+the top level), the ID register reads version 1.1, and the two-bit tests of
+the unit benches and of the top level pass against the transaction model
+in `make test`. Every test of release 1.0 still runs, one-bit records are
+bit-identical to those of release 1.0, and several top-level tests now run
+at the reduced size to cut the cost of CI.
+
+Since release 1.0 a halt no longer aborts a commit once the burst that
+carries its switch has issued, so a halted channel's active bank, context
+and records agree, and halts while the sequencer holds a rollback or a
+guard snapshot are tested. The code fill's time beside a seek is measured
+and stated once in both specifications, and handover followed by a
+narrowing commit has its own runs.
+
+Release 1.1 is not tagged, because its closure is not done. `make pnr`
+with the equivalence chain has not been run on the two-bit RTL, `make
+synth` misses the layout estimate by 13 ps at full size, and the release's
+other misses are in the known issues.
+
 ## Measured results
 
 Each figure was measured by the make target named beside it, on the full

@@ -128,7 +128,7 @@ and the sample generator.
 |---|---|
 | `rtl/` | RTL, one folder per unit, with `lfg_full.f` and `lfg_reduced.f` |
 | `dv/model/` | Bit-exact Python transaction model and the floating-point loop model |
-| `dv/gen/` | NumPy one-bit sample generator |
+| `dv/gen/` | NumPy sample generator, one-bit files and multi-bit level files |
 | `dv/tb/`, `dv/tests/` | Testbench parts and tests |
 | `dv/formal/` | Proof harnesses |
 | `dv/mutants/` | Planted-fault table and runner |

@@ -82,11 +82,17 @@ test:
 throughput:
 	python3 dv/run.py --long top_throughput
 	@grep -h "engine busy:" $(BUILD)/tests/top_throughput/s*/sim.log
+	python3 dv/run.py --long top_throughput_two_bit
+	@grep -h "engine busy:" $(BUILD)/tests/top_throughput_two_bit/s*/sim.log
+	@grep -h "gain ports:" $(BUILD)/tests/top_throughput_two_bit/s*/run.log
 
 # Isolation under change at full load, 96 channels, outside the test target
 isolation:
 	python3 dv/run.py --long top_iso_full
 	@grep -h "isolation:" $(BUILD)/tests/top_iso_full/s*/run.log
+	python3 dv/run.py --long top_iso_full_two_bit
+	@grep -h "isolation:" $(BUILD)/tests/top_iso_full_two_bit/s*/run.log
+	@grep -h "gain ports:" $(BUILD)/tests/top_iso_full_two_bit/s*/run.log
 
 # Gain loop settling after input steps of +6 dB and -6 dB, also part of the test target
 .PHONY: agc

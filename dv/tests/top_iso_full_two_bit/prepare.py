@@ -18,6 +18,10 @@ from two_bit_scenario import (AUTO, GAIN_EXPECT, GAIN_MODEL, Band, Events, GainW
 
 # Both bands switch before any channel is programmed, as in the two-bit throughput case
 SWITCH_BLOCK = 4
+
+# Input level steps (tick, dB, band) among the commits, so the loops move the gain word by whole decibels while
+# channels change
+STEPS = ((120_000, 6.0, 0), (160_000, -6.0, 1))
 RUNS = ("with", "without")
 
 
@@ -55,7 +59,7 @@ def main():
     args = arguments()
     first = args.out / RUNS[0]
     milliseconds = milliseconds_for(EpochGrid(first=45000, period=40920), EPOCHS)
-    _, truth, levels, table = make_level_samples(first, args.seed, milliseconds)
+    _, truth, levels, table = make_level_samples(first, args.seed, milliseconds, STEPS)
     current = scenario(truth)
     bands = [Band(gain=[GainWrite(SWITCH_BLOCK, AUTO)], widths=[(SWITCH_BLOCK, 2)]) for _ in range(2)]
     widths = widths_of(bands)

@@ -20,6 +20,9 @@ from two_bit_scenario import (AUTO, GAIN_EXPECT, GAIN_MODEL, Band, Events, GainW
 # have run for about 2 ms when the first one starts
 SWITCH_BLOCK = 4
 
+# Input level steps (tick, dB, band) inside the measured span, there and back on each band
+STEPS = ((200_000, 6.0, 0), (300_000, -6.0, 1), (600_000, -6.0, 0), (700_000, 6.0, 1))
+
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
@@ -36,7 +39,8 @@ def main():
     measure_until = measure_from + int(args.span_ms * PERIOD)
     last_index = grid.first_at_or_after(measure_until)
     last_tick = grid.tick(last_index)
-    signs, truth, levels, table = make_level_samples(args.out, args.seed, (last_tick + 8 * 512) / 40920.0 + 0.1)
+    milliseconds = (last_tick + 8 * 512) / 40920.0 + 0.1
+    _, truth, levels, table = make_level_samples(args.out, args.seed, milliseconds, STEPS)
     bands = [Band(gain=[GainWrite(SWITCH_BLOCK, AUTO)], widths=[(SWITCH_BLOCK, 2)]) for _ in range(2)]
     gains = gain_runs(levels, table, bands)
     words = two_bit_words(gains)

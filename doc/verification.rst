@@ -53,13 +53,18 @@ Simulation tests
        windows ended by a sample reset, by lost sample words and by an
        overrun, and commits taken after the channels are started again
    * - Long runs
-     - ``top_throughput`` (``make throughput``), ``top_throughput_fast``
-       (``make throughput-fast``), ``top_ordering_full`` (``make
-       ordering-full``), ``top_iso_full`` (``make isolation``)
+     - ``top_throughput``, ``top_throughput_two_bit`` (``make
+       throughput``), ``top_throughput_fast`` (``make throughput-fast``),
+       ``top_ordering_full`` (``make ordering-full``), ``top_iso_full``,
+       ``top_iso_full_two_bit`` (``make isolation``)
      - 96 channels over 20 ms with engine busy and lag, every record of every
        channel against the model, mixed bands and rates or every channel at
        10.23 Mchip/s; latch on a dump sample under full load; isolation
-       under change at 96 channels with a migration there and back
+       under change at 96 channels with a migration there and back. The
+       ``_two_bit`` runs repeat the mixed-band throughput case and the
+       isolation pair with both bands in two-bit mode, both gain loops
+       automatic and input level steps of 6 dB, with the gain port words
+       and ticks against the model
    * - Snapshots and handover
      - ``top_snap_restore``, ``top_snap_migrate``, ``top_snap_stall``
        (``make snap-stall``), ``top_handover``, ``top_acq_speed``
@@ -295,6 +300,12 @@ comparison with no records fails it.
      - 96, 9 changed
      - One channel of each kind above, and a migration from engine 0 to
        engine 1 and back with 48 channels on each engine
+   * - ``top_iso_full_two_bit``
+     - 96, 9 changed
+     - The changes of ``top_iso_full`` with both bands in two-bit mode and
+       both gain loops automatic from block 4, and input level steps of
+       +6 dB on L1 at tick 120,000 and -6 dB on L5 at tick 160,000, so the
+       gain words move while the channels change
    * - ``top_rcfg_commit_reduced``
      - 1, 1 changed
      - The reduced build, and the scenario of the gate-level commit run. A
@@ -411,6 +422,14 @@ gives for the end of its previous commit plus two, because banked writes
 answer PSLVERR from a commit's acceptance until it ends and is copied
 forward.
 
+In the two-bit runs at full load both bands are switched to two-bit mode and
+both gain loops to automatic at block 4, before any channel is programmed, so
+every channel starts on two-bit samples. The front end quantizes the level
+files with the gain word at its port, and the model runs the same gain law
+and quantizer on the same files. Each run's gain port log must equal the
+model's words and ticks, and in the isolation pair the two runs must also
+log the same changes.
+
 Isolation under change is measured by the compare step of each pair. The
 table gives the runs we made on the merged RTL, seed 1.
 
@@ -433,6 +452,11 @@ table gives the runs we made on the merged RTL, seed 1.
      - ``make isolation``
      - 845 records of 87 unchanged channels over 10 epochs
      - Pass, none differ. The 9 changed channels match the model
+   * - ``top_iso_full_two_bit``
+     - ``make isolation``
+     - 845 records of 87 unchanged channels over 10 epochs
+     - Pass, none differ. The 9 changed channels match the model, and both
+       runs log the same 46 gain word changes as the model
 
 Snapshots, restores and handover
 --------------------------------

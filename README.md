@@ -96,7 +96,7 @@ coverage runs.
 | `make formal` | SymbiYosys proofs in `dv/formal`, two at a time |
 | `make mutants` | Each planted fault of `dv/mutants/mutants.tsv` (deliberate test bugs) applied to a copy of the tree and run against its test |
 | `make coverage` | The suite in Verilator with line, branch and cover-point counts per unit, failing on a unit under 90% of lines or branches and on a cover point never hit |
-| `make throughput` | The 96-channel, 20 ms throughput run (outside CI) |
+| `make throughput` | The 96-channel, 20 ms throughput runs, on one-bit samples and in two-bit mode with the gain loops automatic (outside CI) |
 | `make throughput-fast` | The same with every channel at 10.23 Mchip/s (outside CI) |
 | `make ordering-full` | The ordering scenario at 96 channels (outside CI) |
 | `make accuracy` | The carrier-phase accuracy runs, the loop processor's (also part of `make test`) and the one through the engine arithmetic on seeds 1, 2 and 3 |
@@ -176,11 +176,13 @@ build unless the row says otherwise. Every test of `make test` passes on
 |---|---|---|---|
 | Engine busy, 96 channels (48 per engine, bands mixed, 1 ms, 1 kHz epochs) | 70% or less, no overrun over 20 ms | 55% on each engine, maximum lag 1 block, no overrun, all 22 epochs of every channel equal to the model | `make throughput` |
 | Same, every channel at 10.23 Mchip/s (data and pilot) | 70% or less, no overrun over 20 ms | 55% on each engine, maximum lag 1 block, no overrun, all 22 epochs of every channel bit-identical to the model | `make throughput-fast` |
+| Engine busy, 96 channels as above, both bands in two-bit mode, gain loops automatic through input steps of 6 dB | 70% or less, no overrun over 20 ms | 55% on each engine (5,074,944 of 9,302,006 cycles), maximum lag 1 block, no overrun, all 22 epochs of every channel equal to the model, and the 111 gain word changes at the ports equal to the model's in word and tick | `make throughput` |
 | Latch on a dump sample and on the next sample, 96 channels | Records bit-identical to the model | All 6 epochs identical, every record, and the dumps of every channel equal to its code periods at 572 latches | `make ordering-full` |
 | Full search of a 1,023-chip code, 2,046 half-chip phases by 21 bins, 1 ms x 4 | 520,000 cycles or fewer | 449,212 cycles at the top level from the search command to the result interrupt, code fill included, and 449,123 cycles in the acquisition unit's own test (`acq_search`); the 4 ms capture before it lasts 4 ms of receiver time by its nature and is not counted | `make test`, `make acq-speed` |
 | Carrier-phase RMS error, 45 dB-Hz, 10 Hz PLL, 1 ms, 2,000 epochs | 1.3 times the thermal jitter with one-bit loss (0.00467 cycles) | 0.00328 and 0.00354 cycles (0.91 and 0.99 times the jitter), seeds 1 and 2, after 3,000 epochs of pull-in | `make accuracy`, `make test` |
 | Same, through the engine arithmetic on one-bit samples, latched phase against the true phase, Doppler held at 0, 2, 20, 60, 120 Hz and 1 kHz | 1.3 times the jitter | Worst of the six Doppler cases 1.14, 1.13 and 1.20 times the jitter for seeds 1, 2 and 3, no slip, after 1,000 epochs of pull-in (every figure in `doc/verification.rst`) | `make accuracy` |
 | Isolation under change | Other channels bit-identical, no slip | `top_iso_small` (6 channels, 3 changing) and `top_iso_modes` (11 channels, 8 changing): every record of the other channels identical, the changed channels equal to the model. At 96 channels with 9 changing, 845 records of the 87 other channels identical | `make test`, `make isolation` |
+| Isolation under change, both bands in two-bit mode, gain loops automatic | Other channels bit-identical, no slip | At 96 channels with 9 changing and input steps of +6 dB on L1 and -6 dB on L5 among the commits, 845 records of the 87 other channels identical and the changed channels equal to the model. The 46 gain word changes at the ports are the same in both runs and equal to the model's in word and tick | `make isolation` |
 | Core clock 450 MHz, full size, slow corner | Timing met | Met by the layout estimate with 29 ps to spare on the released RTL (490 ps short before the re-pipelining). The ideal-clock report shows -212.4 ps, at paths whose reasons are listed in `syn/README.rst` | `make synth` |
 | Same, reduced build | Timing met | Met by the layout estimate with 29 ps to spare; -200.3 ps in the ideal-clock report | `make synth-reduced` |
 | Size | | Full build 901,963 cells and 191,550 registers, 211,764 um2 with macros. Reduced build 535,374 cells and 124,722 registers. By unit in `syn/README.rst` | `make synth`, `make synth-reduced`, `make synth-units` |

@@ -19,7 +19,7 @@ from two_bit_scenario import (AUTO, GAIN_EXPECT, GAIN_MODEL, Band, Events, GainW
 # Both bands switch before any channel is programmed, as in the two-bit throughput case
 SWITCH_BLOCK = 4
 
-# Input level steps (tick, dB, band) among the commits, so the loops move the gain word by whole decibels while
+# Input level steps (tick, dB, band) among the commits, so the gain words move by about 24 steps while the
 # channels change
 STEPS = ((120_000, 6.0, 0), (160_000, -6.0, 1))
 RUNS = ("with", "without")

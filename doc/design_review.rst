@@ -320,6 +320,9 @@ below has run and passes in `make test` unless its row says otherwise.
        bandwidth commit on one of five channels, every record of the other
        four identical to the run without it), ``top_agc_load`` (2 channels
        against 16, gain words and ticks identical and equal to the model's),
+       ``top_iso_full_two_bit`` in ``make isolation`` (96 channels, 9
+       changing, input steps of 6 dB among the commits, 845 records of the
+       other 87 identical and 46 gain word changes the same in both runs),
        and the gain checker's assertion that the port changes only at a
        stamped tick or on the edge after a late arrival.
    * - DR-14

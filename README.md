@@ -101,13 +101,13 @@ largest jobs (`doc/verification.rst`, CPU time of CI). CI_TIME_PLACEHOLDER
 | `make formal` | SymbiYosys proofs in `dv/formal`, one job per task, the longest first |
 | `make mutants` | Each planted fault of `dv/mutants/mutants.tsv` (deliberate test bugs) applied to a copy of the tree and run against its test; `python3 dv/mutants/run.py --find-cheaper ID` tries a row against cheaper tests |
 | `make coverage` | The suite in Verilator with line, branch and cover-point counts per unit, failing on a unit under 90% of lines or branches and on a cover point never hit |
-| `make throughput` | The 96-channel, 20 ms throughput run (outside CI) |
+| `make throughput` | The 96-channel, 20 ms throughput runs, on one-bit samples and in two-bit mode with the gain loops automatic (outside CI) |
 | `make throughput-fast` | The same with every channel at 10.23 Mchip/s (outside CI) |
 | `make ordering-full` | The ordering scenario at 96 channels (outside CI) |
 | `make accuracy` | The carrier-phase accuracy runs, the loop processor's (also part of `make test`) and the one through the engine arithmetic on one-bit and on two-bit samples on seeds 1, 2 and 3, then the C/N0 of one signal in both widths against the float model (`loop_cn0_width`) |
 | `make agc` | The gain loop's +6 dB and -6 dB steps at the default settings, with the settling time and final magnitude fraction of each band (`top_agc_step`, also part of `make test`) |
 | `make acq-speed` | The full 1,023-chip search at the top level, alone and with a channel start's code seek in progress at the code fill (the second outside `make test`) |
-| `make isolation` | Isolation under change at 96 channels (outside CI) |
+| `make isolation` | Isolation under change at 96 channels, on one-bit samples and in two-bit mode with the gain loops automatic (outside CI) |
 | `make handover-narrow` | A search, a handover onto wide loops, pull-in and a guarded commit that narrows them, on L1/E1 and on an aided L5/E5a pilot, at full size (outside CI) |
 | `make synth` | Full-size synthesis with timing at the slow corner |
 | `make synth-reduced` | The reduced build's synthesis, for its figures and for layout |
@@ -182,7 +182,10 @@ the requirements' later features. Its RTL is on `main` in every unit it
 touches (sample input, engines, scheduler, loop processor, registers and
 the top level), the ID register reads version 1.1, and the two-bit tests of
 the unit benches and of the top level pass against the transaction model
-in `make test`. Every test of release 1.0 still runs, one-bit records are
+in `make test`. With both bands in two-bit mode and the gain loops running,
+96 channels keep engine busy at 55% with no overrun (`make throughput`) and
+a commit leaves the other channels' records bit-identical (`make
+isolation`). Every test of release 1.0 still runs, one-bit records are
 bit-identical to those of release 1.0, and several top-level tests now run
 at the reduced size to cut the cost of CI.
 
@@ -208,6 +211,7 @@ build unless the row says otherwise. Every test of `make test` passes on
 |---|---|---|---|
 | Engine busy, 96 channels (48 per engine, bands mixed, 1 ms, 1 kHz epochs) | 70% or less, no overrun over 20 ms | 55% on each engine, maximum lag 1 block, no overrun, all 22 epochs of every channel equal to the model | `make throughput` |
 | Same, every channel at 10.23 Mchip/s (data and pilot) | 70% or less, no overrun over 20 ms | 55% on each engine, maximum lag 1 block, no overrun, all 22 epochs of every channel bit-identical to the model | `make throughput-fast` |
+| Engine busy, 96 channels as above, both bands in two-bit mode, gain loops automatic through input steps of 6 dB | 70% or less, no overrun over 20 ms | 55% on each engine (5,074,944 of 9,302,006 cycles), maximum lag 1 block, no overrun, all 22 epochs of every channel equal to the model, and the 111 gain word changes at the ports equal to the model's in word and tick | `make throughput` |
 | Latch on a dump sample and on the next sample, 96 channels | Records bit-identical to the model | All 6 epochs identical, every record, and the dumps of every channel equal to its code periods at 572 latches | `make ordering-full` |
 | Isolation under change, both bands two-bit with the gain loops running | Other channels bit-identical, no slip, gain words independent of load | `top_iso_two_bit`: a bandwidth commit on one of five channels, 32 records of the other four identical to the run without it. `top_agc_load`: gain words and ticks identical with 2 and with 16 channels and equal to the model's | `make test` |
 | Full search of a 1,023-chip code, 2,046 half-chip phases by 21 bins, 1 ms x 4 | 520,000 cycles or fewer | 449,212 cycles at the top level from the search command to the result interrupt, code fill included, and 449,123 cycles in the acquisition unit's own test (`acq_search`); the 4 ms capture before it lasts 4 ms of receiver time by its nature and is not counted. With a channel start's code seek in progress when the search's code fill begins, 449,213 cycles, the fill taking 219 cycles as it does alone (`top_acq_speed_seek`) | `make test`, `make acq-speed` |
@@ -218,6 +222,7 @@ build unless the row says otherwise. Every test of `make test` passes on
 | Same, through the engine arithmetic on two-bit samples, the magnitude bit set on a third of the samples | 1.3 times the jitter with two-bit loss (0.00395 cycles) | Worst of the six Doppler cases 1.16, 1.29 and 1.17 times the jitter for seeds 1, 2 and 3, no slip | `make accuracy` |
 | C/N0 of one signal, two-bit against one-bit | Each width within 0.5 dB of the float model's figure for it | 45 dB-Hz: -0.19 dB one-bit and -0.20 dB two-bit. 55 dB-Hz at 1 kHz: -0.08 and +0.04 dB. 55 dB-Hz at 20 Hz: -0.89 and -1.18 dB, missed (known issues) | `make accuracy` (`loop_cn0_width`) |
 | Isolation under change | Other channels bit-identical, no slip | `top_iso_small` (6 channels, 3 changing) and `top_iso_modes` (11 channels, 8 changing): every record of the other channels identical, the changed channels equal to the model. At 96 channels with 9 changing, 845 records of the 87 other channels identical | `make test`, `make isolation` |
+| Isolation under change, both bands in two-bit mode, gain loops automatic | Other channels bit-identical, no slip | At 96 channels with 9 changing and input steps of +6 dB on L1 and -6 dB on L5 among the commits, 845 records of the 87 other channels identical and the changed channels equal to the model. The 46 gain word changes at the ports are the same in both runs and equal to the model's in word and tick | `make isolation` |
 | Core clock 450 MHz, full size, slow corner | Timing met | Missed by the layout estimate by 13 ps with the two-bit RTL (met with 29 ps to spare on release 1.0). The ideal-clock report shows -281.2 ps, at the engines' setup-stage paths listed in `syn/README.rst` and the width mode's switch-spacing compare (known issues) | `make synth` |
 | Same, reduced build | Timing met | Release 1.0: met by the layout estimate with 29 ps to spare; -200.3 ps in the ideal-clock report. Not run on the two-bit RTL | `make synth-reduced` |
 | Size | | Full build with the two-bit RTL 946,776 cells and 204,011 registers, 232,420 um2 with macros (release 1.0: 901,963 cells). Release 1.0 reduced build 535,374 cells and 124,722 registers. By unit in `syn/README.rst` | `make synth`, `make synth-reduced`, `make synth-units` |

@@ -91,7 +91,10 @@ It runs the proofs, coverage, the simulator runs, the planted faults, lint
 and elaboration side by side under one make jobserver with one slot per core
 (`CHECK_JOBS`, by default what `nproc` gives), and fails if any of them
 fails. It ends with the CPU time of the whole check, by class and of the ten
-largest jobs (`doc/verification.rst`, CPU time of CI). CI_TIME_PLACEHOLDER
+largest jobs (`doc/verification.rst`, CPU time of CI). On a clean clone on 8 cores `.ci/run` took 29.5 minutes
+(1,768 s) and 10,826 CPU seconds (3.01 hours) over all its processes, with
+289 simulator runs, 193 model tests, 70 planted faults, 14 proof tasks and
+253 coverage runs.
 
 | Target | What it does |
 |---|---|
@@ -231,9 +234,9 @@ build unless the row says otherwise. Every test of `make test` passes on
 | Equivalence, routed reduced netlist against the RTL | Proved, unit by unit where needed | Proved as a chain in one run of about 17 minutes: each of the twelve unit instances of the assembled netlist against its RTL with its own synthesis stages (8 s for the register block to 231 s for the loop processor), the glue with the units as boxes, and the routed netlist against the assembled one with 124,975 registers paired. Table in `syn/README.rst` | `make equivalence` |
 | Gate level, routed reduced netlist from unknown values | One top-level test passes, every control output known after reset | Routed released netlist, assembled from units: `top_gate_regs` (identity, reset values, PSLVERR on unmapped addresses, every control output known after reset), `top_gate_one_channel` (one channel from the sample port to an epoch record over AXI, against the model, 2,042 s), `top_gate_commit` (a loop bandwidth commit on one tracking channel, the record after it against the model, 2,086 s) and `top_gate_windows` (every word of the windows above the last built channel) pass | `make gate` |
 | Snapshots in a 5 ms AXI stall, 96 channels at 1 kHz | No overrun, drops counted, observable ring whole | Nine requests, seven records written, two dropped and counted as the model predicts, no overrun, every epoch whole | `make snap-stall` |
-| Coverage, every unit | 90% of lines and of branches, every cover point hit | Lines 95.0% (loop processor) to 100%, branches 93.2% (loop processor) to 100%, in every unit, over 211 runs in CI; all 56 cover points hit, `c_commit_on_dump` 3 times. 24 top-level traffic tests are not run under coverage (known issues) | `make coverage` |
-| Planted faults | Each killed by its test, at most two waived | 62 rows across every unit: 60 killed by their tests, 2 waived with their reasons (m36, m51). The latest draw added nine rows on lines changed since the timing work began and two on the code generator's fill path, drawn and committed before any run; three of them survived their first test and were set to a stronger one | `make mutants` |
-| Proofs | Complete where possible, a bounded proof states its depth | Complete by k-induction: the ring writer (k = 12), the scheduler service bound (k = 6) and commit state (k = 8), the epoch latch with halts (k = 2) and its record stream (k = 2), the engine half of "no dump mixes configurations" on the engine's selection logic with its arithmetic cut out, chip-rate changes, spacing and BOC included (k = 2, taps and replicas at k = 1 on its invariants), and the engine's setup constants from each bank's own fields (k = 2). Bounded: the sample FIFO at any clock ratio (32 steps), DMA records neither lost nor duplicated with three rings (38 cycles), the engine's prompt walk over the first three groups of a burst (11 steps). Every proof passes at its depth | `make formal` |
+| Coverage, every unit | 90% of lines and of branches, every cover point hit | Lines 95.1% (loop processor) to 100%, branches 93.4% (loop processor) to 100%, in every unit, over 253 runs in CI; all 67 cover points hit, the new ones of the width switch in each direction, saturation at both limits, the largest product, a late gain word, a replaced send and a halt that keeps its commit among them. 35 top-level traffic tests are not run under coverage (known issues) | `make coverage` |
+| Planted faults | Each killed by its test, at most two waived | 70 rows across every unit: 68 killed by their tests, 2 waived with their reasons (m36, m51). The latest draw added eight rows on the lines of the two-bit samples, the gain loop and the halt rule (m77 to m84), drawn and committed before any run; two of them survived their first test and were set to tests seen to kill them. Six rows moved to cheaper tests seen to kill them | `make mutants` |
+| Proofs | Complete where possible, a bounded proof states its depth | Complete by k-induction: the ring writer with its word tick and restart outputs (k = 12), the width mode against a cycle-level mirror of its rules (k = 4), the scheduler service bound (k = 6) and commit state with the halt rule (k = 8), the epoch latch with halts (k = 2) and its record stream (k = 2), the engine half of "no dump mixes configurations" on the engine's selection logic with its arithmetic cut out, chip-rate changes, spacing and BOC included (k = 2, taps and replicas at k = 1 on its invariants), and the engine's setup constants from each bank's own fields (k = 2). Bounded: the sample FIFO at any clock ratio (32 steps), DMA records neither lost nor duplicated with three rings (38 cycles), the engine's prompt walk over the first three groups of a burst (11 steps). Every proof passes at its depth | `make formal` |
 
 Bit-exact agreement with the transaction model is checked end to end in the
 top-level tests, which compare the records written over AXI with the model's
@@ -299,7 +302,13 @@ Failing checks and misses:
   functions, so 49 lines of the loop processor's register functions count
   as missed although they run, and the default arms of 16 state machines
   that no state reaches count as missed too.
-- CI cost: CI_COST_PLACEHOLDER
+- CI cost: `make check` took 10,826 CPU seconds (3.01 hours) on a clean
+  clone, against the 3 CPU-hours that fit CI's 120 minutes on two cores with
+  room to spare; coverage is 51% of it and the top-level simulator runs most
+  of the rest (`doc/verification.rst`, CPU time of CI). `.ci/run` has not
+  been run on two cores. At the measured CPU time and a work-conserving
+  jobserver it would need about 90 minutes there, a projection that is not
+  measured.
 - Proofs: the sample FIFO proof (32 steps, PDR did not converge in 18
   minutes), the DMA no-loss proof with three rings (38 cycles) and the
   engine's prompt walk (11 steps) stay bounded. The engine half of "no dump

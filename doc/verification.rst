@@ -1765,105 +1765,90 @@ simulation itself.
 By class
 ~~~~~~~~
 
-``make check`` was not run whole on this tree. The table gives each class
-as measured with the runners of ``make check``, one class at a time and
-with at most three jobs at once, and says where a figure is projected.
+``make check`` on a clean clone of the merged tree, as ``.ci/run`` runs it
+on 8 cores, took 1,768 s of wall clock and 10,826 CPU seconds (3.01 hours)
+over all its processes, of which 10,761 s were reported by its 1,055 jobs
+and 65 s were spent in make and the runners outside any job.
 
 .. list-table::
    :header-rows: 1
 
    * - Class
      - Jobs
-     - CPU time
-     - How it was found
-   * - Lint (``make lint``)
-     - 1
-     - 30 s
-     - Measured
-   * - Elaboration (``make elab``)
-     - 1
-     - 3 s
-     - Measured
+     - CPU s
+     - Share
+   * - Coverage (``make coverage``)
+     - 349
+     - 5,538
+     - 51.5%
+   * - Simulator runs (``make test``)
+     - 402
+     - 4,327
+     - 40.2%
+   * - Planted faults (``make mutants``)
+     - 286
+     - 453
+     - 4.2%
+   * - Proofs (``make formal``)
+     - 15
+     - 383
+     - 3.6%
    * - Model tests (pytest)
      - 1
-     - 82 s
-     - Measured
-   * - Proofs (``make formal``)
-     - 14 tasks
-     - 652 s
-     - Measured, each task alone
-   * - Unit-level simulator runs (``make test``)
-     - 204 runs of 109 tests
-     - 495 s
-     - Measured
-   * - Top-level simulator runs (``make test``)
-     - 29 tests
-     - 2.2 to 2.6 h
-     - Six tests measured (1,968 s together). The rest projected from
-       their wall times in a CI run of ``main`` on 8 cores (13,177 s), at
-       the ratio of CPU time here to wall time there of ``top_iso_modes``
-       (0.46) and ``top_iso_small`` (0.58)
-   * - Planted faults (``make mutants``)
-     - 62 rows
-     - 598 s
-     - Measured on one job, 531 s of it in the jobs and 188 s of that in
-       the unmutated runs of the 32 tests. Six rows were then moved to
-       cheaper tests that were seen to kill them, which saves about 23 s
-   * - Coverage (``make coverage``)
-     - 33 builds, about 210 runs
-     - 1.5 to 2 h
-     - Projected from three unit builds (52 to 169 s) and the full-size
-       build (642 s) as measured, unit runs of about 1 s, and the reduced
-       dump-cycle run of the notes above (923 s)
-
-The total comes to about 4.2 to 5.1 CPU-hours, against the aim of 3
-CPU-hours, so the runners alone do not meet it. On two cores that would be
-at least 126 to 153 minutes of wall time. The top-level simulator runs
-and the coverage builds and top-level coverage runs make up nearly all of
-it.
+     - 40
+     - 0.4%
+   * - Lint
+     - 1
+     - 17
+     - 0.2%
+   * - Elaboration
+     - 1
+     - 2
+     - 0.0%
 
 .. list-table::
    :header-rows: 1
 
-   * - Largest jobs measured
+   * - Ten largest jobs
      - Class
      - CPU s
-   * - Coverage build of ``lfg_tb_top`` at full size
+   * - Build of ``lfg_tb_top``, reduced
      - coverage
-     - 642
-   * - ``top_iso_small`` run ``without``
+     - 451
+   * - Build of ``lfg_tb_top``, full size
+     - coverage
+     - 449
+   * - ``top_rcfg_dump_cycle_reduced``, run ``with``
+     - coverage
+     - 442
+   * - Build of ``lfg_tb_chan_sched``, reduced
+     - coverage
+     - 404
+   * - ``top_handover``
      - test
-     - 398
-   * - ``top_iso_modes`` run ``with``
+     - 395
+   * - ``top_axi_stress``
      - test
-     - 390
-   * - ``top_iso_small`` run ``with``
-     - test
-     - 369
-   * - ``top_iso_modes`` run ``without``
-     - test
-     - 365
+     - 364
+   * - Build of ``lfg_tb_chan_sched``, full size
+     - coverage
+     - 281
    * - ``chan_sched_commit.cover``
      - formal
-     - 242
-   * - Coverage build of ``lfg_tb_loop_proc``
+     - 194
+   * - ``chan_sched_commit_len`` seed 2
      - coverage
-     - 169
-   * - ``top_iso_modes`` preparation
-     - test
-     - 134
-   * - ``top_tick_wrap``
-     - test
-     - 133
-   * - ``pytest`` of the model
-     - pytest
-     - 82
+     - 166
+   * - ``chan_sched_throughput``
+     - coverage
+     - 163
 
-Of the jobs not measured here, the coverage run of
-``top_rcfg_dump_cycle_reduced`` (923 s in the notes above) would rank
-first, and most of the top-level tests not measured would rank among
-these. The jobs above were measured by the runners of ``make test``,
-``make formal`` and ``make coverage``.
+The total is at the aim of 3 CPU-hours within 0.3%, with the two-bit tests
+included. Before the top-level tests moved to the reduced size and the
+runners were changed, the same check was projected at 4.2 to 5.1 CPU-hours
+from the figures measured class by class. ``.ci/run`` has not been run on
+two cores. With a work-conserving jobserver it would need about 90 minutes
+there by the CPU time above, which is a projection, not a measurement.
 
 We tried building the coverage benches with ``OPT_FAST=-O0`` as well. The
 loop processor's bench then built in 56 s instead of 156 s, but its run took

@@ -39,8 +39,8 @@ module lfg_sample_ring
   logic [NumPorts-1:0][     WordW-1:0] rdata_q;
 
   logic [NumBands-1:0][RingBlocks-1:0] slot_two_bit_q;
+  logic [NumPorts-1:0][ RingSlotW-1:0] read_slot_q;
   logic [NumPorts-1:0]                 slot_two_bit;
-  logic [NumPorts-1:0]                 read_two_bit_q;
   logic [NumPorts-1:0]                 two_bit_q;
 
   assign req = {rd1.req, rd0.req};
@@ -107,14 +107,18 @@ module lfg_sample_ring
     end
   end
 
-  // The slot select compares every slot number, because a slot index can
-  // reach past the 160 slots
+  // The slot of a granted read is registered first and selected in the next
+  // cycle, because the address comes from the scheduler's prefetch and a
+  // 160-way select behind it does not fit one cycle. No slot can be written
+  // in between, since a read is granted only in a cycle without a write. The
+  // select compares every slot number, because a slot index can reach past
+  // the 160 slots.
   always_comb begin
     for (int port = 0; port < NumPorts; port++) begin
       slot_two_bit[port] = 1'b0;
       for (int slot = 0; slot < RingBlocks; slot++) begin
-        if (addr[port][RingAddrW-1:WordInBlockW] == RingSlotW'(slot)) begin
-          slot_two_bit[port] = slot_two_bit_q[band[port]][slot];
+        if (read_slot_q[port] == RingSlotW'(slot)) begin
+          slot_two_bit[port] = slot_two_bit_q[read_band_q[port]][slot];
         end
       end
     end
@@ -135,11 +139,11 @@ module lfg_sample_ring
     read_band_q <= band;
     for (int port = 0; port < NumPorts; port++) begin
       if (gnt[port]) begin
-        read_two_bit_q[port] <= slot_two_bit[port];
+        read_slot_q[port] <= addr[port][RingAddrW-1:WordInBlockW];
       end
       if (read_q[port]) begin
         rdata_q[port]   <= ram_rdata[read_band_q[port]];
-        two_bit_q[port] <= read_two_bit_q[port];
+        two_bit_q[port] <= slot_two_bit[port];
       end
     end
   end

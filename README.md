@@ -200,9 +200,9 @@ and stated once in both specifications, and handover followed by a
 narrowing commit has its own runs.
 
 Release 1.1 is not tagged, because its closure is not done. `make pnr`
-with the equivalence chain has not been run on the two-bit RTL, `make
-synth` misses the layout estimate by 13 ps at full size, and the release's
-other misses are in the known issues.
+with the equivalence chain has not been run on the two-bit RTL, synthesis
+misses the layout estimate by 13 ps at full size and by 2 ps reduced, and
+the release's other misses are in the known issues.
 
 ## Measured results
 
@@ -226,9 +226,9 @@ build unless the row says otherwise. Every test of `make test` passes on
 | C/N0 of one signal, two-bit against one-bit | Each width within 0.5 dB of the float model's figure for it | 45 dB-Hz: -0.19 dB one-bit and -0.20 dB two-bit. 55 dB-Hz at 1 kHz: -0.08 and +0.04 dB. 55 dB-Hz at 20 Hz: -0.89 and -1.18 dB, missed (known issues) | `make accuracy` (`loop_cn0_width`) |
 | Isolation under change | Other channels bit-identical, no slip | `top_iso_small` (6 channels, 3 changing) and `top_iso_modes` (11 channels, 8 changing): every record of the other channels identical, the changed channels equal to the model. At 96 channels with 9 changing, 845 records of the 87 other channels identical | `make test`, `make isolation` |
 | Isolation under change, both bands in two-bit mode, gain loops automatic | Other channels bit-identical, no slip | At 96 channels with 9 changing and input steps of +6 dB on L1 and -6 dB on L5 among the commits, 845 records of the 87 other channels identical and the changed channels equal to the model. The 46 gain word changes at the ports are the same in both runs and equal to the model's in word and tick | `make isolation` |
-| Core clock 450 MHz, full size, slow corner | Timing met | Missed by the layout estimate by 13 ps with the two-bit RTL (met with 29 ps to spare on release 1.0). The ideal-clock report shows -281.2 ps, at the engines' setup-stage paths listed in `syn/README.rst` and the width mode's switch-spacing compare (known issues) | `make synth` |
-| Same, reduced build | Timing met | Release 1.0: met by the layout estimate with 29 ps to spare; -200.3 ps in the ideal-clock report. Not run on the two-bit RTL | `make synth-reduced` |
-| Size | | Full build with the two-bit RTL 946,776 cells and 204,011 registers, 232,420 um2 with macros (release 1.0: 901,963 cells). Release 1.0 reduced build 535,374 cells and 124,722 registers. By unit in `syn/README.rst` | `make synth`, `make synth-reduced`, `make synth-units` |
+| Core clock 450 MHz, full size, slow corner | Timing met | Missed by the layout estimate by 13 ps with the two-bit RTL in the best of two runs (67 ps in the other), where release 1.0 met it with 29 ps to spare. The ideal-clock report shows -281.2 and -298.3 ps, at the engines' setup-stage paths listed in `syn/README.rst`, the DMA's admission check and the width mode's switch-spacing compare (known issues) | `make synth` |
+| Same, reduced build | Timing met | Missed by the layout estimate by 2 ps with the two-bit RTL (met with 29 ps to spare on release 1.0); -249.1 ps in the ideal-clock report, at the engines' setup-stage paths and the DMA's admission check. The first synthesis of the two-bit RTL missed by 1,008 ps at the ring's slot-width select, which is now a cycle later | `make synth-reduced` |
+| Size | | Full build with the two-bit RTL 946,776 cells and 204,011 registers, 232,420 um2 with macros (release 1.0: 901,963 cells). Reduced build with the two-bit RTL 583,016 cells and 136,843 registers (release 1.0: 535,374 cells). By unit in `syn/README.rst` | `make synth`, `make synth-reduced`, `make synth-units` |
 | Layout, reduced build, 450 MHz | Every net routed, no DRC violation, no negative setup slack at WC or hold slack at BC | Released netlist assembled from units synthesized alone (534,408 cells, 125,794 registers): routed with 0 DRC violations, setup +165.2 ps at WC (no negative slack), hold +8.0 ps at BC, 604,437 cells with fill and taps, 103 macros, core 305,228 um2 at 41.7%, clock tree skew 31.3 ps on `clk`, GDS merged | `make pnr` (`make synth-pnr`, `make layout`, `make layout-report`) |
 | Layout, full build | Run once, outside CI | Stopped after 90 minutes in the clock tree step (floorplan, placement and its repair done), no routed figures, see the known issues | `make pnr-full` |
 | Equivalence, routed reduced netlist against the RTL | Proved, unit by unit where needed | Proved as a chain in one run of about 17 minutes: each of the twelve unit instances of the assembled netlist against its RTL with its own synthesis stages (8 s for the register block to 231 s for the loop processor), the glue with the units as boxes, and the routed netlist against the assembled one with 124,975 registers paired. Table in `syn/README.rst` | `make equivalence` |
@@ -326,16 +326,22 @@ Failing checks and misses:
   its first period and the count from the bit start wraps modulo 2^32
   before the target (`chan_sched_commit_bit_start_ahead`, a known failure on
   the release). Fixed on `main` after the tag, not yet through `make pnr`.
-- Synthesis of the full build with the two-bit RTL (`make synth`) misses
-  the layout estimate by 13 ps (946,776 cells, 204,011 registers), where
-  release 1.0 met it by 29 ps. The estimate's worst path is the engines'
-  existing code-word multiple (`s1_code_x7_q`, one 32-bit add behind a
-  register with many loads) and the ideal-clock report shows -281.2 ps at
-  the engines' setup-stage selects listed above. New in the ideal-clock
-  report is the width mode's switch-spacing compare (-182.6 ps), a 39-bit
-  three-operand compare in one stage. The reduced build was not
-  synthesized again, and `make pnr` has not been run on the two-bit RTL,
-  so release 1.1 is not tagged.
+- Synthesis with the two-bit RTL misses 450 MHz by the layout estimate after
+  two attempts. The full build (`make synth`) missed by 13 ps in the first
+  run (946,776 cells) and by 67 ps in the second (954,153 cells, after the
+  fix below, on two threads), where release 1.0 met it by 29 ps. The reduced
+  build (`make synth-reduced`) first missed by 1,008 ps at the rings'
+  slot-width select, which took the scheduler's read address through a
+  160-way select in one cycle. That select now happens in the cycle after
+  the grant, and the reduced build misses by 2 ps. Every remaining worst
+  path was there before the two-bit work: the engines' code-word multiple
+  (`s1_code_x7_q`, one 32-bit add behind a register with many loads), the
+  engines' setup-stage selects and the DMA's admission check, with up to
+  -298.3 ps in the ideal-clock report. New in that report is the width
+  mode's switch-spacing compare (-182.6 ps in the first full run), a 39-bit
+  three-operand compare in one stage. The misses lie within the run-to-run
+  spread of the estimate, but none was fixed in the RTL. `make pnr` has not
+  been run on the two-bit RTL, so release 1.1 is not tagged.
 - The engine synthesized alone with the two-bit arithmetic (`make
   synth-unit UNIT=corr_engine`) grows from 51,591 to 59,629 cells and misses
   its own estimate by 47 ps (43 ps before), at the port path from `rst_n`

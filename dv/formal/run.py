@@ -41,7 +41,9 @@ def prove(proof, task):
     name = label(proof, task)
     log = WORK / f"{name}.log"
     log.unlink(missing_ok=True)
-    command = ["sby", "-f", "--prefix", str(WORK / proof), f"{proof}.sby"] + ([task] if task else [])
+    # Each task gets a prefix of its own, because sby keeps one status database under a shared prefix and
+    # two tasks of one file started together race on it
+    command = ["sby", "-f", "--prefix", str(WORK / name), f"{proof}.sby"] + ([task] if task else [])
     started = time.monotonic()
     try:
         code, _, cpu = jobs.run(command, cwd=FORMAL, log=log, env=dict(os.environ, TMPDIR="/tmp"), own_group=True)

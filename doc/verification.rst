@@ -1844,7 +1844,10 @@ and 65 s were spent in make and the runners outside any job.
      - 163
 
 The total is at the aim of 3 CPU-hours within 0.3%, with the two-bit tests
-included. Before the top-level tests moved to the reduced size and the
+included. A second run of the whole check, made while a full-size synthesis
+ran on two more threads of the same machine, took 16,658 CPU seconds (4.63
+hours) for the same 1,055 jobs, so CPU time on a shared machine also grows
+with the load, by more than half here. Before the top-level tests moved to the reduced size and the
 runners were changed, the same check was projected at 4.2 to 5.1 CPU-hours
 from the figures measured class by class. ``.ci/run`` has not been run on
 two cores. With a work-conserving jobserver it would need about 90 minutes

@@ -305,7 +305,9 @@ Failing checks and misses:
 - CI cost: `make check` took 10,826 CPU seconds (3.01 hours) on a clean
   clone, against the 3 CPU-hours that fit CI's 120 minutes on two cores with
   room to spare; coverage is 51% of it and the top-level simulator runs most
-  of the rest (`doc/verification.rst`, CPU time of CI). `.ci/run` has not
+  of the rest (`doc/verification.rst`, CPU time of CI). A second run, beside
+  a synthesis on the same machine, took 16,658 CPU seconds (4.63 hours), so
+  the figure moves with the load by more than half. `.ci/run` has not
   been run on two cores. At the measured CPU time and a work-conserving
   jobserver it would need about 90 minutes there, a projection that is not
   measured.

@@ -1,18 +1,22 @@
 """Two-bit scenarios of the top-level tests: level files, the gain loop closed through the bench front end,
 width and gain writes at stamped blocks, and the gain port words and ticks the model expects."""
 
+import json
+import math
 import shutil
 import subprocess
 import sys
 from dataclasses import dataclass, field, replace
 from pathlib import Path
 
-from top_scenario import (CYCLES_PER_TICK, OBS_RING_BASE, OBS_RING_SIZE, REPO, Chain, Script, load_samples,
-                          regs, save_units, truth_ram)
-from lfg_model.frontend import load_levels, load_threshold_table
+import numpy as np
+
+from top_scenario import (CYCLES_PER_TICK, OBS_RING_BASE, OBS_RING_SIZE, REPO, Chain, Script, lfg_samples,
+                          load_samples, regs, save_units, truth_ram)
+from lfg_model.frontend import LEVEL_SCALE, load_levels, load_threshold_table, threshold_table
 from lfg_model.gain import GAIN_CFG_RESET, MODE_AUTO, RESET_WORD, GainConfig, GainLoop, Write, run_closed_loop
 from lfg_model.rcfg import CMD_COMMIT
-from lfg_model.ring import BLOCK_MASK, SAMPLES_PER_BLOCK
+from lfg_model.ring import BLOCK_MASK, SAMPLES_PER_BLOCK, pack_words
 
 SAMPLE_RATE = 40.92e6
 GAIN_EXPECT = "gain_expect.txt"
@@ -20,6 +24,12 @@ GAIN_MODEL = "gain_model.txt"
 SAMPLE_FILES = ("band0.hex", "band1.hex", "band0_levels.hex", "band1_levels.hex", "gain_threshold.hex",
                 "truth.json")
 AUTO = GainConfig.from_registers(GAIN_CFG_RESET | MODE_AUTO)
+
+# Phase lock for 45 dB-Hz at 1 ms. On one-bit samples the mean |e_p| of such a channel is about 0.02 cycle from
+# noise alone, which is the reset lock-on level, so we set lock at 1/16 cycle and clear it above 3/32 cycle. A
+# channel that has really lost lock reads about 1/8 cycle (Costas) or 1/4 cycle (pilot).
+LOCK_ON_45 = 0x1000
+LOCK_OFF_45 = 0x1800
 
 
 def page(band, name):
@@ -38,6 +48,72 @@ def make_level_samples(out, seed, milliseconds, steps=()):
     levels = [load_levels(out / f"band{band}_levels.hex") for band in range(2)]
     table = load_threshold_table(out / "gain_threshold.hex")
     return words, truth, levels, table
+
+
+def make_level_samples_at(out, seed, milliseconds, cn0, steps=()):
+    """The generator's files for its own scenario with some satellites moved to another C/N0 (name to dB-Hz).
+
+    The codes, data bits and noise are those of the same seed, because the C/N0 only scales the signal. Returns
+    what make_level_samples returns."""
+    out = Path(out)
+    out.mkdir(parents=True, exist_ok=True)
+    rng = np.random.default_rng(seed)
+    satellites, ram = lfg_samples.default_scenario(rng)
+    for item in satellites:
+        item["cn0"] = cn0.get(item["name"], item["cn0"])
+    samples = math.ceil(milliseconds * 1e-3 * SAMPLE_RATE / SAMPLES_PER_BLOCK) * SAMPLES_PER_BLOCK
+    streams, levels = lfg_samples.generate_streams(satellites, ram, samples, seed, steps)
+    for band, (sign_i, sign_q) in enumerate(streams):
+        (out / f"band{band}.hex").write_text("".join(f"{word:032x}\n" for word in pack_words(sign_i, sign_q)))
+        words = lfg_samples.level_words(*levels[band])
+        (out / f"band{band}_levels.hex").write_text("".join(f"{word:08x}\n" for word in words))
+    (out / "gain_threshold.hex").write_text("".join(f"{value:05x}\n" for value in threshold_table()))
+    record = {"seed": seed, "sample_rate": SAMPLE_RATE, "samples": samples,
+              "satellites": lfg_samples.truth(satellites, ram), "level_scale": LEVEL_SCALE,
+              "level_steps": [{"tick": tick, "db": step_db, "band": band} for tick, step_db, band in steps]}
+    (out / "truth.json").write_text(json.dumps(record, indent=1) + "\n")
+    words, truth = load_samples(out)
+    levels = [load_levels(out / f"band{band}_levels.hex") for band in range(2)]
+    return words, truth, levels, load_threshold_table(out / "gain_threshold.hex")
+
+
+def on_component(plan, truth, name, component):
+    """The plan with its start carrier on the component's own phase.
+
+    The generator's start image follows the satellite's carrier, but a quadrature component (the L5 pilot) sits
+    a quarter cycle ahead of it, so a pilot channel started from that image is 90 degrees off and takes longer
+    than these runs to pull in. We add the quarter cycle."""
+    item = next(entry for entry in truth["satellites"] if entry["name"] == name)
+    if not item["components"][component]["quadrature"]:
+        return plan
+    image = plan.image
+    carrier = (((image.car_cycles << 32) | image.car_phase) + (1 << 30)) & ((1 << 64) - 1)
+    image = replace(image, car_phase=carrier & 0xFFFFFFFF, car_cycles=carrier >> 32)
+    return replace(plan, image=image)
+
+
+def lock_for_45(plan, lock_shift):
+    return replace(plan, loop=replace(plan.loop, lock_shift=lock_shift, lock_on=LOCK_ON_45, lock_off=LOCK_OFF_45))
+
+
+def lock_marks(run, grid):
+    """(epoch, tick, phase lock, slips) of every record of a channel in the model."""
+    return [(epoch, grid.tick(epoch), obs["lock"] & 1, obs["slips"]) for epoch, obs in sorted(run.observables.items())]
+
+
+def lock_held(marks, before_tick, until_tick):
+    """Why the records do not show phase lock set before before_tick and held with no slip up to until_tick, or
+    None when they do."""
+    locked = [mark for mark in marks if mark[2] and mark[1] < before_tick]
+    if not locked:
+        return f"no phase lock before tick {before_tick}"
+    span = [mark for mark in marks if locked[0][1] <= mark[1]]
+    if span[-1][1] < until_tick:
+        return f"no record at or after tick {until_tick}"
+    bad = [mark for mark in span if not mark[2] or mark[3] != locked[0][3]]
+    if bad:
+        return f"lock {bad[0][2]} and {bad[0][3]} slips at epoch {bad[0][0]}"
+    return None
 
 
 def copy_samples(source, target):

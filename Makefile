@@ -98,11 +98,14 @@ isolation:
 	@grep -h "isolation:" $(BUILD)/tests/top_iso_full_two_bit/s*/run.log
 	@grep -h "gain ports:" $(BUILD)/tests/top_iso_full_two_bit/s*/run.log
 
-# Gain loop settling after input steps of +6 dB and -6 dB, also part of the test target
+# Gain loop settling after input steps of +6 dB and -6 dB, and phase lock of 45 dB-Hz
+# channels through them, also part of the test target
 .PHONY: agc
 agc:
-	@status=0; python3 dv/run.py -j 2 top_agc_step || status=1; \
-	grep -h "^agc" $(BUILD)/tests/top_agc_step/s*/run.log || status=1; \
+	@status=0; python3 dv/run.py -j 2 top_agc_step top_agc_step_45 || status=1; \
+	for test in top_agc_step top_agc_step_45; do \
+	  grep -H "^agc" $(BUILD)/tests/$$test/s*/run.log || status=1; \
+	done; \
 	exit $$status
 
 # Carrier-phase accuracy of the loop processor, also part of the test target, then

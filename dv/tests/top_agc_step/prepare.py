@@ -1,9 +1,9 @@
 #!/usr/bin/env python3
 """Input level steps of +6 dB and then -6 dB on both bands at the default gain settings, both bands two-bit, with
 a channel on band 0 at 48 dB-Hz whose phase lock and slip count are checked, and a pilot channel on band 1 at
-47 dB-Hz. The sample generator's 45 dB-Hz satellite (L5-1) counts slips in the model over this span with or
-without a step, so it is left out. Records, gain words and ticks against the model, and the magnitude
-fraction that the front end returns, in intervals of 512 words from each step, for the compare step."""
+47 dB-Hz. Phase lock of 45 dB-Hz channels through the steps is the subject of top_agc_step_45. Records, gain
+words and ticks against the model, and the magnitude fraction that the front end returns, in intervals of 512
+words from each step, for the compare step."""
 
 import json
 import sys
@@ -27,7 +27,8 @@ STEP_DB = 6.0
 SWITCH_BLOCK = 10
 LOCK_SHIFT = 1
 CHANNELS = {2: "L1CA-A", 10: "L5-0"}
-# The L5 pilot channel does not reach phase lock in the model within this span, so only its records are checked
+# The L5 pilot channel starts from the generator's image, a quarter cycle off the pilot's own phase, and does not
+# reach phase lock within this span, so only its records are checked
 LOCK_CHECKED = (2,)
 
 

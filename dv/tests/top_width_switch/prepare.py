@@ -2,7 +2,8 @@
 """Both bands switched from one-bit to two-bit and back, 800 blocks apart (the shortest interval allowed), while
 four channels track with the gain loops automatic. One channel integrates 10 ms, so its integrations straddle
 each switch. Records, C/N0 and lock flags included, and the gain words against the model; the model's records
-must show the 48 dB-Hz channel locked through both switches with no slip."""
+must show the 48 dB-Hz channel locked through both switches with no slip. Phase lock of 45 dB-Hz channels
+through the switches is the subject of top_width_switch_45."""
 
 import sys
 from dataclasses import replace

@@ -62,6 +62,16 @@ module lfg_tb_sample_in_bench
     end
   end
 
+  // Checks
+  function automatic void fail(string message);
+    $error("%s", message);
+    errors++;
+  endfunction
+
+  function automatic void expect_count(string what, int seen, int expected);
+    if (seen != expected) fail($sformatf("%0d %s, expected %0d", seen, what, expected));
+  endfunction
+
   // Device
   logic l1_i, l1_q, l5_i, l5_q;
   logic l1_i_mag, l1_q_mag, l5_i_mag, l5_q_mag;
@@ -154,8 +164,7 @@ module lfg_tb_sample_in_bench
     if (!edge_offset.exists(run)) begin
       position = find_edge(data, band);
       if (position < 0) begin
-        $error("%s: band %0d tag %h matches no sample history", where, band, tag);
-        errors++;
+        fail($sformatf("%s: band %0d tag %h matches no sample history", where, band, tag));
         return;
       end
       edge_offset[run] = TickW'(position) - tag;
@@ -165,12 +174,19 @@ module lfg_tb_sample_in_bench
     position_tick = tag + edge_offset[run];
     position = int'(position_tick);
     if (position < 0 || position + SamplesPerWord > history.size()) begin
-      $error("%s: band %0d tag %h outside the history", where, band, tag);
-      errors++;
+      fail($sformatf("%s: band %0d tag %h outside the history", where, band, tag));
     end else if (expected_word(position, band, two_bit) != data) begin
-      $error("%s: band %0d tag %h width %0d data %h expected %h", where, band, tag, two_bit + 1,
-             data, expected_word(position, band, two_bit));
-      errors++;
+      fail($sformatf(
+           "%s: band %0d tag %h width %0d data %h expected %h",
+           where,
+           band,
+           tag,
+           two_bit + 1,
+           data,
+           expected_word(
+               position, band, two_bit
+           )
+           ));
     end
   endfunction
 
@@ -312,11 +328,13 @@ module lfg_tb_sample_in_bench
   function automatic void ref_block_done(logic [BlockW-1:0] num);
     for (int band = 0; band < NumBands; band++) begin
       if (ref_pending[band]) begin
-        if (num + 1 != ref_pend_blk[band]) begin
-          $error("band %0d: block %h completes with a write pending for block %h", band, num,
-                 ref_pend_blk[band]);
-          errors++;
-        end
+        if (num + 1 != ref_pend_blk[band])
+          fail($sformatf(
+               "band %0d: block %h completes with a write pending for block %h",
+               band,
+               num,
+               ref_pend_blk[band]
+               ));
         void'(ref_settle(band));
       end
     end
@@ -345,10 +363,7 @@ module lfg_tb_sample_in_bench
         ref_blk_seen = 1'b0;
         time_lost_count++;
         restart_seen = 1'b1;
-        if (status.time_valid) begin
-          $error("time_valid high with time_lost");
-          errors++;
-        end
+        if (status.time_valid) fail("time_valid high with time_lost");
       end
       for (int band = 0; band < NumBands; band++) begin
         if (status.band_lost[band]) band_lost_count[band]++;
@@ -356,33 +371,24 @@ module lfg_tb_sample_in_bench
       for (int bit_index = 0; bit_index < 3; bit_index++) begin
         if (err_set[bit_index]) err_set_count[bit_index]++;
       end
-      if (err_set[2:0] != {status.band_lost, status.time_lost}) begin
-        $error("err_set %b does not follow the status pulses", err_set);
-        errors++;
-      end
+      if (err_set[2:0] != {status.band_lost, status.time_lost})
+        fail($sformatf("err_set %b does not follow the status pulses", err_set));
       if (status.word_done) begin
         logic [TickW-1:0] tag;
         words_done++;
         tag = status.wr_tick - TickW'(SamplesPerWord);
         written_tags.push_back(tag);
-        if (!status.time_valid) begin
-          $error("word_done without time_valid");
-          errors++;
-        end
-        if (tick_seen && !restart_seen && tag != last_tick) begin
-          $error("wr_tick jumped from %h to %h", last_tick, status.wr_tick);
-          errors++;
-        end
+        if (!status.time_valid) fail("word_done without time_valid");
+        if (tick_seen && !restart_seen && tag != last_tick)
+          fail($sformatf("wr_tick jumped from %h to %h", last_tick, status.wr_tick));
         if (restart_seen) begin
           // The first word after a sample-domain reset starts a new run
           if (smp_reset_seen) begin
             smp_reset_seen = 1'b0;
             run_id++;
           end
-          if (tag[SampleInBlockW-1:0] != '0) begin
-            $error("restart at tag %h, not a block boundary", tag);
-            errors++;
-          end
+          if (tag[SampleInBlockW-1:0] != '0)
+            fail($sformatf("restart at tag %h, not a block boundary", tag));
           restart_tag = tag;
           block_seen  = 1'b0;
         end
@@ -393,23 +399,14 @@ module lfg_tb_sample_in_bench
       if (status.blk_done) begin
         block_t block;
         blocks_done++;
-        if (!status.word_done) begin
-          $error("blk_done without word_done");
-          errors++;
-        end
-        if (status.wr_tick != {status.blk_num + 1'b1, 9'd0}) begin
-          $error("blk_done: block %h with wr_tick %h", status.blk_num, status.wr_tick);
-          errors++;
-        end
-        if (block_seen && status.blk_num != last_block + 1'b1) begin
-          $error("block %h follows %h", status.blk_num, last_block);
-          errors++;
-        end
+        if (!status.word_done) fail("blk_done without word_done");
+        if (status.wr_tick != {status.blk_num + 1'b1, 9'd0})
+          fail($sformatf("blk_done: block %h with wr_tick %h", status.blk_num, status.wr_tick));
+        if (block_seen && status.blk_num != last_block + 1'b1)
+          fail($sformatf("block %h follows %h", status.blk_num, last_block));
         if (block_seen && status.blk_num == '0) wraps_seen++;
-        if (status.blk_slot != next_slot) begin
-          $error("block slot %0d, expected %0d", status.blk_slot, next_slot);
-          errors++;
-        end
+        if (status.blk_slot != next_slot)
+          fail($sformatf("block slot %0d, expected %0d", status.blk_slot, next_slot));
         next_slot = (status.blk_slot == RingSlotW'(RingBlocks - 1)) ? '0 : status.blk_slot + 1'b1;
         last_block = status.blk_num;
         block_seen = 1'b1;
@@ -449,11 +446,9 @@ module lfg_tb_sample_in_bench
     end else if (rd0.req && rd1.req && rd0.band == rd1.band && (rd0.gnt || rd1.gnt)) begin
       conflicts++;
       if (rd0.gnt && rd1.gnt) begin
-        $error("both ports granted on ring %0d", rd0.band);
-        errors++;
+        fail($sformatf("both ports granted on ring %0d", rd0.band));
       end else if (last_winner == (rd0.gnt ? 0 : 1)) begin
-        $error("port %0d granted twice in a row on a shared ring", last_winner);
-        errors++;
+        fail($sformatf("port %0d granted twice in a row on a shared ring", last_winner));
       end
       last_winner = rd0.gnt ? 0 : 1;
     end
@@ -476,22 +471,23 @@ module lfg_tb_sample_in_bench
       end
       if (bus.rvalid) begin
         if (in_flight[port].size() == 0) begin
-          $error("port %0d: rvalid without a read", port);
-          errors++;
+          fail($sformatf("port %0d: rvalid without a read", port));
         end else begin
           read_t done;
           done = in_flight[port].pop_front();
-          if (done.due != cycle) begin
-            $error("port %0d: data at cycle %0d, due %0d", port, cycle, done.due);
-            errors++;
-          end
+          if (done.due != cycle)
+            fail($sformatf("port %0d: data at cycle %0d, due %0d", port, cycle, done.due));
           check_word(done.run, done.band, done.tag, bus.rdata, done.two_bit, $sformatf(
                      "port %0d", port));
-          if (bus.two_bit !== done.two_bit) begin
-            $error("port %0d: band %0d tag %h two_bit %b, expected %b", port, done.band, done.tag,
-                   bus.two_bit, done.two_bit);
-            errors++;
-          end
+          if (bus.two_bit !== done.two_bit)
+            fail($sformatf(
+                 "port %0d: band %0d tag %h two_bit %b, expected %b",
+                 port,
+                 done.band,
+                 done.tag,
+                 bus.two_bit,
+                 done.two_bit
+                 ));
           if (done.two_bit) two_bit_reads++;
           reads_checked++;
         end
@@ -545,17 +541,14 @@ module lfg_tb_sample_in_bench
       @(negedge clk);
       wait_cycles++;
       if (wait_cycles > 64) begin
-        $error("register %h: no ack in 64 cycles", addr);
-        errors++;
+        fail($sformatf("register %h: no ack in 64 cycles", addr));
         break;
       end
     end while (!reg_bus.ack);
     rdata = reg_bus.rdata;
     err   = reg_bus.err;
-    if ((write || err) && rdata !== '0) begin
-      $error("register %h: read data %h on a write or an error", addr, rdata);
-      errors++;
-    end
+    if ((write || err) && rdata !== '0)
+      fail($sformatf("register %h: read data %h on a write or an error", addr, rdata));
     // The request stays up through the acknowledge cycle
     @(negedge clk);
     reg_bus.req = 1'b0;
@@ -565,10 +558,8 @@ module lfg_tb_sample_in_bench
     logic [RegW-1:0] rdata;
     logic err;
     reg_access(1'b0, addr, '0, '0, rdata, err);
-    if (err || rdata !== value) begin
-      $error("read %h: %h err %b, expected %h", addr, rdata, err, value);
-      errors++;
-    end
+    if (err || rdata !== value)
+      fail($sformatf("read %h: %h err %b, expected %h", addr, rdata, err, value));
   endtask
 
   task automatic expect_write(input logic [ApbAddrW-1:0] addr, input logic [RegW-1:0] value,
@@ -576,20 +567,15 @@ module lfg_tb_sample_in_bench
     logic [RegW-1:0] rdata;
     logic err;
     reg_access(1'b1, addr, value, wstrb, rdata, err);
-    if (err !== want_err) begin
-      $error("write %h = %h: err %b, expected %b", addr, value, err, want_err);
-      errors++;
-    end
+    if (err !== want_err)
+      fail($sformatf("write %h = %h: err %b, expected %b", addr, value, err, want_err));
   endtask
 
   task automatic expect_read_err(input logic [ApbAddrW-1:0] addr);
     logic [RegW-1:0] rdata;
     logic err;
     reg_access(1'b0, addr, '0, '0, rdata, err);
-    if (err !== 1'b1) begin
-      $error("read %h: no error", addr);
-      errors++;
-    end
+    if (err !== 1'b1) fail($sformatf("read %h: no error", addr));
   endtask
 
   // Width page accesses, checked against the width reference
@@ -602,23 +588,31 @@ module lfg_tb_sample_in_bench
     addr = BandPage + ApbAddrW'(band * BandStride + offset);
     reg_access(write, addr, wdata, wstrb, rdata, err, sync);
     if (!ref_known) begin
-      $error("%h is not a width register", addr);
-      errors++;
+      fail($sformatf("%h is not a width register", addr));
     end else if (err !== ref_err || (!write && !err && rdata !== ref_rdata)) begin
-      $error("%s %h: data %h err %b, expected %h err %b", write ? "write" : "read", addr, rdata,
-             err, write ? '0 : ref_rdata, ref_err);
-      errors++;
+      fail($sformatf(
+           "%s %h: data %h err %b, expected %h err %b",
+           write ? "write" : "read",
+           addr,
+           rdata,
+           err,
+           write ? '0 : ref_rdata,
+           ref_err
+           ));
     end
   endtask
 
   task automatic width_write(input int band, input bit value, input bit want_err,
                              input int sync = 0);
     width_access(1'b1, band, OffWidth, RegW'(value), 4'b0001, sync);
-    if (ref_err !== want_err) begin
-      $error("band %0d WIDTH write of %0d: reference err %b, the scenario expects %b", band, value,
-             ref_err, want_err);
-      errors++;
-    end
+    if (ref_err !== want_err)
+      fail($sformatf(
+           "band %0d WIDTH write of %0d: reference err %b, the scenario expects %b",
+           band,
+           value,
+           ref_err,
+           want_err
+           ));
   endtask
 
   task automatic width_status(input int band);
@@ -675,37 +669,11 @@ module lfg_tb_sample_in_bench
     smp_release_edge.push_back(history.size());
   endtask
 
-  // Core reset with a register read in the first cycle after it ends
-  task automatic core_reset_then_read();
-    int wait_cycles;
-    @(negedge clk);
-    rst_n = 1'b0;
-    repeat (CoreResetCycles + $urandom_range(0, 100)) @(negedge clk);
-    rst_n         = 1'b1;
-    reg_bus.req   = 1'b1;
-    reg_bus.write = 1'b0;
-    reg_bus.addr  = BalCtrl;
-    reg_bus.wdata = '0;
-    reg_bus.wstrb = '0;
-    wait_cycles   = 0;
-    do begin
-      @(negedge clk);
-      wait_cycles++;
-    end while (!reg_bus.ack && wait_cycles < 64);
-    if (!reg_bus.ack || reg_bus.err || reg_bus.rdata != 32'd10) begin
-      $error("first access after core reset: ack %b err %b data %h", reg_bus.ack, reg_bus.err,
-             reg_bus.rdata);
-      errors++;
-    end
-    @(negedge clk);
-    reg_bus.req = 1'b0;
-  endtask
-
   // Core reset with an access in the first cycle after it ends. Width-page
   // answers come from the reference, others are given.
   task automatic core_reset_then(input bit write, input logic [ApbAddrW-1:0] addr,
                                  input logic [RegW-1:0] wdata, input logic [RegW-1:0] want_data,
-                                 input bit want_err);
+                                 input bit want_err, input logic [3:0] wstrb = 4'b1111);
     int wait_cycles;
     @(negedge clk);
     rst_n = 1'b0;
@@ -715,7 +683,7 @@ module lfg_tb_sample_in_bench
     reg_bus.write = write;
     reg_bus.addr  = addr;
     reg_bus.wdata = wdata;
-    reg_bus.wstrb = 4'b1111;
+    reg_bus.wstrb = wstrb;
     wait_cycles   = 0;
     do begin
       @(negedge clk);
@@ -725,11 +693,16 @@ module lfg_tb_sample_in_bench
       want_err  = ref_err;
       want_data = write ? '0 : ref_rdata;
     end
-    if (!reg_bus.ack || reg_bus.err !== want_err || reg_bus.rdata !== want_data) begin
-      $error("first access to %h after core reset: ack %b err %b data %h, expected err %b data %h",
-             addr, reg_bus.ack, reg_bus.err, reg_bus.rdata, want_err, want_data);
-      errors++;
-    end
+    if (!reg_bus.ack || reg_bus.err !== want_err || reg_bus.rdata !== want_data)
+      fail($sformatf(
+           "first access to %h after core reset: ack %b err %b data %h, expected err %b data %h",
+           addr,
+           reg_bus.ack,
+           reg_bus.err,
+           reg_bus.rdata,
+           want_err,
+           want_data
+           ));
     @(negedge clk);
     reg_bus.req = 1'b0;
   endtask
@@ -787,8 +760,7 @@ module lfg_tb_sample_in_bench
     while ((read_jobs[0].size() + read_jobs[1].size() + in_flight[0].size() + in_flight[1].size()) > 0
            || read_open[0] || read_open[1]) begin
       if (wait_cycles > 100_000) begin
-        $error("ring reads still open");
-        errors++;
+        fail("ring reads still open");
         break;
       end
       @(posedge clk);
@@ -859,7 +831,7 @@ module lfg_tb_sample_in_bench
         sample_reset();
         expected_lost++;
         wait_blocks(5);
-        core_reset_then_read();
+        core_reset_then(1'b0, BalCtrl, '0, 32'd10, 1'b0, 4'b0000);
         wait_blocks(5);
         // A core reset soon after the sample-domain reset hides the backwards
         // tag, because the first word after the sample reset needs about 700
@@ -871,7 +843,7 @@ module lfg_tb_sample_in_bench
           repeat ($urandom_range(2000, 3000)) @(posedge clk);
           expected_lost++;
         end
-        core_reset_then_read();
+        core_reset_then(1'b0, BalCtrl, '0, 32'd10, 1'b0, 4'b0000);
         wait_blocks(5);
         if (edge_offset.exists(1) && edge_offset.exists(0)) begin
           // Tick 0 follows the release position by the same delay in every run
@@ -879,13 +851,11 @@ module lfg_tb_sample_in_bench
           logic [TickW-1:0] delay1;
           delay0 = edge_offset[0] - TickW'(smp_release_edge[0]);
           delay1 = edge_offset[1] - TickW'(smp_release_edge[1]);
-          if (delay0 != delay1) begin
-            $error("tick 0 at %0d edges after release in run 0, %0d in run 1", delay0, delay1);
-            errors++;
-          end
+          if (delay0 != delay1)
+            fail($sformatf(
+                 "tick 0 at %0d edges after release in run 0, %0d in run 1", delay0, delay1));
         end else begin
-          $error("runs not both seen");
-          errors++;
+          fail("runs not both seen");
         end
       end
       "two_bit": begin
@@ -904,10 +874,7 @@ module lfg_tb_sample_in_bench
         width_status(0);
         width_status(1);
         wait_blocks(12);
-        if (switches != 2) begin
-          $error("%0d switches, expected 2", switches);
-          errors++;
-        end
+        expect_count("switches", switches, 2);
       end
       "width_switch": begin
         wait_blocks(3);
@@ -928,10 +895,7 @@ module lfg_tb_sample_in_bench
         width_status(1);
         wait_blocks(6);
         width_status(1);
-        if (switches != 2) begin
-          $error("%0d switches, expected 2", switches);
-          errors++;
-        end
+        expect_count("switches", switches, 2);
       end
       "width": begin
         // Nothing completed since the core reset
@@ -977,18 +941,13 @@ module lfg_tb_sample_in_bench
         width_write(0, 1'b0, 1'b1, 1);
         width_status(0);
         width_write(0, 1'b0, 1'b0);
-        if (ref_stamp[0] != first_switch + 800) begin
-          $error("second switch stamped %h, first at %h", ref_stamp[0], first_switch);
-          errors++;
-        end
+        if (ref_stamp[0] != first_switch + 800)
+          fail($sformatf("second switch stamped %h, first at %h", ref_stamp[0], first_switch));
         width_status(0);
         wait_blocks(3);
         width_status(0);
         width_write(0, 1'b1, 1'b1);
-        if (switches != 3) begin
-          $error("%0d switches, expected 3", switches);
-          errors++;
-        end
+        expect_count("switches", switches, 3);
       end
       "width_lost": begin
         // A pending write takes force at the time lost
@@ -1010,10 +969,7 @@ module lfg_tb_sample_in_bench
         while (time_lost_count < 2) @(posedge clk);
         width_status(1);
         wait_blocks(4);
-        if (switches != 2) begin
-          $error("%0d switches, expected 2", switches);
-          errors++;
-        end
+        expect_count("switches", switches, 2);
       end
       "width_resets": begin
         wait_blocks(2);
@@ -1034,10 +990,8 @@ module lfg_tb_sample_in_bench
         width_status(1);
         expected_lost++;
         repeat (8) @(posedge smp_clk);
-        if (l1_gain !== GainReset || l5_gain !== GainReset) begin
-          $error("gain ports %h %h after a sample-domain reset", l1_gain, l5_gain);
-          errors++;
-        end
+        if (l1_gain !== GainReset || l5_gain !== GainReset)
+          fail($sformatf("gain ports %h %h after a sample-domain reset", l1_gain, l5_gain));
         while (time_lost_count < 1) @(posedge clk);
         width_status(1);
         wait_blocks(5);
@@ -1045,37 +999,29 @@ module lfg_tb_sample_in_bench
       end
       "wrap": begin
         wait_blocks(40);
-        if (wraps_seen != 1) begin
-          $error("block number wrapped %0d times", wraps_seen);
-          errors++;
-        end
+        if (wraps_seen != 1) fail($sformatf("block number wrapped %0d times", wraps_seen));
       end
       default: begin
-        $error("unknown scenario %s", scenario);
-        errors++;
+        fail($sformatf("unknown scenario %s", scenario));
       end
     endcase
 
     drain_reads();
-    if (time_lost_count != expected_lost) begin
-      $error("time lost %0d times, expected %0d", time_lost_count, expected_lost);
-      errors++;
-    end
+    if (time_lost_count != expected_lost)
+      fail($sformatf("time lost %0d times, expected %0d", time_lost_count, expected_lost));
     for (int band = 0; band < NumBands; band++) begin
-      if (band_lost_count[band] != expected_band_lost[band]) begin
-        $error("band %0d lost %0d times, expected %0d", band, band_lost_count[band],
-               expected_band_lost[band]);
-        errors++;
-      end
+      if (band_lost_count[band] != expected_band_lost[band])
+        fail($sformatf(
+             "band %0d lost %0d times, expected %0d",
+             band,
+             band_lost_count[band],
+             expected_band_lost[band]
+             ));
     end
-    if (reads_checked < 16 * 10) begin
-      $error("only %0d ring reads checked", reads_checked);
-      errors++;
-    end
+    if (reads_checked < 16 * 10) fail($sformatf("only %0d ring reads checked", reads_checked));
     if (scenario != "stream" && scenario != "lost" && scenario != "resets" && scenario != "wrap"
         && scenario != "width" && two_bit_reads == 0) begin
-      $error("no two-bit slot read");
-      errors++;
+      fail("no two-bit slot read");
     end
     $display(
         "%0d blocks, %0d words, %0d ring reads checked, %0d shared-ring conflicts, %0d time lost",

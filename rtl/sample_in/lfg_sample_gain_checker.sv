@@ -214,4 +214,46 @@ module lfg_sample_gain_checker
   c_late :
   cover property (@(posedge smp_clk) disable iff (!smp_on) rx_valid && late);
 
+  // Loop and register cover points. These read the loop and the register
+  // block by name, from the instance this checker is bound into.
+  logic       window_end;
+  logic [2:0] take_history_q;
+  logic       write_in_last_word;
+
+  assign window_end = u_loop.op3_valid_q && u_loop.op3_end_q;
+
+  always_ff @(posedge clk) begin
+    take_history_q <= {take_history_q[1:0], stamped_take};
+  end
+
+  // The count takes a word three cycles after its write. A write taken
+  // between the write of a window's last word and its take counts as written
+  // in that word.
+  assign write_in_last_word = u_loop.window_end && (stamped_take || |take_history_q);
+
+  c_window_end_manual :
+  cover property (@(posedge clk) disable iff (!core_on)
+                  window_end && u_loop.force_q.mode == MODE_MANUAL);
+
+  c_window_end_auto :
+  cover property (@(posedge clk) disable iff (!core_on)
+                  window_end && u_loop.force_q.mode == MODE_AUTO);
+
+  c_window_end_frozen :
+  cover property (@(posedge clk) disable iff (!core_on)
+                  window_end && u_loop.force_q.mode == MODE_FROZEN);
+
+  c_word_at_minimum :
+  cover property (@(posedge clk) disable iff (!core_on) sticky_set[1]);
+
+  c_word_at_maximum :
+  cover property (@(posedge clk) disable iff (!core_on) sticky_set[2]);
+
+  c_write_in_window_last_word :
+  cover property (@(posedge clk) disable iff (!core_on) write_in_last_word);
+
+  c_manual_write_when_frozen :
+  cover property (@(posedge clk) disable iff (!core_on)
+                  u_regs.take_manual && u_loop.force_q.mode == MODE_FROZEN);
+
 endmodule

@@ -31,25 +31,31 @@ STATE_VALID = 1 << 0
 STATE_CAPTURING = 1 << 1
 
 
-def main():
-    args = arguments()
+def reference_search(args, tag):
+    """Samples, the searched code and the reference search of the snapshot taken at CAPTURE_BLOCK."""
     snap_tick = 512 * CAPTURE_BLOCK
     words, truth = make_samples(args.out, args.seed, (snap_tick + 512 * SNAPSHOT_BLOCKS + 8192) / 40920.0)
     config = codes.config_from_dict(satellite(truth, "L1CA-B")["components"][0]["code"])
     chips = np.array(CodeGenerator(config, truth_ram(truth)).primary_chips(), dtype=np.int64)
     cfg = dict(band=0, mode=0, bins=21, count=2046, first=0, coh=1, noncoh=4, shift=0, centre=0, step=STEP,
-               tag=0x5300 + (args.seed & 0xFF))
+               tag=tag + (args.seed & 0xFF))
     raw = b"".join(word.to_bytes(16, "little") for word in words[0])
     pairs = np.unpackbits(np.frombuffer(raw, dtype=np.uint8), bitorder="little").astype(np.int64)
     stream = pairs[2 * snap_tick: 2 * (snap_tick + 512 * SNAPSHOT_BLOCKS)]
     peaks, noise = acq_case.search(stream[0::2], stream[1::2], chips, cfg)
-    beat0, beat1 = acq_case.record(peaks, noise, cfg, 1)
+    return truth, config, cfg, peaks, noise
 
-    script = Script()
+
+def load_code(script, config):
     script.add("I")
     script.add("D", ACQ_RING_BASE, ACQ_RING_SIZE)
     for offset, value in config.registers():
         script.write(regs.channel(CHANNEL, offset), value)
+
+
+def capture_and_arm(script, cfg):
+    """Capture from CAPTURE_BLOCK, then the search registers with the done interrupt enabled."""
+    snap_tick = 512 * CAPTURE_BLOCK
     script.add("B", CAPTURE_BLOCK - 1, 1, 5)
     script.write(regs.ACQ_CMD, 1)
     script.add("J", regs.ACQ_STATE, STATE_VALID | STATE_CAPTURING, STATE_VALID,
@@ -64,8 +70,23 @@ def main():
     script.write(regs.ACQ_TAG, cfg["tag"])
     script.write(regs.ACQ_STATUS, 0x7F)
     script.write(regs.ACQ_ENABLE, STATUS_DONE)
+
+
+def timed_search(script, peaks, noise, cfg):
+    """Search time against the target and the result record."""
+    beat0, beat1 = acq_case.record(peaks, noise, cfg, 1)
     script.add("AS", TARGET_CYCLES, 2 * TARGET_CYCLES)
     script.add("F", f"{beat0:032x}", f"{beat1:032x}", 20000)
+
+
+def main():
+    args = arguments()
+    _, config, cfg, peaks, noise = reference_search(args, 0x5300)
+
+    script = Script()
+    load_code(script, config)
+    capture_and_arm(script, cfg)
+    timed_search(script, peaks, noise, cfg)
     script.save(args.out / "script.txt")
     (args.out / "expect.txt").write_text("")
     print(f"full search, reference peaks {[(p['phase'], p['bin']) for p in peaks]}, noise {noise}")

@@ -80,7 +80,7 @@ def check_truth(peak, phase, bin_index, length):
     distance = abs(peak["phase"] - phase)
     distance = min(distance, 2 * length - distance)
     if distance > 1.0 or peak["bin"] != bin_index:
-        sys.exit(f"reference search misses the truth: peak {peak['phase']} bin {peak['bin']}, "
+        sys.exit(f"scenario error: reference search misses the truth, peak {peak['phase']} bin {peak['bin']}, "
                  f"truth {phase:.2f} bin {bin_index}")
     print(f"best peak {peak['phase']} bin {peak['bin']}, truth {phase:.2f} half chips bin {bin_index}")
 
@@ -122,6 +122,81 @@ def search_registers(script, cfg, chan, aid_bits=0):
     script.write(regs.ACQ_TAG, cfg["tag"])
 
 
+def reference_search(words, snap_tick, chips, cfg, item, component, length):
+    """Reference search of one band's snapshot and its record, with the best peak checked against the truth."""
+    bits = sign_bits(words, snap_tick, 512 * SNAPSHOT_BLOCKS)
+    peaks, noise = acq_case.search(*bits, chips, cfg)
+    record = acq_case.record(peaks, noise, cfg, 1)
+    check_truth(peaks[0], *truth_cell(item, component, snap_tick, length, cfg["centre"], STEP, cfg["bins"]), length)
+    return peaks, noise, record
+
+
+def aided_window(item, config, side, peak, snap_tick):
+    """Aiding of the L5 window from the L1 best peak, placed WINDOW_OFFSET half chips off the pilot's truth:
+    carrier ratio, code ratio, code offset, centre word and first phase."""
+    span = 2 * config.length
+    target_word = item["doppler"] / SAMPLE_RATE * 2 ** 32
+    car_ratio = int(round(2 ** 30 * target_word / signed(peak["word"], 32)))
+    centre = ((signed(peak["word"], 32) * car_ratio) >> 30) & 0xFFFFFFFF
+    true_phase, _ = truth_cell(item, side["component"], snap_tick, config.length, centre, STEP, side["bins"])
+    code_ratio = 10 << 16
+    offset = int(round(true_phase)) + WINDOW_OFFSET - ((peak["phase"] * code_ratio) >> 16)
+    offset = (offset + span // 2) % span - span // 2
+    first_phase = (((peak["phase"] * code_ratio) >> 16) + offset - (side["count"] >> 1)) % span
+    return car_ratio, code_ratio, offset, centre, first_phase
+
+
+def rings_and_banks(script, grid, plans):
+    """The three rings, the epoch grid and each channel's shadow bank."""
+    script.add("I")
+    script.add("O", OBS_RING_BASE, 0x1_0000)
+    script.add("SO", SNAP_RING_BASE, SNAP_RING_SIZE)
+    script.add("D", ACQ_RING_BASE, ACQ_RING_SIZE)
+    script.grid(grid)
+    for plan in plans:
+        script.program_channel(plan)
+
+
+def capture(script, snap_tick):
+    script.note("capture from block 2")
+    script.add("B", CAPTURE_BLOCK - 1, 1, 5)
+    script.write(regs.ACQ_CMD, CMD_CAPTURE)
+    script.add("J", regs.ACQ_STATE, STATE_VALID | STATE_CAPTURING, STATE_VALID,
+               (snap_tick + 512 * SNAPSHOT_BLOCKS + 4096) * CYCLES_PER_TICK)
+    script.read(regs.ACQ_SNAP_TICK_LO, snap_tick)
+
+
+def search_steps(script, cfg, record, chan, limit, aid_bits=0, aid=None):
+    """One search and its result record, with the aiding registers and the used centre and first phase when
+    aided."""
+    if aid_bits:
+        car_ratio, code_ratio, offset, centre, first_phase = aid
+        script.write(regs.ACQ_AID_CAR_RATIO, car_ratio)
+        script.write(regs.ACQ_AID_CODE_RATIO, code_ratio)
+        script.write(regs.ACQ_AID_CODE_OFFSET, offset & 0xFFFF)
+    search_registers(script, cfg, chan, aid_bits)
+    script.write(regs.ACQ_STATUS, STATUS_DONE | STATUS_HANDOVER)
+    script.write(regs.ACQ_CMD, CMD_SEARCH)
+    script.add("J", regs.ACQ_STATUS, STATUS_DONE, STATUS_DONE, limit)
+    script.add("F", f"{record[0]:032x}", f"{record[1]:032x}", 20000)
+    if aid_bits:
+        script.read(regs.ACQ_USED_CENTRE, centre)
+        script.read(regs.ACQ_USED_FIRST, first_phase)
+
+
+def handover_steps(script, side, next_epoch):
+    """Handover of the last result's best peak at the side's block, then its stamp and next epoch."""
+    script.note(f"handover of peak 1 into channel {side['chan']} at block {side['block']}")
+    script.write(regs.ACQ_HO_CODE_NOM, side["code_nom"])
+    script.write(regs.ACQ_HO_AID, side["aid"][0] | (side["aid"][1] << 16))
+    script.write(regs.ACQ_HO_PERIOD, 0)
+    script.add("B", side["block"] - 1, 1, 5)
+    script.write(regs.ACQ_HANDOVER, side["chan"])
+    script.add("J", regs.ACQ_STATUS, STATUS_HANDOVER, STATUS_HANDOVER, 200_000)
+    script.read(regs.channel(side["chan"], regs.STAMP_LO), side["block"])
+    script.read(regs.channel(side["chan"], regs.NEXT_EPOCH), next_epoch)
+
+
 def main():
     args = arguments()
     snap_tick = 512 * CAPTURE_BLOCK
@@ -136,32 +211,18 @@ def main():
     first_chips = np.array(CodeGenerator(first_config, ram).primary_chips(), dtype=np.int64)
     cfg1 = dict(band=0, mode=0, bins=FIRST["bins"], count=FIRST["count"], first=0, coh=1, noncoh=4, shift=0,
                 centre=0, step=STEP, tag=0x4800 + (args.seed & 0xFF))
-    bits = sign_bits(words[0], snap_tick, 512 * SNAPSHOT_BLOCKS)
-    peaks1, noise1 = acq_case.search(*bits, first_chips, cfg1)
-    record1 = acq_case.record(peaks1, noise1, cfg1, 1)
-    check_truth(peaks1[0], *truth_cell(first_item, 0, snap_tick, 1023, 0, STEP, cfg1["bins"]), 1023)
+    peaks1, _, record1 = reference_search(words[0], snap_tick, first_chips, cfg1, first_item, 0, 1023)
 
     # Second band: window aided from the first band's best peak, onto the L5 pilot's truth
     second_item = satellite(truth, SECOND["name"])
     second_plan, second_config = plan_for(truth, SECOND, None)
     second_chips = np.array(CodeGenerator(second_config, ram).primary_chips(), dtype=np.int64)
-    span = 2 * second_config.length
-    target_word = second_item["doppler"] / SAMPLE_RATE * 2 ** 32
-    car_ratio = int(round(2 ** 30 * target_word / signed(peaks1[0]["word"], 32)))
-    centre = ((signed(peaks1[0]["word"], 32) * car_ratio) >> 30) & 0xFFFFFFFF
-    true_phase, _ = truth_cell(second_item, SECOND["component"], snap_tick, second_config.length, centre, STEP,
-                               SECOND["bins"])
-    code_ratio = 10 << 16
-    offset = int(round(true_phase)) + WINDOW_OFFSET - ((peaks1[0]["phase"] * code_ratio) >> 16)
-    offset = (offset + span // 2) % span - span // 2
-    first_phase = (((peaks1[0]["phase"] * code_ratio) >> 16) + offset - (SECOND["count"] >> 1)) % span
+    aid = aided_window(second_item, second_config, SECOND, peaks1[0], snap_tick)
+    car_ratio, _, offset, centre, first_phase = aid
     cfg2 = dict(band=1, mode=2, bins=SECOND["bins"], count=SECOND["count"], first=first_phase, coh=1, noncoh=4,
                 shift=0, centre=centre, step=STEP, tag=cfg1["tag"] + 1)
-    bits = sign_bits(words[1], snap_tick, 512 * SNAPSHOT_BLOCKS)
-    peaks2, noise2 = acq_case.search(*bits, second_chips, cfg2)
-    record2 = acq_case.record(peaks2, noise2, cfg2, 1)
-    check_truth(peaks2[0], *truth_cell(second_item, SECOND["component"], snap_tick, second_config.length, centre,
-                                       STEP, SECOND["bins"]), second_config.length)
+    peaks2, _, record2 = reference_search(words[1], snap_tick, second_chips, cfg2, second_item,
+                                          SECOND["component"], second_config.length)
 
     # Handover images from the results, then the model from there
     plans = []
@@ -186,44 +247,13 @@ def main():
             sys.exit(f"scenario error: channel {plan.chan} has no phase lock by the last epoch in the model")
 
     script = Script()
-    script.add("I")
-    script.add("O", OBS_RING_BASE, 0x1_0000)
-    script.add("SO", SNAP_RING_BASE, SNAP_RING_SIZE)
-    script.add("D", ACQ_RING_BASE, ACQ_RING_SIZE)
-    script.grid(grid)
-    for plan in plans:
-        script.program_channel(plan)
-
-    script.note("capture from block 2")
-    script.add("B", CAPTURE_BLOCK - 1, 1, 5)
-    script.write(regs.ACQ_CMD, CMD_CAPTURE)
-    script.add("J", regs.ACQ_STATE, STATE_VALID | STATE_CAPTURING, STATE_VALID,
-               (snap_tick + 512 * SNAPSHOT_BLOCKS + 4096) * CYCLES_PER_TICK)
-    script.read(regs.ACQ_SNAP_TICK_LO, snap_tick)
+    rings_and_banks(script, grid, plans)
+    capture(script, snap_tick)
 
     for side, cfg, record, aid_bits in ((FIRST, cfg1, record1, 0), (SECOND, cfg2, record2, AID_CENTRE | AID_PHASE)):
         script.note(f"search on band {cfg['band']} for channel {side['chan']}")
-        if aid_bits:
-            script.write(regs.ACQ_AID_CAR_RATIO, car_ratio)
-            script.write(regs.ACQ_AID_CODE_RATIO, code_ratio)
-            script.write(regs.ACQ_AID_CODE_OFFSET, offset & 0xFFFF)
-        search_registers(script, cfg, side["chan"], aid_bits)
-        script.write(regs.ACQ_STATUS, STATUS_DONE | STATUS_HANDOVER)
-        script.write(regs.ACQ_CMD, CMD_SEARCH)
-        script.add("J", regs.ACQ_STATUS, STATUS_DONE, STATUS_DONE, 1_200_000)
-        script.add("F", f"{record[0]:032x}", f"{record[1]:032x}", 20000)
-        if aid_bits:
-            script.read(regs.ACQ_USED_CENTRE, centre)
-            script.read(regs.ACQ_USED_FIRST, first_phase)
-        script.note(f"handover of peak 1 into channel {side['chan']} at block {side['block']}")
-        script.write(regs.ACQ_HO_CODE_NOM, side["code_nom"])
-        script.write(regs.ACQ_HO_AID, side["aid"][0] | (side["aid"][1] << 16))
-        script.write(regs.ACQ_HO_PERIOD, 0)
-        script.add("B", side["block"] - 1, 1, 5)
-        script.write(regs.ACQ_HANDOVER, side["chan"])
-        script.add("J", regs.ACQ_STATUS, STATUS_HANDOVER, STATUS_HANDOVER, 200_000)
-        script.read(regs.channel(side["chan"], regs.STAMP_LO), side["block"])
-        script.read(regs.channel(side["chan"], regs.NEXT_EPOCH), chain.runs[side["chan"]].next_epoch)
+        search_steps(script, cfg, record, side["chan"], 1_200_000, aid_bits, aid)
+        handover_steps(script, side, chain.runs[side["chan"]].next_epoch)
     wait_all(script, span_ticks)
     script.add("SW", 2, 100_000)
     script.add("SE", 0)

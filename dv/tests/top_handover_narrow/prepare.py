@@ -28,58 +28,31 @@ import numpy as np
 
 sys.path.insert(0, str(Path(__file__).resolve().parent.parent))
 
-from top_scenario import (REPO, EpochGrid, MODE_NAMES, Script, codes, loop_config, make_samples, regs,  # noqa: E402
-                          satellite, truth_ram)
-from snap_scenario import (OBS_RING_BASE, SNAP_RING_BASE, SNAP_RING_SIZE, Requests, run_model,  # noqa: E402
-                           save_expected, wait_all)
+from top_scenario import EpochGrid, Script, loop_config, make_samples, regs, satellite, truth_ram  # noqa: E402
+from snap_scenario import Requests, run_model, save_expected, wait_all  # noqa: E402
 from rcfg_scenario import status_reads  # noqa: E402
+from top_handover.prepare import (AID_CENTRE, AID_PHASE, CAPTURE_BLOCK, STEP, aided_window, capture,  # noqa: E402
+                                  handover_steps, reference_search, rings_and_banks, search_steps)
+from top_handover.prepare import plan_for as pull_in_plan  # noqa: E402
 
-sys.path.insert(0, str(REPO / "dv" / "tests"))
-
-import acq_case  # noqa: E402
-import lfg_samples  # noqa: E402
 from lfg_model.code import CodeGenerator  # noqa: E402
-from lfg_model.engine import signed  # noqa: E402
-from lfg_model.loop import (LOCK_BIT_PHASE, LOCK_PHASE, SOURCE_BIT_SYNC, SOURCE_SECONDARY,  # noqa: E402
-                            gain_register)
+from lfg_model.loop import LOCK_BIT_PHASE, LOCK_PHASE, SOURCE_BIT_SYNC, SOURCE_SECONDARY  # noqa: E402
 from lfg_model.rcfg import CMD_GUARDED, GUARD_CFG, OUTCOME_PASSED, ChannelConfig, CommitPlan  # noqa: E402
 from lfg_model.records import SNAP_HANDOVER  # noqa: E402
 from lfg_model.ring import BLOCK_MASK  # noqa: E402
 from lfg_model.snapshot import STATE_STARTING, handover_image  # noqa: E402
-from lfg_model.top import ChannelPlan  # noqa: E402
 
-ACQ_RING_BASE = 0x80_0001_0000
-ACQ_RING_SIZE = 0x1000
-CMD_CAPTURE = 1
-CMD_SEARCH = 2
-STATUS_DONE = 1 << 0
-STATUS_HANDOVER = 1 << 3
-STATE_VALID = 1 << 0
-STATE_CAPTURING = 1 << 1
-AID_CENTRE = 1 << 20
-AID_PHASE = 1 << 21
-SAMPLE_RATE = 40.92e6
-CYCLES_PER_TICK = 11
-STEP = 52480
-
-SNAPSHOT_BLOCKS = 320
 NONCOHERENT = 4
-CAPTURE_BLOCK = 2
 SEARCH_LIMIT = 2_000_000
 
+# Both channels pull in on a wide loop from a 500 Hz bin, a 50 Hz third-order PLL with FLL assist, as the
+# handover test starts its L1 channel
+WIDE = dict(pll_hz=50.0, fll_hz=60.0, fll_rate_hz=20.0)
 FIRST = dict(name="L1CA-A", component=0, chan=4, engine=0, block=470, bins=21, count=2046, code_nom=0x0666_6666,
-             aid=(10894, 24), narrow_ms=10, guard_len=4)
+             aid=(10894, 24), narrow_ms=10, guard_len=4, **WIDE)
 SECOND = dict(name="L5-1", component=1, chan=13, engine=1, block=520, bins=5, count=1024, code_nom=0x4000_0000,
-              aid=(9118, 20), narrow_ms=4, guard_len=2)
-# Wide loop for pull-in from a 500 Hz bin, as the handover test starts it
-WIDE_PLL_HZ = 50.0
-WIDE_FLL_HZ = 60.0
-WIDE_FLL_RATE_HZ = 20.0
-# Phase lock below 22.5 degrees of mean phase error, loss above 33.75, in 2^-16 cycle
-LOCK_ON = 0x1000
-LOCK_OFF = 0x1800
+              aid=(9118, 20), narrow_ms=4, guard_len=2, **WIDE)
 BIT_SYNC_THRESHOLD = 2
-WINDOW_OFFSET = 37
 # Epochs of steady phase lock in the model before a commit is stamped, and epochs kept after the last guard
 LOCKED_EPOCHS = 3
 TAIL_EPOCHS = 2
@@ -97,46 +70,6 @@ def arguments():
     return parser.parse_args()
 
 
-def sign_bits(words, first, count):
-    raw = b"".join(word.to_bytes(16, "little") for word in words)
-    pairs = np.unpackbits(np.frombuffer(raw, dtype=np.uint8), bitorder="little").astype(np.int64)
-    stream = pairs[2 * first: 2 * (first + count)]
-    return stream[0::2], stream[1::2]
-
-
-def truth_cell(item, component, tick, length, centre, bins):
-    """Half-chip phase and the bin nearest the true Doppler at a tick."""
-    start = lfg_samples.nco_start(item, component, tick)
-    phase = 2 * (start["chip"] + start["code_frac"] / 2 ** 32)
-    doppler_word = item["doppler"] / SAMPLE_RATE * 2 ** 32
-    index = int(round((doppler_word - signed(centre, 32)) / STEP))
-    return phase % (2 * length), max(-(bins // 2), min(bins // 2, index))
-
-
-def check_truth(peak, phase, bin_index, length):
-    distance = abs(peak["phase"] - phase)
-    distance = min(distance, 2 * length - distance)
-    if distance > 1.0 or peak["bin"] != bin_index:
-        sys.exit(f"scenario error: reference search misses the truth, peak {peak['phase']} bin {peak['bin']}, "
-                 f"truth {phase:.2f} bin {bin_index}")
-    print(f"best peak {peak['phase']} bin {peak['bin']}, truth {phase:.2f} half chips bin {bin_index}")
-
-
-def wide_loop(mode, component, periods_per_bit):
-    """Third-order 50 Hz PLL with FLL assist at 1 ms, the loop section's gains, bit sync on a data component."""
-    base = loop_config(mode, component, 1.0, periods_per_bit)
-    u = 2 ** 24 / SAMPLE_RATE
-    t = 1e-3
-    w = WIDE_PLL_HZ / 0.7845
-    v = WIDE_FLL_HZ / 0.53
-    v_rate = WIDE_FLL_RATE_HZ / 0.53
-    source = SOURCE_BIT_SYNC if periods_per_bit else SOURCE_SECONDARY
-    return replace(base, pll_k1=gain_register(2.4 * w * u), pll_k2=gain_register(1.1 * w * w * t * u),
-                   pll_k3=gain_register(min(w ** 3 * t * t * u * 2 ** 16, 65535.0)),
-                   fll_k1=gain_register(1.414 * v * u), fll_k2=gain_register(v_rate * v_rate * t * u * 2 ** 16),
-                   lock_on=LOCK_ON, lock_off=LOCK_OFF, bit_source=source, bs_threshold=BIT_SYNC_THRESHOLD)
-
-
 def narrow_loop(wide, mode, component, periods_per_bit, integration_ms):
     """10 Hz third-order PLL without FLL, DLL and C/N0 settings for the integration, lock levels kept."""
     base = loop_config(mode, component, integration_ms, periods_per_bit)
@@ -146,24 +79,13 @@ def narrow_loop(wide, mode, component, periods_per_bit, integration_ms):
 
 
 def plan_for(truth, side, image):
+    """The handover test's pull-in plan, with bit sync on a data component and the secondary code on a pilot."""
+    plan, config = pull_in_plan(truth, side, image)
     item = satellite(truth, side["name"])
     part = item["components"][side["component"]]
-    config = codes.config_from_dict(part["code"])
-    component = 0 if part["periods_per_bit"] else 1
-    loop = wide_loop(item["mode"], component, part["periods_per_bit"])
-    return ChannelPlan(chan=side["chan"], band=item["band"], engine=side["engine"], mode=MODE_NAMES[item["mode"]],
-                       spacing=16384, code=config, loop=loop, image=image, block=side["block"]), config, item, part
-
-
-def search_registers(script, cfg, chan, aid_bits=0):
-    script.write(regs.ACQ_SEARCH_CFG, cfg["band"] | (cfg["mode"] << 2) | (chan << 8) | aid_bits)
-    script.write(regs.ACQ_DOPPLER_CENTRE, cfg["centre"])
-    script.write(regs.ACQ_DOPPLER_STEP, cfg["step"])
-    script.write(regs.ACQ_BINS, cfg["bins"])
-    script.write(regs.ACQ_PHASE_FIRST, cfg["first"])
-    script.write(regs.ACQ_PHASE_COUNT, cfg["count"])
-    script.write(regs.ACQ_INTEGRATION, cfg["coh"] | (cfg["noncoh"] << 4) | (cfg["shift"] << 8))
-    script.write(regs.ACQ_TAG, cfg["tag"])
+    source = SOURCE_BIT_SYNC if part["periods_per_bit"] else SOURCE_SECONDARY
+    plan.loop = replace(plan.loop, bit_source=source, bs_threshold=BIT_SYNC_THRESHOLD)
+    return plan, config, item, part
 
 
 def lock_block(grid, run, first_index):
@@ -192,35 +114,21 @@ def main():
     first_chips = np.array(CodeGenerator(first_config, ram).primary_chips(), dtype=np.int64)
     cfg1 = dict(band=0, mode=0, bins=FIRST["bins"], count=FIRST["count"], first=0, coh=1, noncoh=NONCOHERENT,
                 shift=0, centre=0, step=STEP, tag=0x4e00 + (args.seed & 0xFF))
-    bits = sign_bits(words[0], snap_tick, 512 * SNAPSHOT_BLOCKS)
-    peaks1, noise1 = acq_case.search(*bits, first_chips, cfg1)
-    record1 = acq_case.record(peaks1, noise1, cfg1, 1)
-    check_truth(peaks1[0], *truth_cell(first_item, FIRST["component"], snap_tick, 1023, 0, cfg1["bins"]), 1023)
+    peaks1, _, record1 = reference_search(words[0], snap_tick, first_chips, cfg1, first_item, FIRST["component"],
+                                          1023)
     searches = [(FIRST, cfg1, record1, 0, args.band == "l1")]
     sides = [(FIRST, first_plan, peaks1[0], first_part)] if args.band == "l1" else []
 
-    # L5 pilot: window aided from the L1 best peak, placed off the truth by WINDOW_OFFSET half chips
+    # L5 pilot: window aided from the L1 best peak, placed off the truth by the handover test's offset
     if args.band == "l5":
         second_plan, second_config, second_item, second_part = plan_for(truth, SECOND, None)
         second_chips = np.array(CodeGenerator(second_config, ram).primary_chips(), dtype=np.int64)
-        span = 2 * second_config.length
-        target_word = second_item["doppler"] / SAMPLE_RATE * 2 ** 32
-        car_ratio = int(round(2 ** 30 * target_word / signed(peaks1[0]["word"], 32)))
-        centre = ((signed(peaks1[0]["word"], 32) * car_ratio) >> 30) & 0xFFFFFFFF
-        true_phase, _ = truth_cell(second_item, SECOND["component"], snap_tick, second_config.length, centre,
-                                   SECOND["bins"])
-        code_ratio = 10 << 16
-        offset = int(round(true_phase)) + WINDOW_OFFSET - ((peaks1[0]["phase"] * code_ratio) >> 16)
-        offset = (offset + span // 2) % span - span // 2
-        first_phase = (((peaks1[0]["phase"] * code_ratio) >> 16) + offset - (SECOND["count"] >> 1)) % span
+        aid = aided_window(second_item, second_config, SECOND, peaks1[0], snap_tick)
+        _, _, _, centre, first_phase = aid
         cfg2 = dict(band=1, mode=2, bins=SECOND["bins"], count=SECOND["count"], first=first_phase, coh=1,
-                    noncoh=NONCOHERENT, shift=0, centre=centre, step=STEP, tag=cfg1["tag"] + 1,
-                    aid=(car_ratio, code_ratio, offset, centre, first_phase))
-        bits = sign_bits(words[1], snap_tick, 512 * SNAPSHOT_BLOCKS)
-        peaks2, noise2 = acq_case.search(*bits, second_chips, cfg2)
-        record2 = acq_case.record(peaks2, noise2, cfg2, 1)
-        check_truth(peaks2[0], *truth_cell(second_item, SECOND["component"], snap_tick, second_config.length,
-                                           centre, SECOND["bins"]), second_config.length)
+                    noncoh=NONCOHERENT, shift=0, centre=centre, step=STEP, tag=cfg1["tag"] + 1, aid=aid)
+        peaks2, _, record2 = reference_search(words[1], snap_tick, second_chips, cfg2, second_item,
+                                              SECOND["component"], second_config.length)
         searches.append((SECOND, cfg2, record2, AID_CENTRE | AID_PHASE, True))
         sides.append((SECOND, second_plan, peaks2[0], second_part))
 
@@ -282,51 +190,19 @@ def main():
 
     # Script: rings, grid, the channels' shadow banks with the wide loops, then the capture
     script = Script()
-    script.add("I")
-    script.add("O", OBS_RING_BASE, 0x1_0000)
-    script.add("SO", SNAP_RING_BASE, SNAP_RING_SIZE)
-    script.add("D", ACQ_RING_BASE, ACQ_RING_SIZE)
-    script.grid(grid)
-    for plan in plans:
-        script.program_channel(plan)
+    rings_and_banks(script, grid, plans)
     if args.band == "l5":
         for offset, value in first_config.registers():
             script.write(regs.channel(FIRST["chan"], offset), value)
-    script.note("capture from block 2")
-    script.add("B", CAPTURE_BLOCK - 1, 1, 5)
-    script.write(regs.ACQ_CMD, CMD_CAPTURE)
-    script.add("J", regs.ACQ_STATE, STATE_VALID | STATE_CAPTURING, STATE_VALID,
-               (snap_tick + 512 * SNAPSHOT_BLOCKS + 4096) * CYCLES_PER_TICK)
-    script.read(regs.ACQ_SNAP_TICK_LO, snap_tick)
+    capture(script, snap_tick)
 
     # Each search, then the handover of its best peak, since a handover takes the last result. The L1 result
     # only aids the L5 search when the L5 pilot is handed over.
     for side, cfg, record, aid_bits, handed_over in searches:
         script.note(f"search on band {cfg['band']}")
-        if aid_bits:
-            car_ratio, code_ratio, offset, centre, first_phase = cfg["aid"]
-            script.write(regs.ACQ_AID_CAR_RATIO, car_ratio)
-            script.write(regs.ACQ_AID_CODE_RATIO, code_ratio)
-            script.write(regs.ACQ_AID_CODE_OFFSET, offset & 0xFFFF)
-        search_registers(script, cfg, side["chan"], aid_bits)
-        script.write(regs.ACQ_STATUS, STATUS_DONE | STATUS_HANDOVER)
-        script.write(regs.ACQ_CMD, CMD_SEARCH)
-        script.add("J", regs.ACQ_STATUS, STATUS_DONE, STATUS_DONE, SEARCH_LIMIT)
-        script.add("F", f"{record[0]:032x}", f"{record[1]:032x}", 20000)
-        if aid_bits:
-            script.read(regs.ACQ_USED_CENTRE, centre)
-            script.read(regs.ACQ_USED_FIRST, first_phase)
-        if not handed_over:
-            continue
-        script.note(f"handover of peak 1 into channel {side['chan']} at block {side['block']}")
-        script.write(regs.ACQ_HO_CODE_NOM, side["code_nom"])
-        script.write(regs.ACQ_HO_AID, side["aid"][0] | (side["aid"][1] << 16))
-        script.write(regs.ACQ_HO_PERIOD, 0)
-        script.add("B", side["block"] - 1, 1, 5)
-        script.write(regs.ACQ_HANDOVER, side["chan"])
-        script.add("J", regs.ACQ_STATUS, STATUS_HANDOVER, STATUS_HANDOVER, 200_000)
-        script.read(regs.channel(side["chan"], regs.STAMP_LO), side["block"])
-        script.read(regs.channel(side["chan"], regs.NEXT_EPOCH), chain.runs[side["chan"]].next_epoch)
+        search_steps(script, cfg, record, side["chan"], SEARCH_LIMIT, aid_bits, cfg.get("aid"))
+        if handed_over:
+            handover_steps(script, side, chain.runs[side["chan"]].next_epoch)
 
     # The narrow banks go into the shadows once every start has copied its active bank there, and each guarded
     # commit is written early in the block before its stamp

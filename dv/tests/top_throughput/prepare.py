@@ -39,29 +39,30 @@ def plans_for(truth, signals):
     return plans
 
 
-def main():
-    parser = argparse.ArgumentParser(description=__doc__)
+def arguments(description, signals=True):
+    parser = argparse.ArgumentParser(description=description)
     parser.add_argument("--span-ms", type=float, default=20.0,
                         help="milliseconds of signal measured after the last channel has started")
     parser.add_argument("--checked", type=int, default=CHANNELS, help="channels whose records the model predicts")
-    parser.add_argument("--signals", choices=sorted(SIGNALS), default="mixed",
-                        help="mixed bands and chip rates, or every channel at 10.23 Mchip/s")
+    if signals:
+        parser.add_argument("--signals", choices=sorted(SIGNALS), default="mixed",
+                            help="mixed bands and chip rates, or every channel at 10.23 Mchip/s")
     parser.add_argument("--seed", type=int, default=int(os.environ.get("LFG_SEED", "1")))
     parser.add_argument("--out", type=Path, default=Path("."))
-    args = parser.parse_args()
+    return parser.parse_args()
 
+
+def measured_span(span_ms):
+    """Epoch grid, last start block, first measured tick, last epoch and its tick."""
     grid = EpochGrid(first=FIRST_EPOCH, period=PERIOD)
     last_start = FIRST_START_BLOCK + CHANNELS - 1
     measure_from = 512 * (last_start + 1)
-    measure_until = measure_from + int(args.span_ms * PERIOD)
+    measure_until = measure_from + int(span_ms * PERIOD)
     last_index = grid.first_at_or_after(measure_until)
-    last_tick = grid.tick(last_index)
-    words, truth = make_samples(args.out, args.seed, (last_tick + 8 * 512) / 40920.0 + 0.1)
-    plans = plans_for(truth, SIGNALS[args.signals])
+    return grid, last_start, measure_from, last_index, grid.tick(last_index)
 
-    script = Script()
-    script.add("I")
-    script.add("O", OBS_RING_BASE, OBS_RING_SIZE)
+
+def start_channels(script, grid, plans, last_start, note):
     script.grid(grid)
     for plan in plans:
         script.program_channel(plan)
@@ -72,22 +73,42 @@ def main():
     # Counters run from the first block in which every channel is tracking
     script.add("B", last_start + 1, 0, 7)
     script.write(regs.SCHED_CTRL, 0x3)
-    script.note(f"counters cleared in block {last_start + 1}, measuring {args.span_ms} ms")
+    script.note(f"counters cleared in block {last_start + 1}, {note}")
 
-    # A subset is channels 0, 17, 34 and so on, which take turns on the engines and the signals
-    if args.checked >= CHANNELS:
-        checked = plans
-    else:
-        checked = [plan for plan in plans if plan.chan % 17 == 0][:args.checked]
-    runs = Chain(words, truth_ram(truth), grid, checked).run((last_tick >> 9) + 1) if checked else None
-    units = header_units(grid, plans, grid.first_index, last_index, runs)
-    save_headers(args.out / "expect.txt", units)
+
+def checked_plans(plans, count):
+    """A subset is channels 0, 17, 34 and so on, which take turns on the engines and the signals."""
+    if count >= CHANNELS:
+        return plans
+    return [plan for plan in plans if plan.chan % 17 == 0][:count]
+
+
+def final_checks(script, units, last_tick, measure_from):
+    """Every header, engine busy and lag, then no time, error or drop left over."""
     script.add("U", len(units), (last_tick - measure_from + 8192) * CYCLES_PER_TICK)
     script.add("Z", BUSY_LIMIT, CHANNELS)
     script.read(regs.TIME_STATUS, 0x1, 0x3)
     script.read(regs.ERROR_STATUS, 0)
     script.read(0x428, 0)
     script.read(regs.ring(0, "DROPS"), 0)
+
+
+def main():
+    args = arguments(__doc__)
+    grid, last_start, measure_from, last_index, last_tick = measured_span(args.span_ms)
+    words, truth = make_samples(args.out, args.seed, (last_tick + 8 * 512) / 40920.0 + 0.1)
+    plans = plans_for(truth, SIGNALS[args.signals])
+
+    script = Script()
+    script.add("I")
+    script.add("O", OBS_RING_BASE, OBS_RING_SIZE)
+    start_channels(script, grid, plans, last_start, f"measuring {args.span_ms} ms")
+
+    checked = checked_plans(plans, args.checked)
+    runs = Chain(words, truth_ram(truth), grid, checked).run((last_tick >> 9) + 1) if checked else None
+    units = header_units(grid, plans, grid.first_index, last_index, runs)
+    save_headers(args.out / "expect.txt", units)
+    final_checks(script, units, last_tick, measure_from)
     script.save(args.out / "script.txt")
     print(f"scenario: {CHANNELS} channels ({args.signals} signals, {len(checked)} checked against the model) "
           f"started on blocks {FIRST_START_BLOCK} to {last_start}, "

@@ -1,17 +1,14 @@
 #!/usr/bin/env python3
 """Throughput at full load with both bands in two-bit mode and both gain loops automatic."""
 
-import argparse
-import os
 import sys
 from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parent.parent))
 
-from top_scenario import (CYCLES_PER_TICK, OBS_RING_BASE, OBS_RING_SIZE, Chain, EpochGrid, Script,  # noqa: E402
-                          header_units, regs, save_headers, truth_ram)
-from top_throughput.prepare import (BUSY_LIMIT, CHANNELS, FIRST_EPOCH, FIRST_START_BLOCK, PERIOD, SIGNALS,  # noqa
-                                    plans_for)
+from top_scenario import OBS_RING_BASE, OBS_RING_SIZE, Chain, Script, header_units, save_headers, truth_ram  # noqa
+from top_throughput.prepare import (CHANNELS, FIRST_START_BLOCK, SIGNALS, arguments, checked_plans,  # noqa: E402
+                                    final_checks, measured_span, plans_for, start_channels)
 from two_bit_scenario import (AUTO, GAIN_EXPECT, GAIN_MODEL, Band, Events, GainWrite, gain_events,  # noqa: E402
                               gain_runs, gain_window_summary, make_level_samples, port_changes, power_up_entries,
                               save_gain_expect, save_gain_model, two_bit_words, widths_of)
@@ -25,20 +22,8 @@ STEPS = ((200_000, 6.0, 0), (300_000, -6.0, 1), (600_000, -6.0, 0), (700_000, 6.
 
 
 def main():
-    parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--span-ms", type=float, default=20.0,
-                        help="milliseconds of signal measured after the last channel has started")
-    parser.add_argument("--checked", type=int, default=CHANNELS, help="channels whose records the model predicts")
-    parser.add_argument("--seed", type=int, default=int(os.environ.get("LFG_SEED", "1")))
-    parser.add_argument("--out", type=Path, default=Path("."))
-    args = parser.parse_args()
-
-    grid = EpochGrid(first=FIRST_EPOCH, period=PERIOD)
-    last_start = FIRST_START_BLOCK + CHANNELS - 1
-    measure_from = 512 * (last_start + 1)
-    measure_until = measure_from + int(args.span_ms * PERIOD)
-    last_index = grid.first_at_or_after(measure_until)
-    last_tick = grid.tick(last_index)
+    args = arguments(__doc__, signals=False)
+    grid, last_start, measure_from, last_index, last_tick = measured_span(args.span_ms)
     milliseconds = (last_tick + 8 * 512) / 40920.0 + 0.1
     _, truth, levels, table = make_level_samples(args.out, args.seed, milliseconds, STEPS)
     bands = [Band(gain=[GainWrite(SWITCH_BLOCK, AUTO)], widths=[(SWITCH_BLOCK, 2)]) for _ in range(2)]
@@ -56,34 +41,16 @@ def main():
     events = Events()
     gain_events(events, bands)
     events.emit(script)
-    script.grid(grid)
-    for plan in plans:
-        script.program_channel(plan)
-    for plan in plans:
-        script.restore_slot(plan.image)
-        script.start(plan, grid.first_at_or_after(512 * plan.block))
+    start_channels(script, grid, plans, last_start, f"measuring {args.span_ms} ms in two-bit mode")
 
-    # Counters run from the first block in which every channel is tracking
-    script.add("B", last_start + 1, 0, 7)
-    script.write(regs.SCHED_CTRL, 0x3)
-    script.note(f"counters cleared in block {last_start + 1}, measuring {args.span_ms} ms in two-bit mode")
-
-    if args.checked >= CHANNELS:
-        checked = plans
-    else:
-        checked = [plan for plan in plans if plan.chan % 17 == 0][:args.checked]
+    checked = checked_plans(plans, args.checked)
     chain = Chain(words, truth_ram(truth), grid, checked, 0, widths_of(bands))
     runs = chain.run((last_tick >> 9) + 1) if checked else None
     if checked:
         print(f"dumps equal the periods elapsed at {chain.check_dump_count()} latches")
     units = header_units(grid, plans, grid.first_index, last_index, runs)
     save_headers(args.out / "expect.txt", units)
-    script.add("U", len(units), (last_tick - measure_from + 8192) * CYCLES_PER_TICK)
-    script.add("Z", BUSY_LIMIT, CHANNELS)
-    script.read(regs.TIME_STATUS, 0x1, 0x3)
-    script.read(regs.ERROR_STATUS, 0)
-    script.read(0x428, 0)
-    script.read(regs.ring(0, "DROPS"), 0)
+    final_checks(script, units, last_tick, measure_from)
     script.save(args.out / "script.txt")
     for band, run in enumerate(gains):
         print(f"band {band}: {gain_window_summary(run)}, {len(port_changes(run))} port changes")

@@ -359,7 +359,7 @@ GATE_NETLIST ?= $(PNR_ROUTED)
 GATE_DIR     := $(BUILD)/gate
 GATE_CELLS    = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v)) \
                 $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
-GATE_TESTS   ?= top_gate_regs top_gate_windows top_gate_one_channel top_gate_commit
+GATE_TESTS   ?= top_gate_regs top_gate_windows top_gate_one_channel top_gate_commit top_gate_two_bit
 
 gate:
 	@test -f $(GATE_NETLIST) || { echo "gate: no netlist at $(GATE_NETLIST)"; exit 1; }

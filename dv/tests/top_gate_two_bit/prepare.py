@@ -2,8 +2,9 @@
 """One L1 channel with both bands in two-bit mode and both gain loops automatic, from the sample ports to an
 observable record, in as few blocks as a loop update needs.
 
-A +6 dB input step at tick 8,192 makes both gain words fall, so the port log has several changes before the
-epoch at tick 47,120 (block 92), which is the earliest epoch after the first loop update of L1CA-B."""
+Input steps at tick 8,192, +6 dB on L1 and -6 dB on L5, move the two gain words apart, so the port log has
+several changes on each band before the epoch at tick 47,120 (block 92), the earliest epoch after the first loop
+update of L1CA-B."""
 
 import sys
 from pathlib import Path
@@ -26,7 +27,7 @@ def main():
     last_index = grid.first_index + args.epochs - 1
     last_tick = grid.tick(last_index)
     signs, truth, levels, table = make_level_samples(args.out, args.seed, milliseconds_to(last_tick),
-                                                     [(STEP_TICK, STEP_DB, None)])
+                                                     [(STEP_TICK, STEP_DB, 0), (STEP_TICK, -STEP_DB, 1)])
     bands = [Band(gain=[GainWrite(SWITCH_BLOCK, AUTO)], widths=[(SWITCH_BLOCK, 2)]) for _ in range(2)]
     runs = gain_runs(levels, table, bands)
     plans = [plan_channel(truth, "L1CA-B", chan=5, engine=0, block=8)]

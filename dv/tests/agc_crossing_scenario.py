@@ -1,9 +1,10 @@
 #!/usr/bin/env python3
 """Resets of one domain alone placed while a gain word is crossing to the sample domain or waiting there for its
 tick, with the gain loops running and a channel tracking in two-bit mode on band 0. Each reset starts a few ticks
-after the end of a window whose new word differs from the port's, so the word must be dropped: the port keeps
-its word through a core reset until the resend of word 128, and shows 128 after a sample reset until the core's
-current word is resent. Port changes, records and a gain register access in the first cycle after each reset."""
+after a window end, before the word's tick, so the word must be dropped. Before a core reset the window's new
+word differs from the port's, and the port keeps its old word until the resend of word 128. After a sample reset
+the port shows 128 until the core's current word is resent. Port changes, records and a gain register access in
+the first cycle after each reset."""
 
 import argparse
 import copy

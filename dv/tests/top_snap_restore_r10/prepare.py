@@ -1,0 +1,82 @@
+#!/usr/bin/env python3
+"""A tracking channel's snapshot, restored 10 ms later into the same channel and then into another channel that
+tracks the same satellite on the other engine. Observable and snapshot records against the model, and the
+accumulator invariant at every latch of the model's run."""
+
+import sys
+from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).resolve().parent.parent))
+
+from top_scenario import EpochGrid, Script, arguments, make_samples, milliseconds_for, plan_channel  # noqa: E402
+from snap_scenario import (OBS_RING_BASE, SNAP_RING_BASE, SNAP_RING_SIZE, Requests, Restore,  # noqa: E402
+                           restore_at, run_model, save_expected, snapshot_now, wait_all)
+
+SOURCE = 5
+OTHER = 9
+SNAP_BLOCK = 800
+RESTORE_BLOCK = 1600
+OTHER_BLOCK = 1700
+
+
+def main():
+    args = arguments()
+    grid = EpochGrid(first=45000, period=40920)
+    words, truth = make_samples(args.out, args.seed, milliseconds_for(grid, args.epochs))
+    plans = [
+        plan_channel(truth, "L1CA-A", chan=SOURCE, engine=0, block=8),
+        plan_channel(truth, "L1CA-A", chan=OTHER, engine=1, block=16, source_lead=7000),
+        plan_channel(truth, "L5-0", chan=40, engine=1, block=12, component=1),
+    ]
+    if grid.tick(grid.first_index + args.epochs - 1) < 512 * (OTHER_BLOCK + 600):
+        sys.exit("scenario error: too few epochs after the restores")
+
+    # Snapshots: the source before the restores, each restored channel just after its restore, and the source
+    # again later. Each is stamped for the block planned, or the next one if the sequencer is slow to take it.
+    requests = Requests()
+    planned = [(SOURCE, SNAP_BLOCK), (SOURCE, RESTORE_BLOCK + 2), (OTHER, OTHER_BLOCK + 2),
+               (SOURCE, OTHER_BLOCK + 300)]
+    for chan, block in planned:
+        requests.add(chan, (block, block + 1))
+    restores = [Restore(SOURCE, RESTORE_BLOCK, snapshot=(SOURCE, SNAP_BLOCK)),
+                Restore(OTHER, OTHER_BLOCK, snapshot=(SOURCE, SNAP_BLOCK))]
+    last_index = grid.first_index + args.epochs - 1
+    chain, units, span = run_model(words, truth, grid, plans, requests, restores, last_index)
+    save_expected(args.out, chain, units, requests)
+    image = chain.images[(SOURCE, SNAP_BLOCK)]
+
+    script = Script()
+    script.add("I")
+    script.add("O", OBS_RING_BASE, 0x1_0000)
+    script.add("SO", SNAP_RING_BASE, SNAP_RING_SIZE)
+    script.grid(grid)
+    for plan in plans:
+        script.program_channel(plan)
+    for plan in sorted(plans, key=lambda item: item.block):
+        script.restore_slot(plan.image)
+        script.start(plan, chain.runs[plan.chan].next_epoch)
+
+    script.note(f"snapshot of channel {SOURCE} at block {SNAP_BLOCK}")
+    snapshot_now(script, SOURCE, SNAP_BLOCK)
+    script.add("SW", 1, 20000)
+    script.add("SK", 0, SOURCE)
+    script.note(f"restore of channel {SOURCE} at block {RESTORE_BLOCK}")
+    restore_at(script, chain, SOURCE, RESTORE_BLOCK, image)
+    snapshot_now(script, SOURCE, RESTORE_BLOCK + 2)
+    script.note(f"restore of channel {OTHER} at block {OTHER_BLOCK} from the same image")
+    restore_at(script, chain, OTHER, OTHER_BLOCK, image)
+    snapshot_now(script, OTHER, OTHER_BLOCK + 2)
+    snapshot_now(script, SOURCE, OTHER_BLOCK + 300)
+    script.add("SW", len(planned), 40000)
+    for index, (chan, _) in enumerate(planned[1:], 1):
+        if chan == OTHER:
+            script.add("SK", index, chan)
+    wait_all(script, span)
+    script.add("SE", 0)
+    script.save(args.out / "script.txt")
+    print(f"scenario: {len(plans)} channels, epochs {grid.first_index} to {last_index}, "
+          f"{len(planned)} snapshots, restores at blocks {RESTORE_BLOCK} and {OTHER_BLOCK}")
+
+
+if __name__ == "__main__":
+    main()

@@ -32,7 +32,7 @@ endif
 VERILATOR_LINT := verilator --lint-only -Wall --timing $(WAIVERS)
 SLANG_LINT     := slang --quiet
 
-.PHONY: all check lint test throughput isolation accuracy acq-speed snap-stall elab synth synth-reduced coverage formal mutants pnr pnr-full layout layout-report equivalence synth-pnr gate format clean
+.PHONY: all check lint test throughput isolation accuracy acq-speed snap-stall first-release-forms elab synth synth-reduced coverage formal mutants pnr pnr-full layout layout-report equivalence synth-pnr gate format clean
 all: lint test elab
 
 # Every check of CI. The proofs, coverage, simulator runs and planted faults
@@ -158,6 +158,11 @@ acq-speed:
 # size and outside the test target
 handover-narrow:
 	python3 dv/run.py --long -j 2 top_handover_narrow top_handover_narrow_l5
+
+# Release 1.0's form of six top-level tests that were later moved to the reduced size or shortened
+first-release-forms:
+	python3 dv/run.py --long -j 2 top_one_channel_r10 top_multi_r10 top_resets_r10 top_iso_small_r10 \
+	  top_snap_restore_r10 top_rcfg_guard_rollback_r10
 
 elab:
 	$(MAKE) -s -f tools/tools.mk tool-elab ELAB_TOP=$(TOP) ELAB_LIST=$(FULL_LIST)

@@ -323,7 +323,9 @@ below has run and passes in `make test` unless its row says otherwise.
        ``top_iso_full_two_bit`` in ``make isolation`` (96 channels, 9
        changing, input steps of 6 dB among the commits, 845 records of the
        other 87 identical and 46 gain word changes the same in both runs),
-       and the gain checker's assertion that the port changes only at a
+       ``top_iso_two_bit_engine`` (commits that move engine, spacing, order
+       and integration, 40 records of five other channels identical), and
+       the gain checker's assertion that the port changes only at a
        stamped tick or on the edge after a late arrival.
    * - DR-14
      - A gain configuration written mid-window restarts the window at word w
@@ -351,10 +353,10 @@ below has run and passes in `make test` unless its row says otherwise.
      - ``top_width_switch`` (both bands one-bit to two-bit at block 720 and
        back at block 1,520, four channels including a 10 ms one, C/N0, lock
        and slip records against the model) and ``loop_cn0_restart`` in the
-       loop processor's bench. Phase lock with no slip is checked on the
-       48 dB-Hz channel only, because in the model the 45 dB-Hz channels
-       lose lock within the test's span with or without a switch (known
-       issues).
+       loop processor's bench, ``top_width_switch_45`` (the same switches
+       each way with three 1 ms channels at 45 dB-Hz holding phase lock
+       with no slip) and ``top_width_meet`` (switches stamped for the block
+       of a commit, a start, a snapshot and a restore).
    * - DR-16
      - A core reset of four cycles while the sample side still holds the
        acknowledge of the last gain word. The core raises a request, sees the
@@ -369,7 +371,10 @@ below has run and passes in `make test` unless its row says otherwise.
        mid-traffic with the loops automatic, the port's word over time
        against the Resets tables and an APB access in the first cycle after
        each reset; ``gain_resets`` and ``gain_late`` in the gain loop's
-       bench; checker assertions on the gain-word handshake.
+       bench; ``top_agc_reset_crossing_core`` and
+       ``top_agc_reset_crossing_smp`` (resets a few ticks after a window end
+       whose word differs from the port's); checker assertions on the
+       gain-word handshake.
    * - DR-17
      - Without a front end gain law the settling target cannot be derived,
        and at 1 dB a step neighbouring words differ by 5.6 points of
@@ -381,7 +386,8 @@ below has run and passes in `make test` unless its row says otherwise.
        calculation.
      - ``make agc`` (``top_agc_step``, +6 dB and -6 dB steps at the default
        settings on both bands, settled in 2.40 ms in all four cases, final
-       fraction 33.12% to 33.42%).
+       fraction 33.12% to 33.42%, and ``top_agc_step_45``, the same steps
+       with three 45 dB-Hz channels holding phase lock with no slip).
    * - R4-1
      - A 10,230-chip code at 1.023 Mchip/s (a 10 ms period, 409,200
        samples) on a two-bit band. With the dithered wipe table of R3-1 a

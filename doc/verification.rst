@@ -583,6 +583,36 @@ test is unchanged. The times are simulator runs on a loaded machine.
        magnitude fraction of every 512-word interval against the target,
        the settling time and final fraction printed, every port word against
        the model
+   * - ``top_agc_step_45`` (``make agc``), ``top_width_switch_45``
+     - The steps of ``top_agc_step``, and both bands one-bit to two-bit at
+       block 480 and back at block 1,280, with three 1 ms channels at
+       45 dB-Hz (L1 C/A data, L5 data and L5 pilot). The prepare step fails
+       unless the model shows phase lock before the first step or switch,
+       held with no slip to the end, and every record and gain word is
+       compared with the model
+   * - ``top_iso_two_bit_engine``
+     - Two-bit isolation with the gain loops running under commits that move
+       the prefetch schedule: one channel changes engine, spacing, order,
+       bandwidth and integration (1 to 2 ms) in one commit, another moves
+       engine. The other five channels' 40 records are identical between
+       the runs, and the gain logs are identical and equal to the model
+   * - ``top_width_meet``
+     - Band 0 switches to two-bit at the block for which a commit, a start
+       and a snapshot are stamped, and band 1 switches at the block of a
+       restore from a one-bit image. Records, snapshot records, every stamp
+       and the gain words against the model
+   * - ``top_agc_limits_l5``
+     - Band 1 at MAX and then at MIN, with its status flags, ERROR_STATUS
+       bit 7 (bit 6 clear), the interrupt and the W1C clears, while band 0
+       stays inside its limits
+   * - ``top_agc_reset_crossing_core``, ``top_agc_reset_crossing_smp``
+     - Resets of each domain alone a few ticks after a window end whose new
+       word differs from the port's, so that the word is crossing or waiting
+       for its tick. The word is dropped and the port follows the Resets
+       tables. Where the word is in the handshake at that moment is worked
+       out from the bench's timing, not observed
+   * - ``top_two_bit_gate_rtl``
+     - The scenario of ``top_gate_two_bit`` on the RTL
    * - ``top_agc_modes``, ``top_agc_late``
      - The word at MAX and at MIN with the status flags and the error
        interrupt, frozen and manual modes, a manual word written in frozen
@@ -621,6 +651,17 @@ test is unchanged. The times are simulator runs on a loaded machine.
        float model's figure for that width, replayed bit for bit on the loop
        processor. It fails at 55 dB-Hz with 20 Hz of Doppler (known
        failure)
+
+Many top-level tests of release 1.0 were moved to the reduced build or
+shortened after the release to cut the cost of CI, so they are no longer
+release 1.0's tests bit for bit. Six of them also run in release 1.0's form
+at full size with both bands one-bit, as long runs outside CI:
+``top_one_channel_r10``, ``top_multi_r10``, ``top_resets_r10`` (seeds 1
+and 2), ``top_iso_small_r10``, ``top_snap_restore_r10`` and
+``top_rcfg_guard_rollback_r10``. ``make first-release-forms`` runs the
+six, and each passed once on the release 1.1 RTL when run on its own with
+the test runner. The other edited tests have not been run in their earlier
+form.
 
 The carrier-phase accuracy through the engine arithmetic
 (``engine_loop.py --two-bit`` in ``make accuracy``) quantizes the signal at
@@ -736,6 +777,13 @@ to the fewest blocks that still show what it is for.
        channel, its first loop update on the new gains, the record of the
        one epoch against the model, and STATUS, STAMP, TARGET and RESULT
        read back
+   * - ``top_gate_two_bit``
+     - Its own (``top_two_bit_gate_rtl`` on the RTL)
+     - Both bands two-bit from block 4 with both gain loops automatic and
+       input steps of +6 dB on L1 and -6 dB on L5 at tick 8,192. The record
+       of one L1 channel's epoch at tick 47,120 against the model, and each
+       gain port's words and ticks against the model (ten changes on each
+       band, which differ between the bands)
 
 The epoch grid places its first epoch at least one period after it is
 armed, so with 1 kHz epochs no record can come before tick 40,920. In the

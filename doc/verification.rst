@@ -1853,7 +1853,83 @@ from the figures measured class by class. ``.ci/run`` has not been run on
 two cores. With a work-conserving jobserver it would need about 90 minutes
 there by the CPU time above, which is a projection, not a measurement.
 
-We tried building the coverage benches with ``OPT_FAST=-O0`` as well. The
-loop processor's bench then built in 56 s instead of 156 s, but its run took
-7.6 s instead of 1.0 s, so benches with many runs would lose what the build
-gains, and the builds keep their flags.
+Coverage builds
+~~~~~~~~~~~~~~~
+
+Verilator turns a bench's initial blocks, with every task they call inlined,
+into one coroutine in the generated C++. In the scheduler's bench that
+coroutine is 175,000 lines long, and at ``-Os`` the compiler spent most of
+the build on the one file that holds it. The runner therefore lets Verilator
+write the C++ first and then runs its make itself. A file with a coroutine
+over 20,000 lines is taken out of its compile group and compiled at ``-O0``
+without the precompiled header, which was built at ``-Os`` and is refused at
+any other level. We do this only where such files hold at least a third of
+the bench's fast code, because the same files hold the eval functions that
+run on every time step. That is true of 11 of the 34 builds (the scheduler,
+measurement, register, sample-input, time and engine smoke benches and the
+code generator's switch bench, at the sizes they are built), and not of the
+top-level bench, where the coroutine is about a tenth of the code. The runs
+wrote the same coverage data, byte for byte, as before.
+
+The figures below are builds and runs of ``make coverage``, taken one bench
+at a time with the runner's own build step after the change and the earlier
+build command before it. The full-size pairs were built and run side by side
+on the same machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Job
+     - Before (CPU s)
+     - After (CPU s)
+   * - Build of ``lfg_tb_chan_sched``, full size
+     - 374.5
+     - 132.3
+   * - ``chan_sched_throughput`` on that build
+     - 153.8
+     - 153.3
+   * - ``chan_sched_commit_len`` seed 2 on that build
+     - 161.1
+     - 172.7
+   * - Build of ``lfg_tb_meas``, full size
+     - 119.8
+     - 64.8
+   * - The 36 runs of that build in ``make coverage``
+     - 9.8
+     - 16.0
+   * - Build of ``lfg_tb_chan_sched``, reduced
+     - 509.2
+     - 162.9 for the compile alone
+   * - ``chan_sched_reduced`` and ``chan_sched_guard_reduced``
+     - 33.9
+     - 34.0
+
+The reduced scheduler build after the change was compiled by hand from the
+C++ of the build before it, a few minutes later, so its figure leaves out
+Verilator's own run, which took another 12.4 s for this bench. The measurement bench's runs
+took 6.2 s more in all, since its stimulus does run in the coroutine, and its
+build saved 55 s. The two pairs of scheduler runs differ by 7% and 0%, and
+we have not measured the rest of that bench's 42 runs.
+
+We tried three other settings and kept none of them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Setting
+     - Measured
+     - Why it was not kept
+   * - ``OPT_FAST=-O0`` on every bench
+     - The loop processor's bench built in 56 s instead of 156 s, and its
+       run took 7.6 s instead of 1.0 s
+     - Benches with many runs lose what the build gains
+   * - ``OPT_FAST=-O1`` and ``OPT_GLOBAL=-O1``
+     - Reduced scheduler build 436 s against 509 s, its two runs 35.7 s
+       against 33.9 s
+     - It saved less than ``-O0`` on the one file, and the runs were slower
+   * - ``-O0`` on the long coroutine of the reduced top-level bench
+     - Build 705 s for the compile alone against 774 s with Verilator's
+       own run, ``top_rcfg_dump_cycle_reduced`` 540 s against 459 s,
+       ``top_rcfg_commit_reduced`` 112 s against 118 s
+     - The file also holds the bench's eval functions, and the build saved
+       less than one slower run could cost

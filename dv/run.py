@@ -157,27 +157,120 @@ def reusable(binary, files_list, words):
     return all(path.stat().st_mtime < started for path in sources_of(words))
 
 
+# A coroutine of the fast code longer than this holds a bench's initial block with its tasks inlined. At -Os the
+# compiler spent most of the scheduler bench's build on the one file that held it. We compile such files at -O0,
+# but only where they hold at least a third of the fast code, because the same files hold the eval functions,
+# and in the top-level bench, where they are a tenth of the code, -O0 saved little of the build and slowed the
+# runs.
+LONG_COROUTINE_LINES = 20000
+LONG_COROUTINE_SHARE = 1 / 3
+
+
+def longest_coroutine(source):
+    """Lines of the longest coroutine in a generated C++ file. A function starts on a line of its own and ends
+    at a closing brace in the first column."""
+    longest = 0
+    start = None
+    with source.open(errors="replace") as text:
+        for number, line in enumerate(text):
+            if start is None:
+                if line.startswith("VlCoroutine ") and line.rstrip().endswith("{"):
+                    start = number
+            elif line.startswith("}"):
+                longest = max(longest, number - start)
+                start = None
+    return longest
+
+
+def unoptimised_objects(obj_dir, top):
+    """Objects of the fast code that hold a long coroutine, each made a file of its own. Verilator compiles
+    small files in groups, one file per group that includes its members, so a member with a long coroutine
+    leaves its group and joins the fast classes alone, and the rest of the group keeps its optimisation."""
+    classes = obj_dir / f"V{top}_classes.mk"
+    fast = []
+    listing = False
+    for line in classes.read_text().splitlines():
+        if line.startswith("VM_CLASSES_FAST +="):
+            listing = True
+        elif listing and line.strip().endswith("\\"):
+            fast.append(line.strip().rstrip("\\").strip())
+        else:
+            listing = False
+
+    # Long coroutines and the groups that hold them
+    groups = {}
+    for name in fast:
+        lines = (obj_dir / f"{name}.cpp").read_text(errors="replace").splitlines(keepends=True)
+        members = [line.split('"')[1] for line in lines
+                   if line.startswith('#include "') and line.rstrip().endswith('.cpp"')]
+        groups[name] = (lines, members or [f"{name}.cpp"])
+    sizes = {member: (obj_dir / member).stat().st_size for _, members in groups.values() for member in members}
+    long_members = {member for member in sizes if longest_coroutine(obj_dir / member) > LONG_COROUTINE_LINES}
+    if sum(sizes[member] for member in long_members) < LONG_COROUTINE_SHARE * sum(sizes.values()):
+        return []
+
+    # Each long member out of its group
+    objects = []
+    for name, (lines, members) in groups.items():
+        moved = [member for member in members if member in long_members]
+        if moved == [f"{name}.cpp"]:
+            objects.append(name)
+        elif moved:
+            kept = [line for line in lines if not any(f'"{member}"' in line for member in moved)]
+            (obj_dir / f"{name}.cpp").write_text("".join(kept))
+            objects += [Path(member).stem for member in moved]
+    with classes.open("a") as text:
+        text.write("".join(f"VM_CLASSES_FAST += {name}\n" for name in objects if name not in fast))
+    return objects
+
+
 def coverage_build(top, words, build_jobs, deadline, reuse=False):
-    """Build one Verilator binary with coverage for a top module and file list; returns (binary, reason)."""
+    """Build one Verilator binary with coverage for a top module and file list; returns (binary, reason).
+
+    Verilator writes the C++ first, and its make then compiles it with the objects of long coroutines at -O0
+    and without the precompiled header, which was built at -Os and is refused at another level."""
     digest = hashlib.sha1("\n".join([top] + words).encode()).hexdigest()[:10]
     build_dir = BUILD / "coverage" / "bin" / f"{top}_{digest}"
-    if reuse and reusable(build_dir / "obj" / ("V" + top), build_dir / "files.f", words):
-        return build_dir / "obj" / ("V" + top), ""
+    obj_dir = build_dir / "obj"
+    if reuse and reusable(obj_dir / ("V" + top), build_dir / "files.f", words):
+        return obj_dir / ("V" + top), ""
     shutil.rmtree(build_dir, ignore_errors=True)
     build_dir.mkdir(parents=True)
     files = build_dir / "files.f"
     files.write_text("\n".join(words) + "\n")
     log = build_dir / "build.log"
     reduced = " reduced" if "+define+LFG_REDUCED" in words else ""
+    started = time.monotonic()
     # The simulator's default time unit is 1 ns. Verilator's is 1 ps, under which a clock of #1.111 would
     # round to 1 ps and the two clocks of a bench would lose their ratio.
-    command = (f"verilator --binary --timing --timescale 1ns/1ps --assert --coverage-line --coverage-user "
-               f"-Wno-fatal -Wno-lint -Wno-style --x-initial unique --x-assign unique --build-jobs {build_jobs} "
-               f"-MAKEFLAGS OPT_SLOW=-O0 "
-               f"-Mdir {shlex.quote(str(build_dir / 'obj'))} --top-module {top} -f {shlex.quote(str(files))} "
-               f"-o {shlex.quote('V' + top)}")
-    code, timed_out = run_command(command, build_dir, log, deadline, job=("coverage", f"build {top}{reduced}"))
-    binary = build_dir / "obj" / ("V" + top)
+    verilate = (f"verilator --cc --exe --main --timing --timescale 1ns/1ps --assert --coverage-line "
+                f"--coverage-user -Wno-fatal -Wno-lint -Wno-style --x-initial unique --x-assign unique "
+                f"--build-jobs {build_jobs} "
+                f"-Mdir {shlex.quote(str(obj_dir))} --top-module {top} -f {shlex.quote(str(files))} "
+                f"-o {shlex.quote('V' + top)}")
+    code, timed_out, cpu = jobs.run(verilate, cwd=build_dir, log=log, timeout=deadline, shell=True)
+    if code == 0 and not timed_out:
+        try:
+            objects = unoptimised_objects(obj_dir, top)
+        except OSError as error:
+            code = 1
+            with log.open("a") as text:
+                text.write(f"run.py: cannot read the generated code: {error}\n")
+        else:
+            (obj_dir / "unoptimised.mk").write_text(
+                "".join(f"{name}.o: OPT_FAST = -O0\n{name}.o: VK_PCH_I_FAST =\n" for name in objects))
+            with log.open("a") as text:
+                text.write(f"run.py: compiled at -O0: {' '.join(objects) or 'none'}\n")
+            remaining = max(1.0, deadline - (time.monotonic() - started))
+            compile_command = (f"make -C {shlex.quote(str(obj_dir))} -f V{top}.mk -f unoptimised.mk "
+                               f"-j {build_jobs} OPT_SLOW=-O0")
+            code, timed_out, compile_cpu = jobs.run(compile_command, cwd=build_dir, log=log, timeout=remaining,
+                                                    shell=True)
+            cpu = None if cpu is None or compile_cpu is None else cpu + compile_cpu
+    state = "timed out" if timed_out else "passed" if code == 0 else f"exit {code}"
+    jobs.record(JOB_CLASS or "coverage", f"{JOB_LABEL}build {top}{reduced}", cpu, time.monotonic() - started,
+                state)
+    binary = obj_dir / ("V" + top)
     if timed_out or code != 0 or not binary.is_file():
         where = log.relative_to(REPO)
         return None, f"Verilator build {'timed out' if timed_out else 'failed'}, see {where}"

@@ -1911,6 +1911,16 @@ took 6.2 s more in all, since its stimulus does run in the coroutine, and its
 build saved 55 s. The two pairs of scheduler runs differ by 7% and 0%, and
 we have not measured the rest of that bench's 42 runs.
 
+Every build used to compile Verilator's runtime library (``verilated.cpp``
+and four more files) for itself, with the same commands each time. The first
+build of a ``make coverage`` run now compiles it and leaves a copy in
+``build/coverage/bin``, keyed by those commands, and the other builds take
+the copy. The five objects took 14.8 s to compile for the reduced scheduler
+bench. The register bench then built in 35.2 s with the copy, against
+45.7 s in an earlier run in which it compiled the library itself, and the
+time bench, built beside it, compiled the library in 43.7 s. Over the 34 builds this would save
+about 33 times that figure, which is a projection from the one bench.
+
 We tried three other settings and kept none of them.
 
 .. list-table::

@@ -2,6 +2,7 @@
 """Run the self-checking tests under dv/tests, in the simulator or in Verilator for coverage."""
 
 import argparse
+import fcntl
 import functools
 import hashlib
 import itertools
@@ -10,6 +11,7 @@ import queue
 import shlex
 import shutil
 import signal
+import subprocess
 import sys
 import threading
 import time
@@ -182,20 +184,26 @@ def longest_coroutine(source):
     return longest
 
 
+def class_list(classes, variable):
+    """The names a Verilator class list assigns to one variable, one a line after the opening line."""
+    names = []
+    listing = False
+    for line in classes.read_text().splitlines():
+        if line.startswith(f"{variable} +="):
+            listing = True
+        elif listing and line.strip().endswith("\\"):
+            names.append(line.strip().rstrip("\\").strip())
+        else:
+            listing = False
+    return names
+
+
 def unoptimised_objects(obj_dir, top):
     """Objects of the fast code that hold a long coroutine, each made a file of its own. Verilator compiles
     small files in groups, one file per group that includes its members, so a member with a long coroutine
     leaves its group and joins the fast classes alone, and the rest of the group keeps its optimisation."""
     classes = obj_dir / f"V{top}_classes.mk"
-    fast = []
-    listing = False
-    for line in classes.read_text().splitlines():
-        if line.startswith("VM_CLASSES_FAST +="):
-            listing = True
-        elif listing and line.strip().endswith("\\"):
-            fast.append(line.strip().rstrip("\\").strip())
-        else:
-            listing = False
+    fast = class_list(classes, "VM_CLASSES_FAST")
 
     # Long coroutines and the groups that hold them
     groups = {}
@@ -222,6 +230,38 @@ def unoptimised_objects(obj_dir, top):
     with classes.open("a") as text:
         text.write("".join(f"VM_CLASSES_FAST += {name}\n" for name in objects if name not in fast))
     return objects
+
+
+def shared_runtime(obj_dir, top, make_command, log, deadline):
+    """Verilator's runtime library, compiled once for every build whose make compiles it with the same
+    commands. The first build to get the lock compiles it into its own folder and leaves a copy, and the others
+    take that copy, which make then finds newer than its sources. Returns the CPU seconds spent here."""
+    names = class_list(obj_dir / f"V{top}_classes.mk", "VM_GLOBAL_FAST")
+    names += class_list(obj_dir / f"V{top}_classes.mk", "VM_GLOBAL_SLOW")
+    targets = " ".join(f"{name}.o" for name in names)
+    if not names:
+        return 0.0
+    dry = subprocess.run(f"{make_command} -n {targets}", shell=True, capture_output=True, text=True)
+    if dry.returncode != 0:
+        raise OSError(f"make -n of the runtime library exited {dry.returncode}")
+    commands = [line for line in dry.stdout.splitlines() if not line.startswith("make")]
+    digest = hashlib.sha1("\n".join(commands).encode()).hexdigest()[:12]
+    shared = BUILD / "coverage" / "bin" / f"runtime_{digest}"
+    cpu = 0.0
+    with open(shared.with_name(shared.name + ".lock"), "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        if all((shared / f"{name}.o").is_file() for name in names):
+            for name in names:
+                shutil.copy(shared / f"{name}.o", obj_dir / f"{name}.o")
+            with log.open("a") as text:
+                text.write(f"run.py: runtime library taken from {shared.name}\n")
+            return cpu
+        code, timed_out, cpu = jobs.run(f"{make_command} {targets}", log=log, timeout=deadline, shell=True)
+        if code == 0 and not timed_out:
+            shared.mkdir(parents=True, exist_ok=True)
+            for name in names:
+                shutil.copy(obj_dir / f"{name}.o", shared / f"{name}.o")
+    return cpu or 0.0
 
 
 def coverage_build(top, words, build_jobs, deadline, reuse=False):
@@ -262,11 +302,16 @@ def coverage_build(top, words, build_jobs, deadline, reuse=False):
             with log.open("a") as text:
                 text.write(f"run.py: compiled at -O0: {' '.join(objects) or 'none'}\n")
             remaining = max(1.0, deadline - (time.monotonic() - started))
-            compile_command = (f"make -C {shlex.quote(str(obj_dir))} -f V{top}.mk -f unoptimised.mk "
-                               f"-j {build_jobs} OPT_SLOW=-O0")
-            code, timed_out, compile_cpu = jobs.run(compile_command, cwd=build_dir, log=log, timeout=remaining,
-                                                    shell=True)
-            cpu = None if cpu is None or compile_cpu is None else cpu + compile_cpu
+            make_command = f"make -C {shlex.quote(str(obj_dir))} -f V{top}.mk -f unoptimised.mk OPT_SLOW=-O0"
+            try:
+                runtime_cpu = shared_runtime(obj_dir, top, make_command, log, remaining)
+            except OSError as error:
+                runtime_cpu = 0.0
+                with log.open("a") as text:
+                    text.write(f"run.py: runtime library not shared, it is built here: {error}\n")
+            code, timed_out, compile_cpu = jobs.run(f"{make_command} -j {build_jobs}", cwd=build_dir, log=log,
+                                                    timeout=remaining, shell=True)
+            cpu = None if cpu is None or compile_cpu is None else cpu + runtime_cpu + compile_cpu
     state = "timed out" if timed_out else "passed" if code == 0 else f"exit {code}"
     jobs.record(JOB_CLASS or "coverage", f"{JOB_LABEL}build {top}{reduced}", cpu, time.monotonic() - started,
                 state)

@@ -1899,16 +1899,25 @@ on the same machine.
      - 16.0
    * - Build of ``lfg_tb_chan_sched``, reduced
      - 509.2
-     - 162.9 for the compile alone
+     - 162.9 for the compile alone, 148.1 later by the runner
    * - ``chan_sched_reduced`` and ``chan_sched_guard_reduced``
      - 33.9
      - 34.0
+   * - Build of ``lfg_tb_meas``, reduced
+     - 106.7
+     - 47.5
+   * - ``meas_grid_1hz`` on that build
+     - 54.5
+     - 74.6
 
-The reduced scheduler build after the change was compiled by hand from the
-C++ of the build before it, a few minutes later, so its figure leaves out
-Verilator's own run, which took another 12.4 s for this bench. The measurement bench's runs
-took 6.2 s more in all, since its stimulus does run in the coroutine, and its
-build saved 55 s. The two pairs of scheduler runs differ by 7% and 0%, and
+The reduced scheduler build after the change was first compiled by hand from
+the C++ of the build before it, a few minutes later, so that figure leaves
+out Verilator's own run, which took another 12.4 s for this bench. The
+reduced pairs were taken one after the other, and the later runner build of
+the scheduler also took the shared runtime library described below. The measurement bench's runs
+are slower, since its stimulus does run in the coroutine. At full size its
+36 runs took 6.2 s more and the build saved 55 s, and at the reduced size its
+one run took 20 s more and the build saved 59 s. The two pairs of scheduler runs differ by 7% and 0%, and
 we have not measured the rest of that bench's 42 runs.
 
 Every build used to compile Verilator's runtime library (``verilated.cpp``
@@ -1918,8 +1927,16 @@ build of a ``make coverage`` run now compiles it and leaves a copy in
 the copy. The five objects took 14.8 s to compile for the reduced scheduler
 bench. The register bench then built in 35.2 s with the copy, against
 45.7 s in an earlier run in which it compiled the library itself, and the
-time bench, built beside it, compiled the library in 43.7 s. Over the 34 builds this would save
-about 33 times that figure, which is a projection from the one bench.
+time bench, built beside it, compiled the library in 43.7 s. Over the 34
+builds we project a saving of 33 times the 10 to 15 s that the library
+takes.
+
+Together the two changes are projected, not measured, to take 1,050 to
+1,450 CPU seconds off the 10,826 s of the check above, which would bring it
+to 2.6 to 2.7 CPU-hours. The range scales the measured ratios to that run's
+build figures, counts the five builds we did not pair at 40 to 65 s each,
+net of slower runs, and allows up to 7% slower runs on the scheduler bench. ``make check`` has not
+been run with them.
 
 We tried three other settings and kept none of them.
 

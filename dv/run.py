@@ -163,7 +163,7 @@ def reusable(binary, files_list, words):
 # compiler spent most of the scheduler bench's build on the one file that held it. We compile such files at -O0,
 # but only where they hold at least a third of the fast code, because the same files hold the eval functions,
 # and in the top-level bench, where they are a tenth of the code, -O0 saved little of the build and slowed the
-# runs.
+# longest of its runs.
 LONG_COROUTINE_LINES = 20000
 LONG_COROUTINE_SHARE = 1 / 3
 

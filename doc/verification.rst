@@ -1901,7 +1901,110 @@ from the figures measured class by class. ``.ci/run`` has not been run on
 two cores. With a work-conserving jobserver it would need about 90 minutes
 there by the CPU time above, which is a projection, not a measurement.
 
-We tried building the coverage benches with ``OPT_FAST=-O0`` as well. The
-loop processor's bench then built in 56 s instead of 156 s, but its run took
-7.6 s instead of 1.0 s, so benches with many runs would lose what the build
-gains, and the builds keep their flags.
+Coverage builds
+~~~~~~~~~~~~~~~
+
+Verilator turns a bench's initial blocks, with every task they call inlined,
+into one coroutine in the generated C++. In the scheduler's bench that
+coroutine is 175,000 lines long, and at ``-Os`` the compiler spent most of
+the build on the one file that holds it. The runner therefore lets Verilator
+write the C++ first and then runs its make itself. A file with a coroutine
+over 20,000 lines is taken out of its compile group and compiled at ``-O0``
+without the precompiled header, which was built at ``-Os`` and is refused at
+any other level. We do this only where such files hold at least a third of
+the bench's fast code, because the same files hold the eval functions that
+run on every time step. That is true of 11 of the 34 builds (the scheduler,
+measurement, register, sample-input, time and engine smoke benches and the
+code generator's switch bench, at the sizes they are built), and not of the
+top-level bench, where the coroutine is about a tenth of the code. The runs
+wrote the same coverage data, byte for byte, as before.
+
+The figures below are builds and runs of ``make coverage``, taken one bench
+at a time with the runner's own build step after the change and the earlier
+build command before it. The full-size pairs were built and run side by side
+on the same machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Job
+     - Before (CPU s)
+     - After (CPU s)
+   * - Build of ``lfg_tb_chan_sched``, full size
+     - 374.5
+     - 132.3
+   * - ``chan_sched_throughput`` on that build
+     - 153.8
+     - 153.3
+   * - ``chan_sched_commit_len`` seed 2 on that build
+     - 161.1
+     - 172.7
+   * - Build of ``lfg_tb_meas``, full size
+     - 119.8
+     - 64.8
+   * - The 36 runs of that build in ``make coverage``
+     - 9.8
+     - 16.0
+   * - Build of ``lfg_tb_chan_sched``, reduced
+     - 509.2
+     - 162.9 for the compile alone, 148.1 later by the runner
+   * - ``chan_sched_reduced`` and ``chan_sched_guard_reduced``
+     - 33.9
+     - 34.0
+   * - Build of ``lfg_tb_meas``, reduced
+     - 106.7
+     - 47.5
+   * - ``meas_grid_1hz`` on that build
+     - 54.5
+     - 74.6
+
+The reduced scheduler build after the change was first compiled by hand from
+the C++ of the build before it, a few minutes later, so that figure leaves
+out Verilator's own run, which took another 12.4 s for this bench. The
+reduced pairs were taken one after the other, and the later runner build of
+the scheduler also took the shared runtime library described below. The measurement bench's runs
+are slower, since its stimulus does run in the coroutine. At full size its
+36 runs took 6.2 s more and the build saved 55 s, and at the reduced size its
+one run took 20 s more and the build saved 59 s. The two pairs of scheduler runs differ by 7% and 0%, and
+we have not measured the rest of that bench's 42 runs.
+
+Every build used to compile Verilator's runtime library (``verilated.cpp``
+and four more files) for itself, with the same commands each time. The first
+build of a ``make coverage`` run now compiles it and leaves a copy in
+``build/coverage/bin``, keyed by those commands, and the other builds take
+the copy. The five objects took 14.8 s to compile for the reduced scheduler
+bench. The register bench then built in 35.2 s with the copy, against
+45.7 s in an earlier run in which it compiled the library itself, and the
+time bench, built beside it, compiled the library in 43.7 s. Over the 34
+builds we project a saving of 33 times the 10 to 15 s that the library
+takes.
+
+Together the two changes are projected, not measured, to take 1,050 to
+1,450 CPU seconds off the 10,826 s of the check above, which would bring it
+to 2.6 to 2.7 CPU-hours. The range scales the measured ratios to that run's
+build figures, counts the five builds we did not pair at 40 to 65 s each,
+net of slower runs, and allows up to 7% slower runs on the scheduler bench. ``make check`` has not
+been run with them.
+
+We tried three other settings and kept none of them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Setting
+     - Measured
+     - Why it was not kept
+   * - ``OPT_FAST=-O0`` on every bench
+     - The loop processor's bench built in 56 s instead of 156 s, and its
+       run took 7.6 s instead of 1.0 s
+     - Benches with many runs lose what the build gains
+   * - ``OPT_FAST=-O1`` and ``OPT_GLOBAL=-O1``
+     - Reduced scheduler build 436 s against 509 s, its two runs 35.7 s
+       against 33.9 s
+     - It saved less than ``-O0`` on the one file, and the runs were slower
+   * - ``-O0`` on the long coroutine of the reduced top-level bench
+     - Build 705 s for the compile alone against 774 s with Verilator's
+       own run, ``top_rcfg_dump_cycle_reduced`` 540 s against 459 s,
+       ``top_rcfg_commit_reduced`` 112 s against 118 s
+     - The file also holds the bench's eval functions, and the build saved
+       less than one slower run could cost

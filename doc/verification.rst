@@ -1897,9 +1897,7 @@ ran on two more threads of the same machine, took 16,658 CPU seconds (4.63
 hours) for the same 1,055 jobs, so CPU time on a shared machine also grows
 with the load, by more than half here. Before the top-level tests moved to the reduced size and the
 runners were changed, the same check was projected at 4.2 to 5.1 CPU-hours
-from the figures measured class by class. ``.ci/run`` has not been run on
-two cores. With a work-conserving jobserver it would need about 90 minutes
-there by the CPU time above, which is a projection, not a measurement.
+from the figures measured class by class.
 
 Coverage builds
 ~~~~~~~~~~~~~~~
@@ -1983,8 +1981,8 @@ Together the two changes are projected, not measured, to take 1,050 to
 1,450 CPU seconds off the 10,826 s of the check above, which would bring it
 to 2.6 to 2.7 CPU-hours. The range scales the measured ratios to that run's
 build figures, counts the five builds we did not pair at 40 to 65 s each,
-net of slower runs, and allows up to 7% slower runs on the scheduler bench. ``make check`` has not
-been run with them.
+net of slower runs, and allows up to 7% slower runs on the scheduler bench.
+The run on two cores below measured the check with them.
 
 We tried three other settings and kept none of them.
 
@@ -2008,3 +2006,59 @@ We tried three other settings and kept none of them.
        ``top_rcfg_commit_reduced`` 112 s against 118 s
      - The file also holds the bench's eval functions, and the build saved
        less than one slower run could cost
+
+Two cores
+~~~~~~~~~
+
+``.ci/run`` ran once on a clean clone of the release 1.1 tree under
+``taskset -c 0,1``, with nothing else running on the machine, and passed in
+5,875 s (97.9 minutes) of wall clock, against the 110 minutes it is allowed
+on two cores. ``make check`` took 11,679 CPU seconds (3.24 hours), of which
+11,584 s were reported by its 1,083 jobs:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class
+     - Jobs
+     - CPU s, two cores
+     - CPU s, eight cores before
+   * - Simulator runs (``make test``)
+     - 427
+     - 5,288
+     - 4,327
+   * - Coverage (``make coverage``)
+     - 352
+     - 4,962
+     - 5,538
+   * - Planted faults (``make mutants``)
+     - 286
+     - 690
+     - 453
+   * - Proofs (``make formal``)
+     - 15
+     - 560
+     - 383
+   * - Model tests (pytest)
+     - 1
+     - 60
+     - 40
+   * - Lint and elaboration
+     - 2
+     - 25
+     - 19
+
+The check misses its aim of 3 CPU-hours by 8% in this run, after 3.01
+hours in the run before. Two things moved the figure. The tree now holds
+the 45 dB-Hz lock tests, the two-bit tests of engine-moving commits, width
+writes beside commits, band 1 limits, resets while a gain word crosses and
+the RTL twin of the two-bit gate run, about 600 CPU seconds in the
+simulator alone. The machine also ran unchanged work slower: the proofs,
+whose tasks did not change, took 46% more CPU time, the model tests 50% more
+and the longest proof task 276 s against 194 s. Coverage, where the two
+runner changes above apply, fell by 10% in spite of that, from 5,538 s to
+4,962 s, with one more run. The largest jobs were the coverage builds of
+the top-level bench (668 s reduced and 444 s at full size), the coverage
+run of ``top_rcfg_dump_cycle_reduced`` (397 s), ``top_axi_stress`` (368 s)
+and ``top_handover`` (341 s) in the simulator, and the scheduler commit
+proof's cover task (276 s).

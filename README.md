@@ -91,10 +91,11 @@ It runs the proofs, coverage, the simulator runs, the planted faults, lint
 and elaboration side by side under one make jobserver with one slot per core
 (`CHECK_JOBS`, by default what `nproc` gives), and fails if any of them
 fails. It ends with the CPU time of the whole check, by class and of the ten
-largest jobs (`doc/verification.rst`, CPU time of CI). On a clean clone on 8 cores `.ci/run` took 29.5 minutes
-(1,768 s) and 10,826 CPU seconds (3.01 hours) over all its processes, with
-289 simulator runs, 193 model tests, 70 planted faults, 14 proof tasks and
-253 coverage runs.
+largest jobs (`doc/verification.rst`, CPU time of CI). On a clean clone of
+release 1.1 on two cores (`taskset -c 0,1`) `.ci/run` passed in 97.9
+minutes (5,875 s) and 11,679 CPU seconds (3.24 hours), with 297 simulator
+runs, 193 model tests, 70 planted faults, 15 proof tasks and 254 coverage
+runs. An earlier tree took 29.5 minutes and 3.01 CPU-hours on 8 cores.
 
 | Target | What it does |
 |---|---|
@@ -108,9 +109,10 @@ largest jobs (`doc/verification.rst`, CPU time of CI). On a clean clone on 8 cor
 | `make throughput-fast` | The same with every channel at 10.23 Mchip/s (outside CI) |
 | `make ordering-full` | The ordering scenario at 96 channels (outside CI) |
 | `make accuracy` | The carrier-phase accuracy runs, the loop processor's (also part of `make test`) and the one through the engine arithmetic on one-bit and on two-bit samples on seeds 1, 2 and 3, then the C/N0 of one signal in both widths against the float model (`loop_cn0_width`) |
-| `make agc` | The gain loop's +6 dB and -6 dB steps at the default settings, with the settling time and final magnitude fraction of each band (`top_agc_step`, also part of `make test`) |
+| `make agc` | The gain loop's +6 dB and -6 dB steps at the default settings, with the settling time and final magnitude fraction of each band, alone and with 45 dB-Hz channels holding phase lock (`top_agc_step`, `top_agc_step_45`, both also part of `make test`) |
 | `make acq-speed` | The full 1,023-chip search at the top level, alone and with a channel start's code seek in progress at the code fill (the second outside `make test`) |
 | `make isolation` | Isolation under change at 96 channels, on one-bit samples and in two-bit mode with the gain loops automatic (outside CI) |
+| `make first-release-forms` | Release 1.0's form of six top-level tests that were later moved to the reduced size or shortened, at full size with both bands one-bit (outside CI) |
 | `make handover-narrow` | A search, a handover onto wide loops, pull-in and a guarded commit that narrows them, on L1/E1 and on an aided L5/E5a pilot, at full size (outside CI) |
 | `make synth` | Full-size synthesis with timing at the slow corner |
 | `make synth-reduced` | The reduced build's synthesis, for its figures and for layout |
@@ -160,49 +162,66 @@ hit by a reduced top-level test, band lost as a halt of a pending commit is
 tested at the scheduler bench, the engine's half of the proof that no dump
 mixes configurations is unbounded on an abstraction of its selection
 logic, and the code generator's fill path carries checker assertions and
-planted faults. The runs outside CI below were made on the released RTL.
-Their tree differed from the release only in comments, checker modules and
-benches.
+planted faults. Release 1.0's runs outside CI were made on the released
+RTL, in a tree that differed from the release only in comments, checker
+modules and benches.
 
 Release 1.0 does not close every check. The full build's layout was
 stopped in the clock tree step, coverage still leaves out 24 top-level
 traffic tests, two proofs and one engine proof stay bounded, and CI with
 coverage took longer than its 60-minute aim. Two faults were found in 1.0
-after the layout and are fixed on `main` after the tag: a commit whose bit
+after the layout and are fixed after the tag: a commit whose bit
 start lies a few periods ahead of its first period was armed four periods
 late where the period count wraps, and the scheduler's checker flagged a
 burst that was issued before a halt and kept its switch. On the release
-their two tests are listed as known failures. The test command was run on
-`main` with both fixes, whose RTL differs from the release only in one
-state of the reconfiguration unit's arming sequence and in the checker, and
-the fixed RTL has not been through `make pnr`. Each item is listed in the
-known issues.
+their two tests are listed as known failures. Release 1.1 carries both
+fixes and has been through `make pnr`.
 
-## Release 1.1, not yet tagged
+## Release 1.1
 
-Release 1.1 adds two-bit samples with a gain-control output, the first of
-the requirements' later features. Its RTL is on `main` in every unit it
-touches (sample input, engines, scheduler, loop processor, registers and
-the top level), the ID register reads version 1.1, and the two-bit tests of
-the unit benches and of the top level pass against the transaction model
-in `make test`. With both bands in two-bit mode and the gain loops running,
-96 channels keep engine busy at 55% with no overrun (`make throughput`) and
-a commit leaves the other channels' records bit-identical (`make
-isolation`). Every test of release 1.0 still runs, one-bit records are
-bit-identical to those of release 1.0, and several top-level tests now run
-at the reduced size to cut the cost of CI.
+Release 1.1 is tagged `v1.1` on `main`. It adds two-bit samples with a
+gain-control output, the first of the requirements' later features, in
+every unit it touches (sample input, engines, scheduler, loop processor,
+registers and the top level), and the ID register and the C header read
+version 1.1. Its reduced build passes every step of `make pnr` in one call
+on a clean clone: the assembled netlist routes with no DRC violation and no
+negative setup slack at WC or hold slack at BC, and the equivalence chain
+from the routed netlist to the RTL is closed. `make gate` runs the routed
+netlist, a two-bit run with both gain loops among its scenarios.
 
-Since release 1.0 a halt no longer aborts a commit once the burst that
-carries its switch has issued, so a halted channel's active bank, context
-and records agree, and halts while the sequencer holds a rollback or a
-guard snapshot are tested. The code fill's time beside a seek is measured
-and stated once in both specifications, and handover followed by a
-narrowing commit has its own runs.
+New in release 1.1:
 
-Release 1.1 is not tagged, because its closure is not done. `make pnr`
-with the equivalence chain has not been run on the two-bit RTL, synthesis
-misses the layout estimate by 13 ps at full size and by 2 ps reduced, and
-the release's other misses are in the known issues.
+- Magnitude inputs and 8-bit gain outputs at the top, 256-bit sample words
+  and rings of 1,280 x 256 per band, and a width mode per band stamped at a
+  block, with the 799-block rule between switches.
+- A gain loop per band, with manual, automatic and frozen modes, stamped
+  writes, and each word crossing to the sample domain with the tick at
+  which the port changes.
+- Engines weighing a sample 1 or 3, saturating 24-bit sums, and in the
+  loop processor the C/N0 window restarting at a channel's first dump in a
+  new width.
+- A halt no longer aborts a commit once the burst that carries its switch
+  has issued, so a halted channel's active bank, context and records agree.
+  Halts while the sequencer holds a rollback or a guard snapshot are
+  tested.
+- The code fill's time beside a seek is measured and stated in both
+  specifications, and handover followed by a narrowing commit has its own
+  runs (`make handover-narrow`).
+- The fault of release 1.0 in arming a commit whose bit start lies a few
+  periods ahead is fixed, and so is the scheduler checker's rule for a
+  burst issued before a halt.
+
+With both bands in two-bit mode and the gain loops running, 96 channels
+keep engine busy at 55% with no overrun (`make throughput`) and a commit
+leaves the other channels' records bit-identical (`make isolation`). Every
+test with both bands in one-bit mode still matches the model bit for bit,
+and six of release 1.0's top-level tests pass in their release 1.0 form
+(`make first-release-forms`), while the suite now runs many top-level tests
+at the reduced size to cut the cost of CI. Release 1.1 does not close every target. Synthesis misses 450 MHz by
+the layout estimate by 13 ps at full size and 2 ps reduced after two
+attempts, the C/N0 comparison misses at 55 dB-Hz with 20 Hz of Doppler, and
+the full build has not been laid out. These and the release's other misses
+are in the known issues.
 
 ## Measured results
 
@@ -218,8 +237,9 @@ build unless the row says otherwise. Every test of `make test` passes on
 | Latch on a dump sample and on the next sample, 96 channels | Records bit-identical to the model | All 6 epochs identical, every record, and the dumps of every channel equal to its code periods at 572 latches | `make ordering-full` |
 | Isolation under change, both bands two-bit with the gain loops running | Other channels bit-identical, no slip, gain words independent of load | `top_iso_two_bit`: a bandwidth commit on one of five channels, 32 records of the other four identical to the run without it. `top_agc_load`: gain words and ticks identical with 2 and with 16 channels and equal to the model's | `make test` |
 | Full search of a 1,023-chip code, 2,046 half-chip phases by 21 bins, 1 ms x 4 | 520,000 cycles or fewer | 449,212 cycles at the top level from the search command to the result interrupt, code fill included, and 449,123 cycles in the acquisition unit's own test (`acq_search`); the 4 ms capture before it lasts 4 ms of receiver time by its nature and is not counted. With a channel start's code seek in progress when the search's code fill begins, 449,213 cycles, the fill taking 219 cycles as it does alone (`top_acq_speed_seek`) | `make test`, `make acq-speed` |
-| Handover, pull-in on a 50 Hz FLL-assisted PLL, then a guarded commit to a 10 Hz third-order PLL without FLL | Guard passes, change at the predicted dump, no slip, records equal to the model | L1/E1: guard of four 1 ms integrations passed, 32 epochs equal to the model (635 s). Aided L5/E5a pilot at 4 ms: guard of two integrations passed, 40 epochs equal to the model (679 s). Both at full size; see the known issues on the L1 channel after the checked span | `make handover-narrow` |
-| Gain loop, +6 dB and -6 dB input steps at the default settings, both bands two-bit | Magnitude fraction within 2 points of its target within 10 ms | Settled 2.40 ms after each step on each band, final fractions 33.12% to 33.42% against 33.33% | `make agc` |
+| Handover, pull-in on a 50 Hz FLL-assisted PLL, then a guarded commit to a 10 Hz third-order PLL without FLL | Guard passes, change at the predicted dump, no slip, records equal to the model | L1/E1: guard of four 1 ms integrations passed, 32 epochs equal to the model (635 s). Aided L5/E5a pilot at 4 ms: guard of two integrations passed, 40 epochs equal to the model (679 s). Both at full size; see the known issues on the L1 channel after the checked span | `make first-release-forms` | Release 1.0's form of six top-level tests that were later moved to the reduced size or shortened, at full size with both bands one-bit (outside CI) |
+| `make handover-narrow` |
+| Gain loop, +6 dB and -6 dB input steps at the default settings, both bands two-bit | Magnitude fraction within 2 points of its target within 10 ms, and channels at 45 dB-Hz keep phase lock through the step with no slip | Settled 2.40 ms after each step on each band, final fractions 33.12% to 33.42% against 33.33% (`top_agc_step`). With three 1 ms channels at 45 dB-Hz (L1 C/A data, L5 data and pilot) settled 2.40 ms after each step, final fractions 33.23% to 33.44%, phase lock held with no slip through both steps, lock levels of 1/16 and 3/32 cycle (`top_agc_step_45`) | `make agc` |
 | Carrier-phase RMS error, 45 dB-Hz, 10 Hz PLL, 1 ms, 2,000 epochs | 1.3 times the thermal jitter with one-bit loss (0.00467 cycles) | 0.00328 and 0.00354 cycles (0.91 and 0.99 times the jitter), seeds 1 and 2, after 3,000 epochs of pull-in | `make accuracy`, `make test` |
 | Same, through the engine arithmetic on one-bit samples, latched phase against the true phase, Doppler held at 0, 2, 20, 60, 120 Hz and 1 kHz | 1.3 times the jitter | Worst of the six Doppler cases 1.14, 1.13 and 1.20 times the jitter for seeds 1, 2 and 3, no slip, after 1,000 epochs of pull-in (every figure in `doc/verification.rst`) | `make accuracy` |
 | Same, through the engine arithmetic on two-bit samples, the magnitude bit set on a third of the samples | 1.3 times the jitter with two-bit loss (0.00395 cycles) | Worst of the six Doppler cases 1.16, 1.29 and 1.17 times the jitter for seeds 1, 2 and 3, no slip | `make accuracy` |
@@ -229,12 +249,12 @@ build unless the row says otherwise. Every test of `make test` passes on
 | Core clock 450 MHz, full size, slow corner | Timing met | Missed by the layout estimate by 13 ps with the two-bit RTL in the best of two runs (67 ps in the other), where release 1.0 met it with 29 ps to spare. The ideal-clock report shows -281.2 and -298.3 ps, at the engines' setup-stage paths listed in `syn/README.rst`, the DMA's admission check and the width mode's switch-spacing compare (known issues) | `make synth` |
 | Same, reduced build | Timing met | Missed by the layout estimate by 2 ps with the two-bit RTL (met with 29 ps to spare on release 1.0); -249.1 ps in the ideal-clock report, at the engines' setup-stage paths and the DMA's admission check. The first synthesis of the two-bit RTL missed by 1,008 ps at the ring's slot-width select, which is now a cycle later | `make synth-reduced` |
 | Size | | Full build with the two-bit RTL 946,776 cells and 204,011 registers, 232,420 um2 with macros (release 1.0: 901,963 cells). Reduced build with the two-bit RTL 583,016 cells and 136,843 registers (release 1.0: 535,374 cells). By unit in `syn/README.rst` | `make synth`, `make synth-reduced`, `make synth-units` |
-| Layout, reduced build, 450 MHz | Every net routed, no DRC violation, no negative setup slack at WC or hold slack at BC | Released netlist assembled from units synthesized alone (534,408 cells, 125,794 registers): routed with 0 DRC violations, setup +165.2 ps at WC (no negative slack), hold +8.0 ps at BC, 604,437 cells with fill and taps, 103 macros, core 305,228 um2 at 41.7%, clock tree skew 31.3 ps on `clk`, GDS merged | `make pnr` (`make synth-pnr`, `make layout`, `make layout-report`) |
+| Layout, reduced build, 450 MHz | Every net routed, no DRC violation, no negative setup slack at WC or hold slack at BC | Release 1.1 netlist assembled from units synthesized alone (579,118 cells, 137,959 registers): routed with 0 DRC violations, setup +51.2 ps at WC (no negative slack), hold +7.6 ps at BC, 662,969 cells with fill and taps, 103 macros, core 356,502 um2 at 41.6%, clock tree skew 23.4 ps on `clk`, GDS merged. One call of `make pnr` on a clean clone, 2,331 s on six cores (release 1.0: +165.2 ps and +8.0 ps) | `make pnr` |
 | Layout, full build | Run once, outside CI | Stopped after 90 minutes in the clock tree step (floorplan, placement and its repair done), no routed figures, see the known issues | `make pnr-full` |
-| Equivalence, routed reduced netlist against the RTL | Proved, unit by unit where needed | Proved as a chain in one run of about 17 minutes: each of the twelve unit instances of the assembled netlist against its RTL with its own synthesis stages (8 s for the register block to 231 s for the loop processor), the glue with the units as boxes, and the routed netlist against the assembled one with 124,975 registers paired. Table in `syn/README.rst` | `make equivalence` |
-| Gate level, routed reduced netlist from unknown values | One top-level test passes, every control output known after reset | Routed released netlist, assembled from units: `top_gate_regs` (identity, reset values, PSLVERR on unmapped addresses, every control output known after reset), `top_gate_one_channel` (one channel from the sample port to an epoch record over AXI, against the model, 2,042 s), `top_gate_commit` (a loop bandwidth commit on one tracking channel, the record after it against the model, 2,086 s) and `top_gate_windows` (every word of the windows above the last built channel) pass | `make gate` |
+| Equivalence, routed reduced netlist against the RTL | Proved, unit by unit where needed | Proved as a chain in the same call of `make pnr`: each of the twelve unit instances of the assembled netlist against its RTL with its own synthesis stages (1 s for the register block to 42 s for the loop processor), the glue with the units as boxes, and the routed netlist against the assembled one with 137,140 registers paired, 232 s of checks in all. Table in `syn/README.rst` | `make pnr` (`make equivalence`) |
+| Gate level, routed reduced netlist from unknown values | One top-level test passes, every control output known after reset | Routed release 1.1 netlist, assembled from units: `top_gate_regs` (identity, reset values, PSLVERR on unmapped addresses, every control output known after reset), `top_gate_windows` (every word of the windows above the last built channel), `top_gate_one_channel` (one channel from the sample port to an epoch record over AXI, against the model, 1,350 s), `top_gate_commit` (a loop bandwidth commit on one tracking channel, the record after it against the model, 1,357 s) and `top_gate_two_bit` (one channel on two-bit bands with both gain loops running and input steps, its record and both gain ports' words and ticks against the model, 1,387 s) pass | `make gate` |
 | Snapshots in a 5 ms AXI stall, 96 channels at 1 kHz | No overrun, drops counted, observable ring whole | Nine requests, seven records written, two dropped and counted as the model predicts, no overrun, every epoch whole | `make snap-stall` |
-| Coverage, every unit | 90% of lines and of branches, every cover point hit | Lines 95.1% (loop processor) to 100%, branches 93.4% (loop processor) to 100%, in every unit, over 253 runs in CI; all 67 cover points hit, the new ones of the width switch in each direction, saturation at both limits, the largest product, a late gain word, a replaced send and a halt that keeps its commit among them. 35 top-level traffic tests are not run under coverage (known issues) | `make coverage` |
+| Coverage, every unit | 90% of lines and of branches, every cover point hit | Lines 95.1% (loop processor) to 100%, branches 93.4% (loop processor) to 100%, in every unit, over 254 runs in CI (`.ci/run` on release 1.1); all 74 cover points hit, the new ones of the width switch in each direction, saturation at both limits, the largest product, a late gain word, a replaced send, a halt that keeps its commit and the gain loop's modes and limits at a window end among them. 42 top-level traffic tests are not run under coverage (known issues) | `make coverage` |
 | Planted faults | Each killed by its test, at most two waived | 70 rows across every unit: 68 killed by their tests, 2 waived with their reasons (m36, m51). The latest draw added eight rows on the lines of the two-bit samples, the gain loop and the halt rule (m77 to m84), drawn and committed before any run; two of them survived their first test and were set to tests seen to kill them. Six rows moved to cheaper tests seen to kill them | `make mutants` |
 | Proofs | Complete where possible, a bounded proof states its depth | Complete by k-induction: the ring writer with its word tick and restart outputs (k = 12), the width mode against a cycle-level mirror of its rules (k = 4), the scheduler service bound (k = 6) and commit state with the halt rule (k = 8), the epoch latch with halts (k = 2) and its record stream (k = 2), the engine half of "no dump mixes configurations" on the engine's selection logic with its arithmetic cut out, chip-rate changes, spacing and BOC included (k = 2, taps and replicas at k = 1 on its invariants), and the engine's setup constants from each bank's own fields (k = 2). Bounded: the sample FIFO at any clock ratio (32 steps), DMA records neither lost nor duplicated with three rings (38 cycles), the engine's prompt walk over the first three groups of a burst (11 steps). Every proof passes at its depth | `make formal` |
 
@@ -251,8 +271,8 @@ equal the code periods it has moved through.
 
 Failing checks and misses:
 
-- Synthesis timing: both builds meet 450 MHz by the layout estimate
-  (29 ps to spare at full size on the released RTL, 29 ps reduced), but the
+- Synthesis timing on release 1.0: both builds met 450 MHz by the layout
+  estimate (29 ps to spare at full size on the released RTL, 29 ps reduced), but the
   ideal-clock report of the full build still shows -212.4 ps worst slack
   and -8,305.6 ps in total (`make synth`; -594.3 ps and -430,940 ps before
   the re-pipelining). The 14 endpoints worse than -100 ps in this run are
@@ -263,29 +283,31 @@ Failing checks and misses:
   the estimate are small, the ideal-clock report moves by up to 260 ps from
   run to run, and the full build's layout did not finish (below).
 - Units synthesized alone for layout (`make synth-pnr`, each with its
-  border budgets) miss their own estimate in four cases: the code
-  generator by 121 ps, the loop processor by 40 ps, the scheduler by 6 ps
-  and the engines by 0 ps. The assembled netlist meets every layout target
-  all the same, because the budgets at the borders are a split of the
-  period and not the paths' real delays. `make synth-unit` now takes the
-  same budgets and has not been run again since.
-- Layout: the reduced build's hold margin at BC is thin (+8.0 ps after
-  route, `make pnr`). `make pnr` was run as its four steps on one tree
-  (`make synth-pnr`, `make layout`, `make layout-report`, `make
-  equivalence`), not yet as one call from a clean tree. The full build's layout (`make pnr-full`, on the flat
-  full-size netlist of 903,493 cells) was stopped after 90 minutes on a
-  loaded machine, in the clock tree step, with the floorplan (23 min),
-  global placement (29 min) and placement repair (17 min) done and the
-  clock tree's setup repair at +46.6 ps. It has no routed figures
-  (`syn/README.rst`, Full build). The full-size synthesis made for it
-  missed the layout estimate by 27 ps, where `make synth` met it with
-  12 ps to spare in that run and 29 ps on the released RTL, so the full
-  build's margin by the estimate lies within the spread between runs.
+  border budgets) miss their own estimate in four runs on release 1.1: the
+  code generator by 121 ps, the loop processor by 40 ps and each engine by
+  25 ps. The assembled netlist meets every layout target all the same,
+  because the budgets at the borders are a split of the period and not the
+  paths' real delays. `make synth-unit` now takes the same budgets and has
+  not been run again since.
+- Layout: the reduced build's hold margin at BC is thin (+7.6 ps after
+  route on release 1.1, +8.0 ps on release 1.0, `make pnr`), and its setup
+  margin at WC fell from +165.2 ps to +51.2 ps with the two-bit units.
+- The full build does not route cleanly. `make pnr-full` on release 1.1
+  (954,153 cells, 204,599 registers, flat, 586,038 um2 of core at 40%
+  utilization) went through placement, the clock tree (197,763 sinks on
+  `clk`, skew 24.4 ps) and global route in about 27 minutes of stages on
+  four cores, but detailed routing left 5,602 violations after its four
+  rounds, nearly all spacing and shorts on M4, and the final report
+  stopped on the shorts, so there are no sign-off figures. A second run at
+  30% utilization was started and stopped in the clock tree step to keep
+  the machine quiet for the two-core CI measurement, so the full layout has
+  had one attempt on release 1.1. On release 1.0 it was stopped in the
+  clock tree step (`syn/README.rst`, Full build).
 - Gate level: the dump-count check of the top-level bench reads signals
   inside the design and is left out of gate-level builds. The gate runs
   take about 36 minutes each for one epoch of one channel on a loaded
   machine, so they stay outside CI.
-- Coverage: 35 top-level traffic tests stay out of `make coverage`
+- Coverage: 42 top-level traffic tests stay out of `make coverage`
   (`dv/tests/not_under_coverage.txt`, each with its reason), the two-bit
   and halt tests among them. A profile of the coverage build found about 1%
   of the time in the bench and the rest in the design and its checkers,
@@ -302,15 +324,15 @@ Failing checks and misses:
   functions, so 49 lines of the loop processor's register functions count
   as missed although they run, and the default arms of 16 state machines
   that no state reaches count as missed too.
-- CI cost: `make check` took 10,826 CPU seconds (3.01 hours) on a clean
-  clone, against the 3 CPU-hours that fit CI's 120 minutes on two cores with
-  room to spare; coverage is 51% of it and the top-level simulator runs most
-  of the rest (`doc/verification.rst`, CPU time of CI). A second run, beside
-  a synthesis on the same machine, took 16,658 CPU seconds (4.63 hours), so
-  the figure moves with the load by more than half. `.ci/run` has not
-  been run on two cores. At the measured CPU time and a work-conserving
-  jobserver it would need about 90 minutes there, a projection that is not
-  measured.
+- CI cost: `make check` misses its aim of 3 CPU-hours after two attempts.
+  The best figure is 10,826 CPU seconds (3.01 hours) on 8 cores, before
+  the last two-bit tests. On release 1.1 on two cores it took 11,679 CPU
+  seconds (3.24 hours) and 97.9 minutes of wall clock, inside the 110
+  minutes allowed there. About 600 CPU seconds of that are new tests, and
+  unchanged work (the proofs, the model tests) took 46 to 50% more CPU time
+  on the machine that day, so CPU time moves with the machine by more than
+  the margin. Coverage is 43% of the check and the simulator runs 45%
+  (`doc/verification.rst`, CPU time of CI).
 - Proofs: the sample FIFO proof (32 steps, PDR did not converge in 18
   minutes), the DMA no-loss proof with three rings (38 cycles) and the
   engine's prompt walk (11 steps) stay bounded. The engine half of "no dump
@@ -327,7 +349,8 @@ Failing checks and misses:
   15 periods (20-period integrations) or 1 to 5 periods (10-period) ahead of
   its first period and the count from the bit start wraps modulo 2^32
   before the target (`chan_sched_commit_bit_start_ahead`, a known failure on
-  the release). Fixed on `main` after the tag, not yet through `make pnr`.
+  that release). Fixed in release 1.1, whose RTL has been through `make
+  pnr`.
 - Synthesis with the two-bit RTL misses 450 MHz by the layout estimate after
   two attempts. The full build (`make synth`) missed by 13 ps in the first
   run (946,776 cells) and by 67 ps in the second (954,153 cells, after the
@@ -342,20 +365,21 @@ Failing checks and misses:
   -298.3 ps in the ideal-clock report. New in that report is the width
   mode's switch-spacing compare (-182.6 ps in the first full run), a 39-bit
   three-operand compare in one stage. The misses lie within the run-to-run
-  spread of the estimate, but none was fixed in the RTL. `make pnr` has not
-  been run on the two-bit RTL, so release 1.1 is not tagged.
+  spread of the estimate, but none was fixed in the RTL. The routed reduced
+  build meets the clock at WC with 51.2 ps to spare (`make pnr`), and the
+  full build has not been laid out on release 1.1.
 - The engine synthesized alone with the two-bit arithmetic (`make
   synth-unit UNIT=corr_engine`) grows from 51,591 to 59,629 cells and misses
   its own estimate by 47 ps (43 ps before), at the port path from `rst_n`
   to `desc_ready`.
-- The gain loop's target asks that channels at 45 dB-Hz keep phase lock
-  through a +6 dB or -6 dB step with no slip, and the review asks the same
-  through a width switch. In the model the 45 dB-Hz and 44 dB-Hz channels
-  of the test scenario lose lock and count slips within 30 ms with or
-  without a step or a switch, so `top_agc_step` and `top_width_switch`
-  check lock and slips on their 48 dB-Hz channel only, with the lock
-  indicator smoothed over two integrations so that lock shows within the
-  span. The 45 dB-Hz case is not shown.
+- 45 dB-Hz lock through a gain step or a width switch is shown with lock
+  levels of 1/16 and 3/32 cycle (`top_agc_step_45`, `top_width_switch_45`).
+  At the reset lock levels (LOCK_THR on 0.020 and off 0.040 cycle) a
+  45 dB-Hz channel at 1 ms on one-bit samples does not hold the lock flag,
+  because noise alone gives a mean phase error of about that size, and the
+  specification does not say which levels suit 45 dB-Hz. The older
+  `top_agc_step` and `top_width_switch` check lock on their 48 dB-Hz channel
+  only, for this reason.
 - C/N0 of two-bit against one-bit (`loop_cn0_width`, `make accuracy`): at
   55 dB-Hz and 20 Hz of Doppler the estimate reads 0.89 dB (one-bit) and
   1.18 dB (two-bit) below the float model, against a limit of 0.5 dB. At low
@@ -367,6 +391,35 @@ Failing checks and misses:
   1.29 times the jitter against 1.3 (`make accuracy`).
 
 Weaknesses found by review or by running the model:
+
+- The generator's start image for a channel (`nco_start`) leaves out the
+  quarter cycle of a quadrature (pilot) component, so pilot channels that
+  tests start from it begin 0.25 cycle off and do not reach phase lock
+  within those tests' spans. Their records still match the model, which
+  starts from the same image. The 45 dB-Hz tests add the quarter cycle
+  themselves, and the other tests that start pilots from this image (about
+  17) are unchanged.
+- Several two-bit requests that meet are placed by block or by sample
+  count at the top level, not on an exact cycle, because the bench places
+  APB writes one at a time and cannot see the ring writer: `top_width_meet`
+  stamps its width switch and its commit, start, snapshot and restore for
+  one block, `top_agc_cfg_offsets` places its writes by the front end's
+  sample count, and the crossing resets of
+  `top_agc_reset_crossing_core` and `_smp` are placed where the word is
+  worked out to be in the handshake. A WIDTH write in the cycle a block
+  completes and gain writes at exact offsets are placed only in the unit
+  benches (`sample_in_width_switch`, `gain_auto`, `gain_random`).
+- No top-level reset meets AXI traffic: every reset test, release 1.0's
+  `top_resets` included, resets between records.
+- Many release 1.0 top-level tests were moved to the reduced size or
+  shortened for the cost of CI. Six of them also run in their release 1.0
+  form (`make first-release-forms`), and the others have not been run in
+  that form since.
+- `top_gate_two_bit` carries one L1 channel, so L5 samples through the
+  engine are not checked at gate level, only the L5 gain loop.
+- The gain checker's new cover points read the gain loop's and register
+  block's internal signals by name, and the one for a write in a window's
+  last word assumes the count pipeline's three cycles.
 
 - The register block has no time-out on a unit's acknowledge; a unit that
   never answers would hang APB. Only a checker assertion catches it.

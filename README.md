@@ -237,8 +237,7 @@ build unless the row says otherwise. Every test of `make test` passes on
 | Latch on a dump sample and on the next sample, 96 channels | Records bit-identical to the model | All 6 epochs identical, every record, and the dumps of every channel equal to its code periods at 572 latches | `make ordering-full` |
 | Isolation under change, both bands two-bit with the gain loops running | Other channels bit-identical, no slip, gain words independent of load | `top_iso_two_bit`: a bandwidth commit on one of five channels, 32 records of the other four identical to the run without it. `top_agc_load`: gain words and ticks identical with 2 and with 16 channels and equal to the model's | `make test` |
 | Full search of a 1,023-chip code, 2,046 half-chip phases by 21 bins, 1 ms x 4 | 520,000 cycles or fewer | 449,212 cycles at the top level from the search command to the result interrupt, code fill included, and 449,123 cycles in the acquisition unit's own test (`acq_search`); the 4 ms capture before it lasts 4 ms of receiver time by its nature and is not counted. With a channel start's code seek in progress when the search's code fill begins, 449,213 cycles, the fill taking 219 cycles as it does alone (`top_acq_speed_seek`) | `make test`, `make acq-speed` |
-| Handover, pull-in on a 50 Hz FLL-assisted PLL, then a guarded commit to a 10 Hz third-order PLL without FLL | Guard passes, change at the predicted dump, no slip, records equal to the model | L1/E1: guard of four 1 ms integrations passed, 32 epochs equal to the model (635 s). Aided L5/E5a pilot at 4 ms: guard of two integrations passed, 40 epochs equal to the model (679 s). Both at full size; see the known issues on the L1 channel after the checked span | `make first-release-forms` | Release 1.0's form of six top-level tests that were later moved to the reduced size or shortened, at full size with both bands one-bit (outside CI) |
-| `make handover-narrow` |
+| Handover, pull-in on a 50 Hz FLL-assisted PLL, then a guarded commit to a 10 Hz third-order PLL without FLL | Guard passes, change at the predicted dump, no slip, records equal to the model | L1/E1: guard of four 1 ms integrations passed, 32 epochs equal to the model (635 s). Aided L5/E5a pilot at 4 ms: guard of two integrations passed, 40 epochs equal to the model (679 s). Both at full size; see the known issues on the L1 channel after the checked span | `make handover-narrow` |
 | Gain loop, +6 dB and -6 dB input steps at the default settings, both bands two-bit | Magnitude fraction within 2 points of its target within 10 ms, and channels at 45 dB-Hz keep phase lock through the step with no slip | Settled 2.40 ms after each step on each band, final fractions 33.12% to 33.42% against 33.33% (`top_agc_step`). With three 1 ms channels at 45 dB-Hz (L1 C/A data, L5 data and pilot) settled 2.40 ms after each step, final fractions 33.23% to 33.44%, phase lock held with no slip through both steps, lock levels of 1/16 and 3/32 cycle (`top_agc_step_45`) | `make agc` |
 | Carrier-phase RMS error, 45 dB-Hz, 10 Hz PLL, 1 ms, 2,000 epochs | 1.3 times the thermal jitter with one-bit loss (0.00467 cycles) | 0.00328 and 0.00354 cycles (0.91 and 0.99 times the jitter), seeds 1 and 2, after 3,000 epochs of pull-in | `make accuracy`, `make test` |
 | Same, through the engine arithmetic on one-bit samples, latched phase against the true phase, Doppler held at 0, 2, 20, 60, 120 Hz and 1 kHz | 1.3 times the jitter | Worst of the six Doppler cases 1.14, 1.13 and 1.20 times the jitter for seeds 1, 2 and 3, no slip, after 1,000 epochs of pull-in (every figure in `doc/verification.rst`) | `make accuracy` |

@@ -22,12 +22,21 @@ OBS_RING_SIZE = 0x1_0000
 CYCLES_PER_TICK = 11
 
 
-def arguments():
+def arguments(first_release=False):
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--epochs", type=int, default=20)
     parser.add_argument("--seed", type=int, default=int(os.environ.get("LFG_SEED", "1")))
     parser.add_argument("--out", type=Path, default=Path("."))
+    if first_release:
+        parser.add_argument("--first-release", action="store_true",
+                            help="release 1.0's form at full size, with its channel numbers and spans")
     return parser.parse_args()
+
+
+def channel_numbers(args, first_release):
+    """The scenario's channel numbers, or release 1.0's where --first-release asks for them."""
+    table = first_release if getattr(args, "first_release", False) else {}
+    return lambda number: table.get(number, number)
 
 
 def make_samples(out, seed, milliseconds):

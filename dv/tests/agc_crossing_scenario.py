@@ -8,6 +8,7 @@ the first cycle after each reset."""
 
 import argparse
 import copy
+import functools
 import os
 import sys
 from pathlib import Path
@@ -15,9 +16,9 @@ from pathlib import Path
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 from agc_reset_scenario import (CHAN, CONFIG, EPOCHS, GAIN_CFG_RESET, GAIN_STATUS_RESET, RESEND,  # noqa: E402
-                                RESEND_BACK_WORDS, STATUS_MASK, Band, mid_window)
-from top_scenario import CYCLES_PER_TICK, EpochGrid, OBS_RING_BASE, OBS_RING_SIZE, Script, plan_channel  # noqa
-from two_bit_scenario import GAIN_EXPECT, Chain, make_level_samples, page, save_gain_expect, save_units, \
+                                RESEND_BACK_WORDS, STATUS_MASK, Band, mid_window, start_phase)
+from top_scenario import CYCLES_PER_TICK, EpochGrid, Script  # noqa: E402
+from two_bit_scenario import GAIN_EXPECT, make_level_samples, page, save_gain_expect, save_units, \
     truth_ram  # noqa: E402
 from lfg_model.gain import RESET_WORD, GainLoop, Write, run_closed_loop  # noqa: E402
 from lfg_model.ring import pack_two_bit_words  # noqa: E402
@@ -90,27 +91,7 @@ def main():
     units = []
     ram = truth_ram(truth)
 
-    def phase(block, grid, streams, ring, widths_from):
-        """Width and gain set up at block, the channel started two blocks later; returns nothing."""
-        plan = plan_channel(truth, "L1CA-A", chan=CHAN, engine=0, block=block + 2)
-        last_index = grid.first_index + EPOCHS - 1
-        chain = Chain(streams, ram, grid, [plan], 0, {0: [(widths_from, 2)], 1: [(widths_from, 2)]})
-        chain.run((grid.tick(last_index) >> 9) + 1)
-        if ring:
-            script.add("O", OBS_RING_BASE, OBS_RING_SIZE)
-        script.grid(grid)
-        script.program_channel(plan)
-        script.restore_slot(plan.image)
-        if widths_from == block:
-            script.add("B", block - 1, 1, 5)
-            for band in range(2):
-                script.write(page(band, "WIDTH"), 1)
-                script.write(page(band, "GAIN_CFG"), CONFIG.registers()[0])
-            for band in range(2):
-                script.read(page(band, "GAIN_STAMP_LO"), block)
-        script.start(plan, chain.runs[CHAN].next_epoch)
-        units.extend(chain.epoch_units(last_index))
-        script.add("U", len(units), (grid.tick(last_index) - 512 * block + 8192) * CYCLES_PER_TICK)
+    phase = functools.partial(start_phase, script, units, truth, ram)
 
     def full_streams(first_word):
         return [[0] * first_word + list(band.words) for band in bands]

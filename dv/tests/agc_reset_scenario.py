@@ -5,6 +5,7 @@ change against the specification's tables through the model, records of each pha
 gain register access in the first cycle after each reset."""
 
 import argparse
+import functools
 import os
 import sys
 from dataclasses import replace
@@ -73,6 +74,29 @@ def mid_window(start_word, after_tick):
     return tick
 
 
+def start_phase(script, units, truth, ram, block, grid, streams, ring, widths_from):
+    """Width and gain set up at block and the channel started two blocks later, its records expected."""
+    plan = plan_channel(truth, "L1CA-A", chan=CHAN, engine=0, block=block + 2)
+    last_index = grid.first_index + EPOCHS - 1
+    chain = Chain(streams, ram, grid, [plan], 0, {0: [(widths_from, 2)], 1: [(widths_from, 2)]})
+    chain.run((grid.tick(last_index) >> 9) + 1)
+    if ring:
+        script.add("O", OBS_RING_BASE, OBS_RING_SIZE)
+    script.grid(grid)
+    script.program_channel(plan)
+    script.restore_slot(plan.image)
+    if widths_from == block:
+        script.add("B", block - 1, 1, 5)
+        for band in range(2):
+            script.write(page(band, "WIDTH"), 1)
+            script.write(page(band, "GAIN_CFG"), CONFIG.registers()[0])
+        for band in range(2):
+            script.read(page(band, "GAIN_STAMP_LO"), block)
+    script.start(plan, chain.runs[CHAN].next_epoch)
+    units.extend(chain.epoch_units(last_index))
+    script.add("U", len(units), (grid.tick(last_index) - 512 * block + 8192) * CYCLES_PER_TICK)
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--domain", choices=sorted(RESETS), required=True)
@@ -88,29 +112,7 @@ def main():
     units = []
     ram = truth_ram(truth)
 
-    def phase(block, grid, first_word, streams, ring, widths_from):
-        """Width and gain set up at block, the channel started two blocks later; returns the last tick."""
-        plan = plan_channel(truth, "L1CA-A", chan=CHAN, engine=0, block=block + 2)
-        last_index = grid.first_index + EPOCHS - 1
-        chain = Chain(streams, ram, grid, [plan], 0, {0: [(widths_from, 2)], 1: [(widths_from, 2)]})
-        chain.run((grid.tick(last_index) >> 9) + 1)
-        if ring:
-            script.add("O", OBS_RING_BASE, OBS_RING_SIZE)
-        script.grid(grid)
-        script.program_channel(plan)
-        script.restore_slot(plan.image)
-        if widths_from == block:
-            script.add("B", block - 1, 1, 5)
-            for band in range(2):
-                script.write(page(band, "WIDTH"), 1)
-                script.write(page(band, "GAIN_CFG"), CONFIG.registers()[0])
-            for band in range(2):
-                script.read(page(band, "GAIN_STAMP_LO"), block)
-        script.start(plan, chain.runs[CHAN].next_epoch)
-        expected = chain.epoch_units(last_index)
-        units.extend(expected)
-        script.add("U", len(units), (grid.tick(last_index) - 512 * block + 8192) * CYCLES_PER_TICK)
-        return grid.tick(last_index) + 4096
+    phase = functools.partial(start_phase, script, units, truth, ram)
 
     def full_streams(first_word):
         return [[0] * first_word + list(band.words) for band in bands]
@@ -124,7 +126,7 @@ def main():
     reset_tick = mid_window(8 * setup_block, grid.tick(EPOCHS - 1) + 8192)
     for band in bands:
         band.run(0, reset_tick, [Write(setup_block, CONFIG)], RESET_WORD)
-    phase(setup_block, grid, 0, full_streams(0), True, setup_block)
+    phase(setup_block, grid, full_streams(0), True, setup_block)
     reached = EPOCHS
 
     for index, (kind, length) in enumerate(resets):
@@ -147,7 +149,7 @@ def main():
             script.add("GT", 512 * (setup_block - 4))
             script.add("RD", page(0, "GAIN_TICK_LO"))
             script.add("RD", page(1, "GAIN_TICK_LO"))
-            phase(setup_block, grid, first_word, full_streams(first_word), True, setup_block)
+            phase(setup_block, grid, full_streams(first_word), True, setup_block)
             reached = EPOCHS
         else:
             current = bands[0].loop.word | (1 << 8)
@@ -164,7 +166,7 @@ def main():
                 band.run(0, next_reset, [], RESET_WORD)
             script.write(0x128, 1)
             script.write(0x10000 + 0x100 * CHAN + 0x04, 1 << 9)
-            phase(setup_block, grid, 0, full_streams(0), False, 0)
+            phase(setup_block, grid, full_streams(0), False, 0)
             reached += EPOCHS
         if not last:
             reset_tick = next_reset

@@ -397,39 +397,41 @@ bank's. An early or very-early tap of an old sample that lands on chip W
 uses the window's ``old_next`` instead of ``window[W]``, and a late or
 very-late tap of a new sample that lands on chip W - 1 uses ``new_prev``.
 
-The wipe index of sample n is bits 31:29 of ``(phase(n) + D(t)) mod 2^32``,
+The wipe index of sample n is bits 31:27 of ``(phase(n) + D(t)) mod 2^32``,
 where ``phase(n)`` is the low 32 bits of the carrier applied to sample n and
-``D(t)`` is a dither of one table bin that depends only on the sample tick t:
+``D(t)`` is a dither of one table bin (1/32 cycle) that depends only on the
+sample tick t:
 
 .. code-block:: text
 
-   D(t) = (2 * bitrev6(t mod 64) - 63) * 2^22     (signed 32 bits)
+   D(t) = (2 * bitrev6(t mod 64) - 63) * 2^20     (signed 32 bits)
 
 ``bitrev6`` reverses six bits (bit 0 with bit 5, 1 with 4, 2 with 3). A block
 starts on a multiple of 512 ticks, so ``t mod 64`` is ``n mod 64``. The 64
-levels are the odd multiples of 2^22 from -63 to +63, 2^23 apart, and span
-one eighth of a cycle. Their mean is zero, because an offset mean would move
-every bin edge and leave a static phase error on a carrier that holds still
-against the table. The dither acts on the index only, and the carrier NCO,
-its cycles, latch values and write-back never see it. For example, sample 1
-of a block has ``bitrev6(1) = 32``, so its index is taken from
-``phase(1) + 2^22``, and sample 2 has ``bitrev6(2) = 16``, so its index is
-taken from ``phase(2) - 31 * 2^22``.
+levels are the odd multiples of 2^20 from -63 to +63, 2^21 apart, and span
+one bin. Their mean is zero, because an offset mean would move every bin
+edge and leave a static phase error on a carrier that holds still against
+the table. The dither acts on the index only, and the carrier NCO, its
+cycles, latch values and write-back never see it. For example, sample 1 of
+a block has ``bitrev6(1) = 32``, so its index is taken from
+``phase(1) + 2^20``, and sample 2 has ``bitrev6(2) = 16``, so its index is
+taken from ``phase(2) - 31 * 2^20``.
 
-We dither because a carrier that turns by less than about 1/8 cycle over an
-integration (below 125 Hz of Doppler at 1 ms) would otherwise keep every
-sample in one bin. The loop would then lock the bin's fixed replica rather
-than the NCO to the signal, and the latched phase would carry a slowly
-varying error of up to 1/16 cycle.
+We dither because a carrier that turns by less than one bin over an
+integration would otherwise keep every sample in one bin. The loop would
+then lock the bin's fixed replica rather than the NCO to the signal, and the
+latched phase would carry a slowly varying error of up to half a bin.
 
-The table gives 13 times the cosine and sine of the angle at the centre of
-each eighth of a cycle (22.62, 67.38 degrees and so on, since 12^2 + 5^2 =
-13^2):
+The table has 32 entries, one per 1/32 cycle, each an integer pair close to
+48.2 times the cosine and sine of the angle at the centre of its bin. Index
+k = 8 x quarter + r (r = 0 to 7) takes the pair of r below, turned by
+``quarter`` quarter cycles, where one quarter turn maps (cos, sin) to
+(-sin, cos):
 
 .. list-table::
    :header-rows: 1
 
-   * - Index
+   * - r
      - 0
      - 1
      - 2
@@ -439,33 +441,40 @@ each eighth of a cycle (22.62, 67.38 degrees and so on, since 12^2 + 5^2 =
      - 6
      - 7
    * - cos
-     - 12
+     - 48
+     - 46
+     - 43
+     - 37
+     - 31
+     - 22
+     - 14
      - 5
-     - -5
-     - -12
-     - -12
-     - -5
-     - 5
-     - 12
    * - sin
      - 5
-     - 12
-     - 12
-     - 5
-     - -5
-     - -12
-     - -12
-     - -5
+     - 14
+     - 22
+     - 31
+     - 37
+     - 43
+     - 46
+     - 48
+
+So index 8 is (-5, 48), index 16 is (-48, -5) and index 31 is (48, -5). The
+pairs were chosen among the integer points near the circle for the smallest
+ripple of the dithered wipe's gain and phase against the carrier phase.
+Averaged over the 64 dither levels, the wipe's gain varies by 0.19% rms and
+its phase by 0.0012 cycle rms (0.0031 cycle at most) as the carrier phase
+turns, against 2.4% and 0.0011 cycle for the eight-phase table of release
+1.1. The magnitudes of the eight pairs lie between 48.08 and 48.30.
 
 With sample values i and q of +1 or -1, the wiped sample is
 ``wi = i * cos + q * sin`` and ``wq = q * cos - i * sin``, so ``|wi|`` and
-``|wq|`` are 7 or 17. Each tap adds ``wi * r`` to its I accumulator and
-``wq * r`` to its Q accumulator, where r is the tap's replica value (+1 or
--1). Accumulators are 24-bit two's complement and never saturate on one-bit
-samples, because a period lasts at most 409,200 samples (10,230 chips at
-1.023 Mchip/s) and 409,200 x 17 = 6,956,400 is below 2^23. Two-bit samples
-(release 1.1) are weighted and saturated as `Correlator arithmetic with
-two-bit samples`_ states.
+``|wq|`` are at most 68 (37 + 31). Each tap adds ``wi * r`` to its I
+accumulator and ``wq * r`` to its Q accumulator, where r is the tap's
+replica value (+1 or -1). Products are 9-bit two's complement, pair sums 10
+bits and the sums of a group of eight samples 12 bits. Accumulators are
+24-bit two's complement and saturate, as `Correlator arithmetic with two-bit
+samples`_ states for both widths.
 
 Dump
 ~~~~

@@ -234,7 +234,9 @@ time-lost state described under `Errors`_.
 
 A reset of the core domain alone leaves receiver time running. While the core
 is in reset, ``pready`` is low, the AXI master drives no valid, and the FIFO
-write sides discard words. The two sides of each sample FIFO exchange their
+write sides discard words. The AXI master abandons its bursts, so the memory
+system must be reset with the core (see the reset and memory-side rules under
+`DMA rings`_). The two sides of each sample FIFO exchange their
 reset state through synchronizers, so both restart empty. After the core
 reset ends, the ring writer starts with the first whole word that arrives,
 takes receiver time from that word's tag and starts block numbering from it.

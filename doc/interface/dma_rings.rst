@@ -126,8 +126,73 @@ Each ring has four one-cycle set pulses towards the register block.
 Reset
 ^^^^^
 
-A core reset clears every ring register to its reset value and forgets every
-unit. While the core is in reset ``awvalid``, ``wvalid``, ``bready``,
-``unit_ready`` and ``beat_ready`` are low, and the register bus gives no
-``ack``. Bursts outstanding at the reset are abandoned, so the memory system
-must be reset with the core.
+The DMA and its AXI port are in the core domain, and the port's reset is the
+core's synchronized reset. The DMA's flops reset on every rising edge of
+``clk`` at which that reset is low, and from the first such edge
+``awvalid``, ``wvalid``, ``bready``, ``unit_ready`` and ``beat_ready`` are
+low and the register bus gives no ``ack``. ``bready`` rises on the first
+edge at which the reset is high again. ``awvalid`` and ``wvalid`` stay low
+until a ring has been set up and enabled, so neither rises on that edge. At
+the top level, counting the first edge that samples the new level of
+``rst_n`` as the first, the outputs fall on the third rising edge after
+``rst_n`` falls and ``bready`` rises on the third after ``rst_n`` rises. A
+reset of the sample domain alone does not reach the DMA.
+
+A core reset forgets every unit, whether it is being offered, received,
+staged, planned, issued or waiting for its response. The master gives up on
+its bursts at once. It sends no further beat and waits for no response, and
+a burst that it abandons is neither published nor counted in ``DROPS``.
+Note that ``awvalid`` and ``wvalid`` fall here without a handshake, which
+AXI4 allows only because the interface is in reset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - State of a burst at the reset
+     - What the master does
+     - Memory afterwards
+   * - Address offered, not yet accepted
+     - Drops ``awvalid``. Beats sent ahead of the address are not completed
+     - Unchanged by the burst
+   * - Address accepted, no beat sent
+     - Never sends the beats
+     - Unchanged by the burst
+   * - Some beats sent, ``wlast`` not sent
+     - Never sends the rest
+     - The beats that the slave took may or may not be written, the rest
+       unchanged
+   * - Every beat sent, response outstanding
+     - Holds ``bready`` low in reset and never takes the response
+     - The burst may be written whole or in part
+
+After the reset every ring register holds its reset value (see `DMA
+registers`_). ``BASE_LO``, ``BASE_HI``, ``SIZE``, ``WR_PTR``, ``RD_PTR``,
+``THRESHOLD``, ``DROPS`` and ``FILL`` read 0, every ring is disabled with
+``STATUS`` 0, and no interrupt pulse is raised for the forgotten units. The
+DMA writes nothing to memory until software sets a ring up and enables it
+again. Units published before the reset stay in memory as they were written,
+but ``WR_PTR`` is lost with the reset, so software that wants them must read
+the pointers before it resets the core.
+
+Software restarts a ring as after power-up: it writes ``BASE_LO``,
+``BASE_HI``, ``SIZE`` and ``THRESHOLD``, and then ``CTRL`` with the enable
+set. The first accepted unit is written at the base. The register bus
+answers an access in the first cycle after the reset normally, in the third
+cycle of its request. A unit offered before its ring is enabled, even in the
+first cycle after the reset, is answered as usual and dropped, so ``DROPS``
+counts it.
+
+Memory side
+^^^^^^^^^^^
+
+Because the master forgets its bursts, the AXI slave must be reset with the
+core, as AXI4 expects of every component on one ``ARESETn``. The slave's
+reset must overlap the core's reset by at least one cycle, and while in
+reset the slave must drive ``bvalid`` low (as AXI4 requires) and also
+``awready`` and ``wready`` low. It must leave reset holding no burst and no
+response. A slave whose reset is the block's own ``rst_n``, directly or
+through its own synchronizer, meets this, because ``rst_n`` is held low for
+at least 16 cycles (see `Clocks and resets`_). Either side may then leave
+reset first. A slave that is not reset could answer an abandoned burst after
+the core restarts, or take new beats as the rest of an abandoned burst, and
+the DMA would publish the wrong data.

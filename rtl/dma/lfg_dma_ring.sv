@@ -282,25 +282,30 @@ module lfg_dma_ring
     end
   end
 
+  // Admission datapath. Only the offer's size and the used bytes load in their
+  // own state, and every later stage runs every cycle from held inputs. A stage
+  // that loaded only in its state let synthesis share one subtractor between
+  // the wrap and fit stages, with the state decode in front of the carry chain.
   always_ff @(posedge clk) begin
-    case (adm_state)
-      ADM_IDLE: adm_beats <= rec.unit_beats;
-      ADM_USED: begin
-        adm_used     <= RingCalcW'(res_ptr) - RingCalcW'(rd_ptr);
-        adm_res_plus <= RingCalcW'(res_ptr) + adm_need;
-      end
-      ADM_WRAP: begin
-        adm_used_wrapped <= adm_used[RingCalcW-1] ? adm_used + RingCalcW'(size) : adm_used;
-        adm_res_wrapped  <= adm_res_plus - RingCalcW'(size);
-      end
-      ADM_TOTAL: begin
-        adm_total <= adm_used_wrapped + adm_need;
-        adm_new_res <= adm_res_wrapped[RingCalcW-1] ? adm_res_plus[RingPtrW-1:0]
-                                                    : adm_res_wrapped[RingPtrW-1:0];
-      end
-      ADM_FIT:  adm_fits <= adm_total < RingCalcW'(size);
-      default:  ;
-    endcase
+    if (adm_state == ADM_IDLE) begin
+      adm_beats <= rec.unit_beats;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (adm_state == ADM_USED) begin
+      adm_used <= RingCalcW'(res_ptr) - RingCalcW'(rd_ptr);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    adm_res_plus <= RingCalcW'(res_ptr) + adm_need;
+    adm_used_wrapped <= adm_used[RingCalcW-1] ? adm_used + RingCalcW'(size) : adm_used;
+    adm_res_wrapped <= adm_res_plus - RingCalcW'(size);
+    adm_total <= adm_used_wrapped + adm_need;
+    adm_new_res      <= adm_res_wrapped[RingCalcW-1] ? adm_res_plus[RingPtrW-1:0]
+                                                     : adm_res_wrapped[RingPtrW-1:0];
+    adm_fits <= adm_total < RingCalcW'(size);
   end
 
   assign rec.unit_ready = adm_answer;

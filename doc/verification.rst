@@ -157,6 +157,18 @@ Simulation tests
      - Each unit on its own with behavioural neighbours, including errors,
        backpressure, resets in mid-traffic and the reduced build
 
+The DMA's ``dma_reset`` resets the core four times in mid-traffic: once at
+a random cycle, and once each with the bench memory holding the bus after an
+address that no beat has followed, inside a burst's data, and after a last
+beat whose response it holds back. After each reset the test checks that
+every port stayed closed, that a register read and a unit offer in the first
+cycle out of reset are answered (the offer is dropped and counted in
+``DROPS``), that every ring register reads its reset value, that no burst
+starts before a ring is enabled, and that the units published before the
+reset and the beats the memory had not taken are unchanged. It then sets the
+rings up again and runs traffic checked against the bench's expected
+records.
+
 Every top-level run also checks the invariant that a channel's dumps
 equal the code periods it has passed. The model checks it at each latch of
 its own run, counting the dumps from the first sample of the last start,

@@ -2,9 +2,9 @@
 //
 // Bursts are taken in order on any ID and answered in order. The memory is
 // sparse (one entry per 16-byte beat). Tests steer it through tasks: random
-// backpressure, a stall of a given number of cycles, an error response on a
-// chosen burst, and reads of the memory. Protocol faults of the master are
-// reported with $error.
+// backpressure, a stall of a given number of cycles, a hold at a chosen point
+// of a burst, an error response on a chosen burst, and reads of the memory.
+// Protocol faults of the master are reported with $error.
 module lfg_tb_axi_mem #(
     parameter int unsigned AddrW = 40,
     parameter int unsigned DataW = 128,
@@ -111,6 +111,58 @@ module lfg_tb_axi_mem #(
     return pending_data.size() + pending_resp.size();
   endfunction
 
+  // Reset tests stop every channel at a chosen point of a burst: after an
+  // address that no beat has followed, after a beat that is not the last, or
+  // after a last beat, with its response and any later one held back
+  bit hold_on_address = 1'b0;
+  bit hold_in_data = 1'b0;
+  bit hold_on_last = 1'b0;
+  bit held = 1'b0;
+
+  task automatic hold_after_address();
+    held = 1'b0;
+    hold_on_address = 1'b1;
+  endtask
+
+  task automatic hold_inside_data();
+    held = 1'b0;
+    hold_in_data = 1'b1;
+  endtask
+
+  task automatic hold_after_data();
+    held = 1'b0;
+    hold_on_last = 1'b1;
+  endtask
+
+  function automatic void hold_now();
+    stall_left      = '1;
+    hold_on_address = 1'b0;
+    hold_in_data    = 1'b0;
+    hold_on_last    = 1'b0;
+    held            = 1'b1;
+  endfunction
+
+  // Head burst of the data channel, its beats taken, and responses owed
+  function automatic int unsigned bursts_awaiting_data();
+    return pending_data.size();
+  endfunction
+
+  function automatic int unsigned head_beats_taken();
+    return data_beat;
+  endfunction
+
+  function automatic longint unsigned head_address();
+    return pending_data.size() == 0 ? 0 : pending_data[0].addr;
+  endfunction
+
+  function automatic int unsigned head_beats();
+    return pending_data.size() == 0 ? 0 : pending_data[0].beats;
+  endfunction
+
+  function automatic int unsigned responses_owed();
+    return pending_resp.size() + int'(bvalid);
+  endfunction
+
   // Ready lines are drawn before each edge
   always @(negedge clk) begin
     if (!rst_n || stall_left != 0) begin
@@ -132,6 +184,9 @@ module lfg_tb_axi_mem #(
       bresp  <= RespOkay;
       stall_left = 0;
       resp_delay = 0;
+      hold_on_address = 1'b0;
+      hold_in_data = 1'b0;
+      hold_on_last = 1'b0;
     end else begin
       if (stall_left != 0) begin
         stall_left--;
@@ -155,6 +210,9 @@ module lfg_tb_axi_mem #(
           end
         end
         burst_count++;
+        if (hold_on_address && pending_data.size() == 0) begin
+          hold_now();
+        end
         if (awburst != 2'b01 || (1 << awsize) != BeatBytes) begin
           $error("axi_mem: burst %0d at 0x%0h is not INCR of %0d bytes", burst.number, burst.addr,
                  BeatBytes);
@@ -187,6 +245,11 @@ module lfg_tb_axi_mem #(
           void'(pending_data.pop_front());
           pending_resp.push_back(burst);
           data_beat = 0;
+          if (hold_on_last) begin
+            hold_now();
+          end
+        end else if (hold_in_data) begin
+          hold_now();
         end
       end
 

@@ -337,10 +337,15 @@ module lfg_tb_dma;
   endfunction
 
   function automatic bit unit_in_memory(input int unsigned ring, input exp_unit_t unit);
+    return unit_at(ring, unit, ref_base[ring], ref_size[ring]);
+  endfunction
+
+  function automatic bit unit_at(input int unsigned ring, input exp_unit_t unit,
+                                 input longint unsigned base, input longint unsigned size);
     for (int beat = 0; beat < unit.beats; beat++) begin
       longint unsigned addr;
       logic [AxiDataW-1:0] word;
-      addr = ref_base[ring] + (unit.start + beat * BeatBytes) % ref_size[ring];
+      addr = base + (unit.start + beat * BeatBytes) % size;
       word = u_mem.read_beat(addr);
       if (word !== beat_word(ring, unit.seq, beat, unit.beats)) begin
         fail($sformatf(
@@ -975,21 +980,94 @@ module lfg_tb_dma;
              u_src_obs.own_drops);
   endtask
 
-  task automatic run_reset();
-    logic [31:0] value;
-    logic err;
+  // Reset points in mid-traffic
+  typedef enum {
+    RESET_ANYWHERE,
+    RESET_AFTER_ADDRESS,
+    RESET_INSIDE_DATA,
+    RESET_AFTER_DATA
+  } reset_point_e;
+
+  typedef struct {
+    int unsigned     ring;
+    exp_unit_t       unit;
+    longint unsigned base;
+    longint unsigned size;
+  } kept_unit_t;
+
+  // Let traffic run, then stop the memory at the point
+  task automatic reach_point(input reset_point_e point);
+    if (point == RESET_ANYWHERE) begin
+      repeat ($urandom_range(60_000, 20_000)) @(posedge clk);
+      return;
+    end
+    repeat ($urandom_range(40_000, 10_000)) @(posedge clk);
+    case (point)
+      RESET_AFTER_ADDRESS: u_mem.hold_after_address();
+      RESET_INSIDE_DATA: u_mem.hold_inside_data();
+      default: u_mem.hold_after_data();
+    endcase
+    while (!u_mem.held) @(posedge clk);
+    // The DMA keeps admitting and staging units behind the stopped bus
+    repeat ($urandom_range(200, 20)) @(posedge clk);
+  endtask
+
+  task automatic reset_in_traffic(input reset_point_e point, input bit small_rings);
+    logic            [AxiDataW-1:0] untouched       [$];
+    longint unsigned                untouched_addr  [$];
+    kept_unit_t                     kept            [$];
+    int unsigned                    bursts_at_reset;
+    logic            [        31:0] value;
+    logic                           err;
+
     fork
-      begin
-        run_random(200, 1'b0, 1'b0);
-      end
-      begin
-        repeat ($urandom_range(60_000, 20_000)) @(posedge clk);
-      end
+      run_random(200, small_rings, 1'b0);
+      reach_point(point);
     join_any
     disable fork;
     reader_running   = 1'b0;
     recovery_running = 1'b0;
-    $display("reset in mid-traffic at cycle %0d", cycle);
+
+    // The bus must stand where the point says
+    $display(
+        "reset %s at cycle %0d: %0d bursts awaiting data, head %0d of %0d beats, %0d responses owed",
+        point.name(), cycle, u_mem.bursts_awaiting_data(), u_mem.head_beats_taken(),
+        u_mem.head_beats(), u_mem.responses_owed());
+    case (point)
+      RESET_AFTER_ADDRESS: begin
+        if (!u_mem.held || u_mem.bursts_awaiting_data() == 0 || u_mem.head_beats_taken() != 0) begin
+          fail("reset point not reached: no address without data");
+        end
+      end
+      RESET_INSIDE_DATA: begin
+        if (!u_mem.held || u_mem.head_beats_taken() == 0 ||
+            u_mem.head_beats_taken() >= u_mem.head_beats()) begin
+          fail("reset point not reached: no burst part sent");
+        end
+      end
+      RESET_AFTER_DATA: begin
+        if (!u_mem.held || u_mem.responses_owed() == 0) begin
+          fail("reset point not reached: no response outstanding");
+        end
+      end
+      default: ;
+    endcase
+
+    // Beats of the head burst that the memory has not taken, and every unit
+    // published and not yet read
+    for (int beat = u_mem.head_beats_taken(); beat < u_mem.head_beats(); beat++) begin
+      longint unsigned addr;
+      addr = u_mem.head_address() + beat * BeatBytes;
+      untouched_addr.push_back(addr);
+      untouched.push_back(u_mem.read_beat(addr));
+    end
+    for (int ring = 0; ring < NumRings; ring++) begin
+      for (int index = 0; index < pub_count[ring]; index++) begin
+        kept.push_back('{ring, expected[ring][index], ref_base[ring], ref_size[ring]});
+      end
+    end
+    bursts_at_reset = u_mem.bursts_seen();
+
     @(negedge clk);
     rst_n = 1'b0;
     reg_lock = new(1);
@@ -999,34 +1077,6 @@ module lfg_tb_dma;
     u_src_snap.clear();
     u_src_acq.clear();
     reset_reference();
-    repeat (2) @(posedge clk);
-    repeat (10) begin
-      @(posedge clk);
-      if (awvalid || wvalid || bready || rec_obs.unit_ready || rec_snap.unit_ready ||
-          rec_acq.unit_ready || rec_obs.beat_ready || reg_bus.ack) begin
-        fail("a port is open while in reset");
-      end
-    end
-    @(negedge clk);
-    rst_n = 1'b1;
-
-    // A register access in the first cycle after reset
-    reg_access(1'b0, ring_reg(0, RegSize), '0, 4'h0, value, err);
-    if (err !== 1'b0 || value !== 32'h0) begin
-      fail($sformatf("first access after reset read 0x%0h err %0b", value, err));
-    end
-
-    // Every ring register reads its reset value of zero
-    for (int ring = 0; ring < NumRings; ring++) begin
-      for (int offset = RegBaseLo; offset <= RegFill; offset += 4) begin
-        reg_access(1'b0, ring_reg(ring, offset), '0, 4'h0, value, err);
-        if (err !== 1'b0 || value !== 32'h0) begin
-          fail($sformatf(
-               "ring %0d register 0x%02h read 0x%0h err %0b after reset", ring, offset, value, err
-               ));
-        end
-      end
-    end
 
     // Counters restart from zero with the reset
     for (int ring = 0; ring < NumRings; ring++) begin
@@ -1041,6 +1091,71 @@ module lfg_tb_dma;
       consumed_seqs[ring].delete();
       pushed_base[ring] = src_pushed(ring);
     end
+
+    repeat (2) @(posedge clk);
+    repeat (10) begin
+      @(posedge clk);
+      if (awvalid || wvalid || bready || rec_obs.unit_ready || rec_snap.unit_ready ||
+          rec_acq.unit_ready || rec_obs.beat_ready || reg_bus.ack) begin
+        fail("a port is open while in reset");
+      end
+    end
+    @(negedge clk);
+    rst_n = 1'b1;
+
+    // An offer and a register access in the first cycle after reset
+    u_src_snap.offer_now(SnapBeats);
+    reg_access(1'b0, ring_reg(0, RegSize), '0, 4'h0, value, err);
+    if (err !== 1'b0 || value !== 32'h0) begin
+      fail($sformatf("first access after reset read 0x%0h err %0b", value, err));
+    end
+
+    // Every ring register reads its reset value, apart from the one drop
+    for (int ring = 0; ring < NumRings; ring++) begin
+      for (int offset = RegBaseLo; offset <= RegFill; offset += 4) begin
+        logic [31:0] expect_value;
+        expect_value = (offset == RegDrops) ? offer_drops[ring] : 0;
+        reg_access(1'b0, ring_reg(ring, offset), '0, 4'h0, value, err);
+        if (err !== 1'b0 || value !== expect_value) begin
+          fail($sformatf(
+               "ring %0d register 0x%02h read 0x%0h err %0b after reset, expected 0x%0h",
+               ring,
+               offset,
+               value,
+               err,
+               expect_value
+               ));
+        end
+      end
+    end
+    if (offer_drops[RING_SNAP] != 1 || !src_idle(RING_SNAP)) begin
+      fail("the offer in the first cycle after reset was not answered as a drop");
+    end
+
+    // Nothing written since the reset, and memory as the reset left it
+    if (u_mem.bursts_seen() != bursts_at_reset) begin
+      fail($sformatf(
+           "%0d bursts after the reset with every ring disabled",
+           u_mem.bursts_seen() - bursts_at_reset
+           ));
+    end
+    foreach (untouched[beat]) begin
+      if (u_mem.read_beat(untouched_addr[beat]) !== untouched[beat]) begin
+        fail($sformatf("abandoned beat at 0x%0h changed", untouched_addr[beat]));
+      end
+    end
+    foreach (kept[index]) begin
+      void'(unit_at(kept[index].ring, kept[index].unit, kept[index].base, kept[index].size));
+    end
+    $display("reset %s: %0d published units kept, %0d untaken beats unchanged", point.name(),
+             kept.size(), untouched.size());
+  endtask
+
+  task automatic run_reset();
+    reset_in_traffic(RESET_ANYWHERE, 1'b0);
+    reset_in_traffic(RESET_AFTER_ADDRESS, 1'b1);
+    reset_in_traffic(RESET_INSIDE_DATA, 1'b0);
+    reset_in_traffic(RESET_AFTER_DATA, 1'b1);
     run_random(200, 1'b1, 1'b0);
   endtask
 

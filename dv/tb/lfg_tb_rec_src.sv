@@ -53,6 +53,17 @@ module lfg_tb_rec_src
     return state == SRC_STREAM;
   endfunction
 
+  // Offer a unit from the caller's time step instead of the next edge, so that
+  // a test can meet the first edge after a reset with it
+  function automatic void offer_now(input int unsigned beats);
+    current.seq   = next_seq;
+    current.beats = beats;
+    next_seq++;
+    rec.unit_valid <= 1'b1;
+    rec.unit_beats <= beats[9:0];
+    state = SRC_OFFER;
+  endfunction
+
   // A reset loses the unit in progress and everything queued
   function automatic void clear();
     queue.delete();

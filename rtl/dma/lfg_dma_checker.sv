@@ -47,6 +47,16 @@ module lfg_dma_checker
     input logic [NumRings-1:0][$clog2(StageDepth):0] stage_wr,
     input logic [NumRings-1:0][$clog2(StageDepth):0] stage_issue,
     input logic [NumRings-1:0][$clog2(StageDepth):0] stage_rd,
+    input logic [NumRings-1:0] enable,
+    input logic [NumRings-1:0][RingPtrW-1:0] rd_ptr,
+    input logic [NumRings-1:0][RingPtrW-1:0] res_ptr,
+    input logic [NumRings-1:0][RegW-1:0] drops,
+
+    // Interrupt set pulses
+    input logic [NumRings-1:0] ring_published,
+    input logic [NumRings-1:0] ring_threshold,
+    input logic [NumRings-1:0] ring_dropped,
+    input logic [NumRings-1:0] ring_axi_err,
 
     // Address arbitration
     input logic [NumRings-1:0] aw_request,
@@ -68,6 +78,32 @@ module lfg_dma_checker
   endproperty
   a_closed_after_reset :
   assert property (p_closed_after_reset);
+
+  // Response channel open from the first edge out of reset
+  a_bready_after_reset :
+  assert property (@(posedge clk) $past(rst_n) === 1'b1 |-> bready);
+
+  // Reset forgets every unit and raises no pulse for them
+  a_rings_cleared :
+  assert property (@(posedge clk) !rst_n |=> (enable == '0) && (size == '0) &&
+      (wr_ptr == '0) && (rd_ptr == '0) && (res_ptr == '0) && (drops == '0) &&
+      (inflight == '0) && (stage_wr == stage_rd) && (stage_issue == stage_rd) &&
+      (ring_published == '0) && (ring_threshold == '0) && (ring_dropped == '0) &&
+      (ring_axi_err == '0));
+
+  // No burst before software enables a ring again
+  logic enabled_since_reset;
+
+  always_ff @(posedge clk) begin
+    if (!live) begin
+      enabled_since_reset <= 1'b0;
+    end else if (enable != '0) begin
+      enabled_since_reset <= 1'b1;
+    end
+  end
+
+  a_quiet_until_enabled :
+  assert property (@(posedge clk) disable iff (!live) awvalid || wvalid |-> enabled_since_reset);
 
   // Write address channel
   a_aw_stable :

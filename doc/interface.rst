@@ -1,8 +1,8 @@
 Llanfyllin-GNSS interface specification
 =======================================
 
-Llanfyllin-GNSS tracks up to 96 channels on two bands from one-bit complex
-samples. This document states what is seen at the block's ports and registers,
+Llanfyllin-GNSS tracks up to 96 channels on three bands from one-bit or
+two-bit complex samples. This document states what is seen at the block's ports and registers,
 with the arithmetic that a bit-exact model needs. Everything that depends on
 time is counted in sample ticks, never in core cycles, so every record is a
 function of the samples and of what software wrote, and the transaction model
@@ -106,6 +106,13 @@ are those held while the output's domain is in reset.
      - 0x80
      - Gain words of band 0 and band 1, registered on ``smp_clk``; a larger
        word asks the front end for more gain (release 1.1)
+   * - ``e5b_i``, ``e5b_q``, ``e5b_i_mag``, ``e5b_q_mag``, ``e5b_gain``
+     - in, out
+     - 1 each, 8
+     - sample
+     - 0x80
+     - Band 2 (E5b) signs, magnitudes and gain word (release 1.3, see
+       `Third band (E5b)`_)
    * - ``pps_in``
      - in
      - 1
@@ -217,10 +224,10 @@ The master has write channels only. It never issues a read.
 Clocks and resets
 -----------------
 
-The sample domain holds the input registers, the two 64-sample packers, the
-48-bit tick counter, the write sides of the two sample FIFOs, the PPS input
-timestamp and the PPS output comparator, and from release 1.1 the two gain
-output registers. Everything else runs on ``clk``. Each
+The sample domain holds the input registers, one 64-sample packer per band,
+the 48-bit tick counter, the write side of each band's sample FIFO, the PPS
+input timestamp and the PPS output comparator, and from release 1.1 one gain
+output register per band. There are three bands from release 1.3. Everything else runs on ``clk``. Each
 raw reset passes through a reset synchronizer, and every flop uses the
 synchronized reset of its own domain synchronously. A raw reset must
 therefore be held low, with both clocks running, for at least 16 cycles of
@@ -280,10 +287,10 @@ set. Every comparison of ticks or blocks in the design and the model uses this
 rule, so receiver time wraps after 79.6 days without any effect on tracking. A
 word whose tag equals the previous tag plus 64 modulo 2^48 is in sequence.
 
-Both bands are written into their rings together: the ring writer waits for a
-word from each band and writes the pair. The ring writer's tick is the tick of
-the first sample not yet written. A block is complete when its eighth word
-pair is written.
+The bands are written into their rings together: the ring writer waits for a
+word from each band and writes one word of every band at once. The ring
+writer's tick is the tick of the first sample not yet written. A block is
+complete when its eighth word of every band is written.
 
 Samples and the ring
 --------------------
@@ -292,8 +299,8 @@ Each band's sign and magnitude bits are registered on ``smp_clk``. The packer
 collects 64 samples into a 256-bit word (`Sample format`_), tags it with the
 tick of its first sample and pushes the 304-bit entry into the band's
 asynchronous FIFO (eight entries). The core
-side pops one entry from each band and writes the pair into the rings. A
-word pair arrives every 704 core cycles at the nominal clocks.
+side pops one entry from each band and writes the words into the rings. A
+word of every band arrives every 704 core cycles at the nominal clocks.
 
 The sign-balance monitor counts, per band, the samples with a positive sign-I
 and with a positive sign-Q over a programmable window of 2^N words, and holds
@@ -585,6 +592,8 @@ whose lag reaches 158 blocks is halted as overrun.
 
 .. include:: interface/two_bit.rst
 
+.. include:: interface/third_band.rst
+
 Records and rings
 -----------------
 
@@ -707,6 +716,10 @@ Observable record
 Acquisition result
 ~~~~~~~~~~~~~~~~~~
 
+The table gives format version 1 of release 1.3. Version 0, in releases 1.0
+and 1.1, had the band in bit 4 and zero in bits 15:7, and is otherwise the
+same.
+
 .. list-table::
    :header-rows: 1
 
@@ -718,13 +731,22 @@ Acquisition result
      - Type, 0x3
    * - 0
      - 4
-     - Band
+     - Snapshot buffer searched
    * - 0
      - 6:5
      - Number of valid peaks, 0 to 3
    * - 0
-     - 15:7
+     - 7
      - Zero
+   * - 0
+     - 9:8
+     - Band of that buffer
+   * - 0
+     - 11:10
+     - Zero
+   * - 0
+     - 15:12
+     - Format version, 1
    * - 0
      - 31:16
      - Search tag written with the command
@@ -855,13 +877,14 @@ Errors
    * - Condition
      - Action
      - Report
-   * - A word tag that is not the previous tag plus 64 on either band, or a
+   * - A word tag that is not the previous tag plus 64 on any band, or a
        tag going backwards after a sample-domain reset
      - Time lost: every tracking channel halts, every open epoch is dropped
        whole and counted, the PPS output is disarmed, any acquisition
        snapshot is aborted. The ring restarts from the next word and takes
        time from its tag.
-     - ERROR_STATUS bit 0 and, for a word lost on one band only, bit 1 or 2
+     - ERROR_STATUS bit 0 and, for each band out of sequence while another
+       band was in sequence, bit 1, 2 or 8 (`Three bands in step`_)
    * - A channel's lag reaches 158 blocks
      - The channel halts as overrun and leaves every open epoch
      - Channel STATUS bit 8, channel pending

@@ -4,8 +4,8 @@ Acquisition
 The acquisition unit searches one code over a grid of Doppler bins and code
 phases and reports the three strongest cells and the noise floor. It works
 on a copy of the samples: a capture command stores a few milliseconds
-of both bands, starting at one tick, in the snapshot RAMs, and every search
-then reads that snapshot. For each bin a wipe unit removes the carrier at
+of two bands, starting at one tick, in the two snapshot buffers, and every
+search then reads one buffer of that snapshot. For each bin a wipe unit removes the carrier at
 eight samples per cycle and decimates to two samples per chip, and the
 correlator array correlates the decimated samples against every code phase
 of a pass at once. Coherent sums are squared into a noncoherent store, and
@@ -29,7 +29,7 @@ Sizes
    * - Lanes per pass (``AcqLanes``)
      - 1,024
      - 128
-   * - Snapshot per band
+   * - Snapshot per buffer
      - 320 blocks (163,840 samples, 4 ms usable)
      - 80 blocks (40,960 samples, 1 ms usable)
    * - Milliseconds a search may use (``AcqSnapshotMs``)
@@ -57,8 +57,8 @@ The unit ``lfg_acq`` sits in the core domain and has these ports besides
    * - ``tap_valid``, ``tap_words``
      - in
      - Word tap of the ring writer. ``tap_valid`` pulses with ``word_done``,
-       and ``tap_words`` holds the pair just written (band b in bits
-       128b+127 to 128b).
+       and ``tap_words`` holds the sign halves of the words just written
+       (band b in bits 128b+127 to 128b, three bands from release 1.3).
    * - ``status`` (``lfg_ring_status_if.dst``)
      - in
      - ``time_valid``, ``blk_done``, ``wr_tick`` and ``time_lost`` are used.
@@ -87,8 +87,8 @@ backpressure, and marks the last beat with ``data_last`` and the code length
 in ``length``. A refused fill is a single beat with ``data_last`` and ``err``.
 
 On the handover interface the unit holds ``req`` with ``chan`` and the start
-image (``src_tick``, ``chip``, ``code_frac``, ``period`` and the carrier and
-code words in ``words``) until the sequencer pulses ``ack``. The sequencer
+image (``src_tick``, ``chip``, ``code_frac``, ``period``, ``sec`` and the
+carrier and code words in ``words``) until the sequencer pulses ``ack``. The sequencer
 later pulses ``done`` once for that request, with ``err`` and the
 sequencer's ``cause`` when it failed.
 
@@ -98,13 +98,14 @@ Snapshot capture
 Writing ACQ_CMD with the capture bit starts a capture. The unit takes the
 block after the one the ring writer is filling in the acceptance cycle,
 B_cap, and sets T_snap = 512 x B_cap. In terms of the ring status, the
-capture starts with the word pair after the first ``blk_done`` at or after
-the acceptance cycle, and T_snap is ``wr_tick`` in that ``blk_done`` cycle.
-It then copies every word pair that the ring writer writes, from block
-B_cap on, into the two snapshot RAMs,
-until block B_cap + 319 (79 in the reduced build) is complete. Both bands
-are therefore captured from the same tick. Sample n of the snapshot
-(n counted from 0) is the sample at tick T_snap + n.
+capture starts with the words after the first ``blk_done`` at or after the
+acceptance cycle, and T_snap is ``wr_tick`` in that ``blk_done`` cycle. It
+then copies, from every write of the ring writer from block B_cap on, the
+word of the band that CAPTURE_CFG names for buffer 0 into buffer 0 and that
+of the band named for buffer 1 into buffer 1, until block B_cap + 319 (79 in
+the reduced build) is complete. Both buffers are therefore captured from the
+same tick. CAPTURE_BANDS takes the two bands in the acceptance cycle. Sample
+n of the snapshot (n counted from 0) is the sample at tick T_snap + n.
 
 When the last block is written, the snapshot becomes valid, the snapshot
 number increments (modulo 256) and ACQ_STATUS bit 4 sets. A capture takes
@@ -150,7 +151,8 @@ signal mode gives the chip rate:
 
 The other parameters are these:
 
-* the band b (SEARCH_CFG bit 0);
+* the buffer (SEARCH_CFG bit 0), and with it the band b that CAPTURE_BANDS
+  names for that buffer;
 * the code, which is the primary code of channel c's code configuration
   (SEARCH_CFG bits 14:8), from its shadow bank or its active bank (bit 16),
   with length L chips;
@@ -174,19 +176,19 @@ passes of ``AcqLanes`` phases as it needs. At 10.23 Mchip/s the window is
 searched in one pass, so PHASE_COUNT is at most ``AcqLanes``. Lanes of the
 last pass beyond PHASE_COUNT are not candidates.
 
-Aiding from the other band
-^^^^^^^^^^^^^^^^^^^^^^^^^^
+Aiding from the other buffer
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-The unit keeps, for each band, the best peak of the last successful search
-on that band (its bin's carrier word W_o and its phase phi_o) and the
+The unit keeps, for each buffer, the best peak of the last successful search
+on that buffer (its bin's carrier word W_o and its phase phi_o) and the
 snapshot number it was searched on. With SEARCH_CFG bit 20 set, the search
-takes its Doppler centre from the other band instead of DOPPLER_CENTRE:
+takes its Doppler centre from the other buffer instead of DOPPLER_CENTRE:
 
 .. code-block:: text
 
    CENTRE = ((W_o as signed) * AID_CAR_RATIO) >>> 30      (low 32 bits)
 
-With bit 21 set, it takes its phase range from the other band instead of
+With bit 21 set, it takes its phase range from the other buffer instead of
 PHASE_FIRST, centred on the scaled phase:
 
 .. code-block:: text
@@ -198,14 +200,14 @@ Both ``mod 2L`` reductions give a value from 0 to 2L - 1 and are made by a
 sequential reducer. As an example, an L5 search aided from an L1 C/A peak
 uses AID_CAR_RATIO = round(2^30 x 115 / 154) = 801,820,193 and
 AID_CODE_RATIO = 10 x 2^16, since both codes repeat every millisecond.
-Aiding needs a result on the other band from the current snapshot. The
+Aiding needs a result on the other buffer from the current snapshot. The
 centre and first phase that a search used are readable in USED_CENTRE and
 USED_FIRST.
 
 Carrier wipe and decimation
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Bin k reads snapshot samples n = 0 to C x N x 40,920 - 1 of band b, with
+Bin k reads snapshot samples n = 0 to C x N x 40,920 - 1 of the buffer, with
 i(n) and q(n) as +1 or -1 (a sign bit of 0 means +1). The wipe NCO starts
 at phase 0 on sample 0 of every bin:
 
@@ -313,7 +315,7 @@ the peaks in order. The phase field of a peak is phi in half chips, and the
 bin field is ``k - (K-1)/2``, signed. Unused peak entries (fewer than three
 distinct cells) are all zero, and the record's peak count says how many are
 valid. The same record is readable in RESULT0 to RESULT7, and it updates
-the per-band memory used for aiding (a result without peaks leaves the
+the per-buffer memory used for aiding (a result without peaks leaves the
 memory and ACQ_STATE bits 24 and 25 unchanged). ACQ_STATUS bit 0 pulses
 when the record is offered, whether the DMA accepts it or drops it (a drop also sets
 bit 1).
@@ -342,7 +344,7 @@ section and passes it to the sequencer as a start of channel c:
    * - Prompt chip, code fraction
      - ``phi >> 1``, ``(phi & 1) << 31``
    * - Period number, secondary index
-     - HO_PERIOD, 0
+     - HO_PERIOD, HO_SEC (0 in release 1.1)
    * - Carrier word
      - W_k of the peak's bin
    * - Code word
@@ -367,7 +369,7 @@ handover is reported in the acquisition registers only, not in
 SEQ_STATUS.
 
 The HANDOVER write latches the peak's phase and bin word, T_snap,
-HO_CODE_NOM, HO_AID and HO_PERIOD, so writes to those registers after it
+HO_CODE_NOM, HO_AID, HO_PERIOD and HO_SEC, so writes to those registers after it
 affect the next handover only. A is unsigned and the product with W_k is
 formed in full before the shift. The unit takes a few cycles to build the
 image before it raises ``req``, and ACQ_STATE bit 4 is set from the
@@ -437,8 +439,8 @@ nothing. Writes to the search registers are allowed during a search.
        with the sequencer, bit 5 snapshot stale, bits 10:8 cause of the last
        failed search (1 phase range, 2 code fill refused), bits 14:12 cause
        of the last failed handover (the sequencer's cause), bits 23:16
-       snapshot number, bit 24 band 0 has a result on the current snapshot,
-       bit 25 the same for band 1
+       snapshot number, bit 24 buffer 0 has a result on the current
+       snapshot, bit 25 the same for buffer 1 (bands 0 and 1 in release 1.1)
    * - 0x608
      - SNAP_TICK_LO
      - RO
@@ -453,7 +455,8 @@ nothing. Writes to the search registers are allowed during a search.
      - SEARCH_CFG
      - RW
      - 0
-     - Bit 0 band, bits 3:2 signal mode (3 answers PSLVERR), bits 14:8 code
+     - Bit 0 buffer (the band in release 1.1), bits 3:2 signal mode (3
+       answers PSLVERR), bits 14:8 code
        channel (at or above ``NumChannels`` answers PSLVERR), bit 16 code bank
        (0 shadow, 1 active), bit 20 aid the Doppler centre, bit 21 aid the
        phase range
@@ -498,12 +501,12 @@ nothing. Writes to the search registers are allowed during a search.
      - AID_CAR_RATIO
      - RW
      - 0
-     - Other band's carrier word to this band's, unsigned, x 2^30
+     - Other buffer's carrier word to this buffer's, unsigned, x 2^30
    * - 0x634
      - AID_CODE_RATIO
      - RW
      - 0
-     - Other band's half-chip phase to this band's, unsigned, x 2^16
+     - Other buffer's half-chip phase to this buffer's, unsigned, x 2^16
    * - 0x638
      - AID_CODE_OFFSET
      - RW
@@ -555,7 +558,8 @@ nothing. Writes to the search registers are allowed during a search.
      - The last result record, word w holding bits 32w+31 to 32w of the two
        beats taken as one 256-bit value with beat 0 in bits 127:0
 
-Any other offset in 0x600-0x6ff answers PSLVERR.
+CAPTURE_CFG, CAPTURE_BANDS and HO_SEC at 0x65c-0x664 are listed under
+`Third band (E5b)`_. Any other offset in 0x600-0x6ff answers PSLVERR.
 
 These command writes answer PSLVERR and have no effect:
 
@@ -563,7 +567,7 @@ These command writes answer PSLVERR and have no effect:
   receiver time is not valid (no block completed since the core reset or
   the last time lost);
 * a search while a capture or a search is running, with no valid
-  snapshot, or with aiding set and no result of the other band on the
+  snapshot, or with aiding set and no result of the other buffer on the
   current snapshot;
 * a handover while a handover is with the sequencer, with no result since
   the last capture, on a stale snapshot, for a peak that the result does
@@ -599,8 +603,8 @@ Resets and concurrent commands
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A core reset stops any capture, search or handover without a report or a
-record, invalidates the snapshot, forgets both bands' results and returns
-every register to its reset value. A handover already queued at the
+record, invalidates the snapshot, forgets both buffers' results and
+returns every register to its reset value, CAPTURE_BANDS included. A handover already queued at the
 sequencer is dropped with it, since the sequencer is reset too. The
 register bus gives no ``ack`` while the core is in reset, and an access in
 the first cycle after it is answered normally. A reset of the sample domain
@@ -619,8 +623,8 @@ stale snapshot).
      - The capture is aborted
    * - A search completes in the cycle a HANDOVER write is taken
      - The handover uses the result that was readable before that cycle
-   * - A search completes on one band while a search on the other band is
-       started with aiding
-     - The start uses the per-band memory as it was before that cycle
+   * - A search completes on one buffer while a search on the other buffer
+       is started with aiding
+     - The start uses the per-buffer memory as it was before that cycle
    * - Search register writes during a search
      - The running search keeps the values latched at its start

@@ -12,7 +12,7 @@ Lag and block numbers
 ^^^^^^^^^^^^^^^^^^^^^
 
 Every channel that is starting or tracking has a lag, the number of complete
-blocks it has not yet issued. All lags increment on each ``blk_done`` (both
+blocks it has not yet issued. All lags increment on each ``blk_done`` (the
 bands complete together) and a channel's lag decrements when its burst is
 issued. The block of the next burst is therefore
 ``last completed block + 1 - lag`` and its ring slot is the last completed
@@ -80,7 +80,8 @@ The descriptor merges the three parts of the context:
    * - ``window``
      - Response of the engine's window generator
    * - samples
-     - Ring words ``8 x slot`` to ``8 x slot + 7`` of the band in CFG bit 0
+     - Ring words ``8 x slot`` to ``8 x slot + 7`` of the band in CFG bits 4
+       and 0
 
 The window request carries the channel, the active bank, ``st.code`` as the
 base and ``advance = (st.code_frac + 512 x words.code_fw) >> 32``, truncated
@@ -169,8 +170,8 @@ sample it in the ``word_done`` cycle of an epoch tick or the cycle after. It
 falls in the cycle after a halt.
 
 A channel with a start pending, starting or tracking halts on CMD stop, on an
-overrun, on ``time_lost`` and on ``band_lost[b]`` when CFG bit 0 selects band
-b. A halt sets the state to halted, drops any hold and pending start and sets
+overrun, on ``time_lost`` and on ``band_lost[b]`` when the active CFG selects
+band b. A halt sets the state to halted, drops any hold and pending start and sets
 the lag to 0. A burst already issued still completes and is written back,
 and when it carries the switch of an armed commit the halt does not end the
 commit before that write-back (see `Halts`_).
@@ -290,8 +291,9 @@ Channel window registers
      - CFG
      - RW
      - 0
-     - Bit 0 band, bit 1 engine, bits 3:2 signal mode (0 BPSK 1.023,
-       1 BOC(1,1), 2 BPSK 10.23; 3 answers PSLVERR)
+     - Bits 4 and 0 band, 2 x bit 4 + bit 0 (bit 4 from release 1.3; band
+       3 answers PSLVERR), bit 1 engine, bits 3:2 signal mode (0 BPSK
+       1.023, 1 BOC(1,1), 2 BPSK 10.23; 3 answers PSLVERR)
    * - 0x14
      - SPACING
      - RW

@@ -33,8 +33,8 @@ and has no effect unless all of these hold:
 * it holds no stamped block (a start, restore or snapshot is not waiting at
   the scheduler);
 * no copy-forward of the channel is still running in any unit;
-* the shadow band (CFG bit 0) equals the active band, since a change of band
-  needs a stop and a start;
+* the shadow band (CFG bits 4 and 0) equals the active band, since a change
+  of band needs a stop and a start;
 * receiver time is valid, that is a block has completed since the core reset
   or the last time lost;
 * for a guarded commit, one of the eight guard slots is free.

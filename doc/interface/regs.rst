@@ -30,9 +30,10 @@ Global registers
    * - 0x000
      - ID
      - RO
-     - 0x4c464711
+     - 0x4c464713
      - Bits 31:8 the block identifier 0x4c4647 ("LFG"), bits 7:4 the major
-       and bits 3:0 the minor version (1.1; release 1.0 read 0x4c464710)
+       and bits 3:0 the minor version (1.3; releases 1.0 and 1.1 read
+       0x4c464710 and 0x4c464711)
    * - 0x004
      - BUILD
      - RO
@@ -62,8 +63,8 @@ Global registers
 
 BUILD reads 0x00048060 in the full build (96 channels, 128 eights of lanes,
 4 ms) and 0x00011010 in the reduced build. The ring writer tick is
-``wr_tick`` of the sample input, so it advances by 64 with every word pair
-written. TIME_STATUS bit 0 is high while the ring writer is in sequence. Bit
+``wr_tick`` of the sample input, so it advances by 64 with every word of
+the bands written. TIME_STATUS bit 0 is high while the ring writer is in sequence. Bit
 1 sets when the time-lost state is entered and clears when receiver time is
 valid again, that is when the ring writer has restarted. The sticky record
 of the event is ERROR_STATUS bit 0.
@@ -108,7 +109,8 @@ whose mask bit is set.
      - ERROR_STATUS / ERROR_ENABLE
      - 0 time lost, 1 band 0 word lost, 2 band 1 word lost, 3 observable ring
        AXI error, 4 snapshot ring AXI error, 5 acquisition ring AXI error,
-       6 band 0 gain at a limit, 7 band 1 gain at a limit
+       6 band 0 gain at a limit, 7 band 1 gain at a limit, 8 band 2 word
+       lost, 9 band 2 gain at a limit
    * - 0x140-0x148
      - CHAN_PENDING0-2
      - Channel c pending at bit c mod 32 of word c / 32 (W1C)

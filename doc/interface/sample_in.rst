@@ -1,7 +1,7 @@
 Sample input
 ~~~~~~~~~~~~
 
-The sign and magnitude bits of both bands are registered on every rising
+The sign and magnitude bits of every band are registered on every rising
 edge of ``smp_clk``, and the tick counter advances by one per edge. A word of
 256 bits (`Sample format`_) is pushed into its band's FIFO after its 64th
 sample, tagged with the tick of its first sample, so words always start on a
@@ -9,8 +9,8 @@ multiple of 64 ticks. After a
 sample-domain reset the first word has tag 0. A word that finds its FIFO full,
 or the core side in reset, is lost, and the core sees the gap in the tags.
 
-The ring writer takes one word from each band and writes the pair when both
-tags equal the expected tag, the previous tag plus 64. A band in one-bit mode
+The ring writer takes one word from each band and writes them together when
+every tag equals the expected tag, the previous tag plus 64. A band in one-bit mode
 has the magnitude half of its word written as zeros, and the ring keeps the
 width in force for each slot (`Width mode`_). Word address
 ``8 s + w`` of each ring holds word w of the block in ring slot s, where w is
@@ -21,10 +21,11 @@ cycle returns the new word.
 
 Any other tag makes the writer enter the time-lost state: ``time_lost``
 pulses, ``time_valid`` falls in the same cycle and ``band_lost[b]`` pulses as
-well when band b alone was out of sequence. The writer then discards words
-that do not start a block. When both bands hold a block-aligned word it
-discards the older one if the tags differ and restarts on them when they are
-equal. That pair is written as word 0 of the next slot in order (a slot left
+well when band b was out of sequence while another band was in sequence. The
+writer then discards words that do not start a block. When every band holds
+a block-aligned word it discards each one older than the newest, and
+restarts on them when the tags are equal. Those words are written as word 0
+of the next slot in order (a slot left
 incomplete is reused), ``time_valid`` rises with its ``word_done``, and block
 numbers continue from its tag. A core reset leads to the same search without
 a ``time_lost`` pulse. Receiver time wraps at 2^48 without any of this, since
@@ -33,18 +34,20 @@ a ``time_lost`` pulse. Receiver time wraps at 2^48 without any of this, since
 As an example, a word lost on band 0 at tag 0x1240 gives a band 0 head of
 0x1280 against 0x1240 on band 1. The writer pulses ``time_lost`` and
 ``band_lost[0]``, discards both bands up to tag 0x1400 and writes that pair
-as the first word of the next block, block 0xa.
+as the first word of the next block, block 0xa. `Three bands in step`_ gives
+the same case on band 2 of release 1.3.
 
 Each engine reads the rings through its own port. ``gnt`` is given in the
 cycle of the request when the port may go ahead, and ``rdata`` arrives with
-``rvalid`` exactly two cycles after ``gnt``, together with ``two_bit``, the
+``rvalid`` exactly two cycles after ``gnt`` (three from release 1.3, see
+`Three bands in step`_), together with ``two_bit``, the
 width recorded for the slot of the word read. Slot widths, like the ring
 words, are kept through a core reset. In a cycle in which the writer
 writes, no read is granted. Reads of different rings are granted together,
 and two reads of one ring are granted to the engines in turn.
 
-The word tap to acquisition carries the sign half of each word pair
-written, one cycle after the write. Each band's gain block receives every
+The word tap to acquisition carries the sign half of each word written, one
+cycle after the write. Each band's gain block receives every
 word as captured, before its magnitudes are cleared, with the tick of its
 first sample, a restart flag on the first word after a core reset or a time
 lost, the block completions and the stamp that a register write taken in
@@ -103,7 +106,8 @@ before such a write may be left out of both windows.
      - Bits 15:0 band 0 and 31:16 band 1 counts of ``band_lost``
        pulses, saturating
 
-The four counts of a window change together. Software that needs a
+The counts of a window change together, four in release 1.1 and six with
+band 2's BAL_I_E5B and BAL_Q_E5B of `Third band (E5b)`_. Software that needs a
 consistent set reads BAL_SEQ before and after them.
 
 The 799-block rule of `Width mode`_ counts the blocks completed since a
@@ -112,8 +116,10 @@ the transaction model does. Blocks that a time lost skips therefore count.
 After a sample-domain reset, which restarts the block numbers, the count is
 negative and the rule stays in force until the count reaches 799.
 
-The width and gain pages of the two bands follow at 0x240 and 0x280, as
+The width and gain pages of the bands follow at 0x240, 0x280 and 0x2c0, as
 `Two-bit samples and gain control`_ lists them. The width registers
-at 0x240-0x24f and 0x280-0x28f are answered here, and 0x250-0x27f and
-0x290-0x2bf go to the band's gain block, which answers PSLVERR at 0x274-0x27f
-and 0x2b4-0x2bf. Any other offset in 0x200-0x2ff answers PSLVERR.
+at 0x240-0x24f, 0x280-0x28f and 0x2c0-0x2cf are answered here, and
+0x250-0x27f, 0x290-0x2bf and 0x2d0-0x2ff go to the band's gain block, which
+answers PSLVERR at 0x274-0x27f, 0x2b4-0x2bf and 0x2f4-0x2ff. Band 2's
+registers at 0x21c-0x227 are listed under `Third band (E5b)`_. Any other
+offset in 0x200-0x2ff answers PSLVERR.

@@ -514,3 +514,62 @@ below has run and passes in `make test` unless its row says otherwise.
        event's ``two_bit`` with the model. The scheduler bench compares the
        descriptor's ``two_bit`` with its own ring model's block width, not
        with the transaction model.
+
+Third band
+----------
+
+The plan's section on the third band (release 1.3) was reviewed in the same
+way before design work, which gave DR-18 to DR-20. None of the top-level
+tests named below has been built yet, and the RTL of release 1.3 does not
+exist yet either, so these rows name the tests to be built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 10 30 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-18
+     - An aided E5b pilot search and a handover. The result gives the
+       primary code phase only, and the handover image set the secondary
+       index to 0. The E5b pilot has a 100-bit secondary code, so the wiped
+       prompt changes sign on about half of its periods, the pure PLL and
+       the FLL see half-cycle steps, and the channel locks only by chance.
+       The band 1 pilot has the same fault.
+     - High, the acquisition target fails in the commonest sequence
+     - The handover image takes the secondary index at T_snap from HO_SEC,
+       which software derives from receiver time, and the start propagates
+       it with the period count as every restore does.
+     - To be built, not yet built: ``top_handover_e5b_pilot`` (an L1 and
+       E5b capture, an aided E5b pilot search and a handover with a nonzero
+       secondary index reaching phase lock, records equal to the model) and
+       ``top_handover_l5_pilot`` (the same onto a band 1 pilot).
+   * - DR-19
+     - A word lost on band 2 with 96 channels tracking and three epochs
+       open. The plan said band 2 alone halts, but the ring writer keeps
+       the bands in step and takes a loss on any band as time lost, which
+       halts every channel, drops the open epochs and disarms the PPS
+       output, so the plan's target could not pass.
+     - Medium, the plan contradicted itself
+     - One time base: a word lost on any band is time lost for every band,
+       with the band reported in ``band_lost``, ERROR_STATUS bit 8 and
+       WORD_LOST_E5B. The band-independence target is replaced by one that
+       checks this on band 2.
+     - To be built, not yet built: ``top_band2_lost`` (a word dropped on
+       band 2 in mid-traffic, time lost as on bands 0 and 1, band 2
+       reported, every record up to the loss equal to the model).
+   * - DR-20
+     - Isolation with a width switch and a gain step on band 2. Both change
+       the sums of every band 2 channel from B_eff on, so a check that
+       every other channel is bit-identical fails by construction.
+     - Medium, the target could not be tested
+     - For width and gain changes on band 2 the bit-identical check covers
+       the channels of bands 0 and 1, and band 2's channels must equal the
+       model with no slip.
+     - To be built, not yet built: ``top_iso_three_band`` (commits on
+       channels of every band, then a band 2 width switch and gain step,
+       records of bands 0 and 1 identical to the run without them, band 2
+       against the model).

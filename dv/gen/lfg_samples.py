@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Complex sample streams for both bands, one-bit and before quantization, with the truth about every satellite."""
+"""Complex sample streams for two or three bands, one-bit and before quantization, with the truth about every satellite."""
 
 import argparse
 import json
@@ -16,7 +16,7 @@ from lfg_model.code import CodeGenerator, CodeRam, SOURCE_MEMORY  # noqa: E402
 from lfg_model.ring import pack_words, SAMPLES_PER_BLOCK  # noqa: E402
 
 SAMPLE_RATE = 40.92e6
-CARRIER_HZ = (1575.42e6, 1176.45e6)
+CARRIER_HZ = (1575.42e6, 1176.45e6, 1207.14e6)
 CHIP_RATE = {"bpsk1": 1.023e6, "boc11": 1.023e6, "bpsk10": 10.23e6}
 
 
@@ -54,6 +54,31 @@ def default_scenario(rng):
     return satellites, ram
 
 
+def third_band_scenario(seed):
+    """Band 2 satellites: two E5b-like signals with data and pilot, and a 1.023 Mchip/s signal.
+
+    They take their own generator, so adding band 2 leaves every draw of bands 0 and 1 as it was."""
+    rng = np.random.default_rng(seed + 2000)
+    satellites = []
+    for index, (phase, doppler) in enumerate(((2710.25, 2240.0), (7604.5, -1875.0))):
+        satellites.append({
+            "name": f"E5b-{index}", "band": 2, "mode": "bpsk10", "cn0": 47.0 - 2 * index, "code_phase": phase,
+            "doppler": doppler, "doppler_rate": -0.5 * (1 - 2 * index), "carrier_phase": 0.6 - 0.2 * index,
+            "components": [
+                {"code": codes.truncated_config(rng, 13, 10230, 8190, 10230, sec_len=4,
+                                                sec_code=codes.random_secondary(rng, 4)),
+                 "quadrature": False, "share": 0.5, "periods_per_bit": 4},
+                {"code": codes.truncated_config(rng, 13, 10230, 8190, 10230, sec_len=100,
+                                                sec_code=codes.random_secondary(rng, 100)),
+                 "quadrature": True, "share": 0.5, "periods_per_bit": 0},
+            ]})
+    satellites.append({
+        "name": "B2-1M", "band": 2, "mode": "bpsk1", "cn0": 46.0, "code_phase": 402.75, "doppler": 915.0,
+        "doppler_rate": 0.3, "carrier_phase": 0.45,
+        "components": [{"code": codes.gold_config(rng), "quadrature": False, "share": 1.0, "periods_per_bit": 20}]})
+    return satellites
+
+
 def component_signal(component, satellite, ticks, ram, rng, bits_count):
     """Spread and modulated +1/-1 replica of one component at each tick (before the carrier)."""
     config = component["code"]
@@ -85,11 +110,11 @@ LEVEL_SCALE = frontend.LEVEL_SCALE
 LEVEL_LIMIT = 32767
 
 
-def band_totals(satellites, ram, samples, seed):
+def band_totals(satellites, ram, samples, seed, bands=2):
     """Signal plus noise of each band in turn, with unit noise variance per component at the input level."""
     rng = np.random.default_rng(seed + 1000)
     ticks = np.arange(samples, dtype=np.float64)
-    for band in range(2):
+    for band in range(bands):
         noise = rng.standard_normal(samples) + 1j * rng.standard_normal(samples)
         signal = np.zeros(samples, dtype=np.complex128)
         for satellite in (s for s in satellites if s["band"] == band):
@@ -105,10 +130,10 @@ def band_totals(satellites, ram, samples, seed):
         yield signal + noise
 
 
-def generate(satellites, ram, samples, seed):
+def generate(satellites, ram, samples, seed, bands=2):
     """Sign bits (1 for a negative value) of I and Q per band."""
     streams = []
-    for total in band_totals(satellites, ram, samples, seed):
+    for total in band_totals(satellites, ram, samples, seed, bands):
         sign_i = (total.real < 0).astype(np.uint8)
         sign_q = (total.imag < 0).astype(np.uint8)
         streams.append((sign_i, sign_q))
@@ -138,7 +163,7 @@ def apply_level(levels, factor):
     return np.clip(stepped, -LEVEL_LIMIT - 1, LEVEL_LIMIT).astype(np.int16)
 
 
-def generate_streams(satellites, ram, samples, seed, steps=()):
+def generate_streams(satellites, ram, samples, seed, steps=(), bands=2):
     """Sign bits as generate() gives them and the int16 I and Q values before quantization, per band.
 
     Both come from one draw of noise and data bits. The signs of the values are the sign bits, also after steps
@@ -148,7 +173,7 @@ def generate_streams(satellites, ram, samples, seed, steps=()):
         raise ValueError("scenario already generated; make it again from its seed")
     signs = []
     levels = []
-    for band, total in enumerate(band_totals(satellites, ram, samples, seed)):
+    for band, total in enumerate(band_totals(satellites, ram, samples, seed, bands)):
         signs.append(((total.real < 0).astype(np.uint8), (total.imag < 0).astype(np.uint8)))
         level = level_profile(samples, steps, band)
         levels.append((apply_level(to_levels(total.real), level), apply_level(to_levels(total.imag), level)))
@@ -223,12 +248,16 @@ def main(argv=None):
                              "gain_threshold.hex, the front end's threshold for each gain word")
     parser.add_argument("--step", type=parse_step, action="append", default=[],
                         help="input level step TICK:DB[:BAND] for the values before quantization")
+    parser.add_argument("--bands", type=int, choices=(2, 3), default=2,
+                        help="3 adds band 2 (E5b); bands 0 and 1 come out the same either way")
     args = parser.parse_args(argv)
 
     rng = np.random.default_rng(args.seed)
     satellites, ram = default_scenario(rng)
+    if args.bands == 3:
+        satellites += third_band_scenario(args.seed)
     samples = int(math.ceil(args.ms * 1e-3 * SAMPLE_RATE / SAMPLES_PER_BLOCK)) * SAMPLES_PER_BLOCK
-    streams, levels = generate_streams(satellites, ram, samples, args.seed, args.step)
+    streams, levels = generate_streams(satellites, ram, samples, args.seed, args.step, args.bands)
     args.out.mkdir(parents=True, exist_ok=True)
     for band, (sign_i, sign_q) in enumerate(streams):
         words = pack_words(sign_i, sign_q)

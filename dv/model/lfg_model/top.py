@@ -201,8 +201,10 @@ def prompt_period(generator, base):
 
 # Scenario helpers for the top-level tests
 def load_samples(folder):
+    """Words of bands 0 and 1, and of band 2 when the folder has it."""
     folder = Path(folder)
-    words = [[int(line, 16) for line in (folder / f"band{band}.hex").read_text().split()] for band in range(2)]
+    bands = 3 if (folder / "band2.hex").exists() else 2
+    words = [[int(line, 16) for line in (folder / f"band{band}.hex").read_text().split()] for band in range(bands)]
     truth = json.loads((folder / "truth.json").read_text())
     return words, truth
 

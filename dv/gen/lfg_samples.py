@@ -60,7 +60,8 @@ def third_band_scenario(seed):
     They take their own generator, so adding band 2 leaves every draw of bands 0 and 1 as it was."""
     rng = np.random.default_rng(seed + 2000)
     satellites = []
-    for index, (phase, doppler) in enumerate(((2710.25, 2240.0), (7604.5, -1875.0))):
+    # Code phases past whole periods, so the pilots start at secondary indices 37 and 62
+    for index, (phase, doppler) in enumerate(((37 * 10230 + 2710.25, 2240.0), (62 * 10230 + 7604.5, -1875.0))):
         satellites.append({
             "name": f"E5b-{index}", "band": 2, "mode": "bpsk10", "cn0": 47.0 - 2 * index, "code_phase": phase,
             "doppler": doppler, "doppler_rate": -0.5 * (1 - 2 * index), "carrier_phase": 0.6 - 0.2 * index,

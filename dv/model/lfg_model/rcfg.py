@@ -57,6 +57,11 @@ HALT_STATUS = {CAUSE_STOP: 0, CAUSE_OVERRUN: STATUS_OVERRUN, CAUSE_TIME_LOST: ST
                CAUSE_BAND_LOST: STATUS_BAND_LOST}
 
 
+def loss_status(band, loss):
+    """Sticky STATUS causes of a channel on a band halted by a time lost (a ring.Loss)."""
+    return STATUS_TIME_LOST | (STATUS_BAND_LOST if band in loss.bands else 0)
+
+
 @dataclass
 class ChannelConfig:
     """One bank of a channel: scheduler part, code generator part and loop part."""

@@ -99,6 +99,47 @@ ACQ_RESULT = Layout(REC_ACQ, 2, [
     Field("snapshot", 1, 104, 8),
 ])
 
+# Release 1.3: the searched buffer in bit 4, where format 0 had the band, the two-bit band in bits 9:8 and the
+# format version in bits 15:12
+ACQ_FORMAT_VERSION = 1
+ACQ_RESULT_V1 = Layout(REC_ACQ, 2, [
+    Field("buffer", 0, 4, 1),
+    Field("peaks", 0, 5, 2),
+    Field("band", 0, 8, 2),
+    Field("version", 0, 12, 4),
+    Field("tag", 0, 16, 16),
+    Field("noise", 0, 32, 32),
+    Field("power1", 0, 64, 32),
+    Field("power2", 0, 96, 32),
+    Field("power3", 1, 0, 32),
+    Field("phase1", 1, 32, 16),
+    Field("bin1", 1, 48, 8, signed=True),
+    Field("phase2", 1, 56, 16),
+    Field("bin2", 1, 72, 8, signed=True),
+    Field("phase3", 1, 80, 16),
+    Field("bin3", 1, 96, 8, signed=True),
+    Field("snapshot", 1, 104, 8),
+])
+
+
+def encode_acq_result(**values):
+    """A result record of release 1.3, with its format version filled in."""
+    values.setdefault("version", ACQ_FORMAT_VERSION)
+    return ACQ_RESULT_V1.encode(**values)
+
+
+def decode_acq_result(beats):
+    """Fields of a result record of either format, format 0 read as buffer = band."""
+    version = (beats[0] >> 12) & 0xF
+    if version == 0:
+        values = ACQ_RESULT.decode(beats)
+        values.update(buffer=values["band"], version=0)
+        return values
+    if version != ACQ_FORMAT_VERSION:
+        raise ValueError(f"acquisition result format {version}")
+    return ACQ_RESULT_V1.decode(beats)
+
+
 SNAPSHOT_HEADER = Layout(REC_SNAP, 1, [
     Field("state", 0, 4, 3),
     Field("bank", 0, 7, 1),

@@ -60,6 +60,15 @@ BAND_PAGE_REGS = {
 }
 GAIN_LIMIT_ERROR_BITS = (6, 7)
 
+# Third band (release 1.3). The C header follows with the RTL, so the release 1.1 names above stay as they are.
+NUM_BANDS = 3
+ID_VALUE_THIRD_BAND = 0x4C464713
+BAL_I_E5B = 0x21C
+BAL_Q_E5B = 0x220
+WORD_LOST_E5B = 0x224
+ERROR_BAND_WORD_LOST_BITS = (1, 2, 8)
+ERROR_BAND_GAIN_BITS = (6, 7, 9)
+
 # DMA rings, 0x40 apart
 RING_BASE = 0x300
 RING_STRIDE = 0x40
@@ -151,6 +160,10 @@ ACQ_USED_CENTRE = 0x650
 ACQ_USED_FIRST = 0x654
 ACQ_CYCLES = 0x658
 ACQ_RESULT = tuple(0x680 + 4 * word for word in range(8))
+ACQ_CAPTURE_CFG = 0x65C
+ACQ_CAPTURE_BANDS = 0x660
+ACQ_HO_SEC = 0x664
+ACQ_CAPTURE_RESET = 0x10
 
 # Scheduler page
 SCHED_CYCLES = 0x1000
@@ -261,6 +274,7 @@ UNIT_ACCESS = {
     ACQ_USED_FIRST: RO, ACQ_CYCLES: RO,
     SCHED_CYCLES: RO, SCHED_BUSY[0]: RO, SCHED_BUSY[1]: RO, SCHED_BURSTS[0]: RO, SCHED_BURSTS[1]: RO,
     SCHED_MAX_LAG: RO, SCHED_CTRL: WO,
+    BAL_I_E5B: RO, BAL_Q_E5B: RO, WORD_LOST_E5B: RO, ACQ_CAPTURE_CFG: RW, ACQ_CAPTURE_BANDS: RO, ACQ_HO_SEC: RW,
 }
 UNIT_ACCESS.update({address: RO for address in ACQ_RESULT})
 UNIT_ACCESS.update({RESTORE_SLOT + 4 * word: RW for word in range(RESTORE_USED_WORDS)})
@@ -301,4 +315,28 @@ def band_page(band, name):
 
 
 def sched_cfg(band, engine, mode):
-    return (band & 1) | ((engine & 1) << 1) | ((mode & 3) << 2)
+    """CFG value; the band's high bit sits in bit 4, so bands 0 and 1 keep the values of release 1.1."""
+    return (band & 1) | ((engine & 1) << 1) | ((mode & 3) << 2) | (((band >> 1) & 1) << 4)
+
+
+def cfg_band(value):
+    return (value & 1) | (((value >> 4) & 1) << 1)
+
+
+def cfg_refused(value):
+    """True for a CFG write that answers PSLVERR: band 3 or signal mode 3."""
+    return cfg_band(value) == 3 or (value >> 2) & 3 == 3
+
+
+def capture_cfg(band0, band1):
+    return (band0 & 3) | ((band1 & 3) << 4)
+
+
+def capture_bands(value):
+    return value & 3, (value >> 4) & 3
+
+
+def capture_refused(value):
+    """True for a CAPTURE_CFG write that answers PSLVERR: band 3 or the same band in both buffers."""
+    first, second = capture_bands(value)
+    return first == 3 or second == 3 or first == second

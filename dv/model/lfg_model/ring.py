@@ -4,6 +4,8 @@ from dataclasses import dataclass
 
 import numpy as np
 
+from .regs import ERROR_BAND_WORD_LOST_BITS
+
 TICK_W = 48
 TICK_MASK = (1 << TICK_W) - 1
 BLOCK_W = 39
@@ -159,3 +161,105 @@ class WidthControl:
         block = completed + 2
         self.pending = (block, 1 if two_bit else 0)
         return block
+
+
+@dataclass(frozen=True)
+class Loss:
+    """A time lost: the tag the writer expected, the bands reported in band_lost and the writes before it."""
+
+    expected: int
+    bands: frozenset
+    written: int
+
+
+@dataclass(frozen=True)
+class Written:
+    """Words of every band written together at one ring address, with their common tag."""
+
+    tag: int
+    address: int
+    words: tuple
+
+
+ERROR_TIME_LOST = 1 << 0
+
+
+def loss_error_bits(loss):
+    """ERROR_STATUS bits that a time lost sets: bit 0 and the word-lost bit of every band it reports."""
+    bits = ERROR_TIME_LOST
+    for band in loss.bands:
+        bits |= 1 << ERROR_BAND_WORD_LOST_BITS[band]
+    return bits
+
+
+class RingWriter:
+    """Ring writer of any number of bands in step: time lost on any band, restart on equal block-aligned tags.
+
+    Entries go in per band as (tag, word) in FIFO order; run() takes them as far as every band has a head."""
+
+    def __init__(self, bands=3):
+        self.bands = bands
+        self.heads = [[] for _ in range(bands)]
+        self.slots = RingSlotCounter()
+        self.expected = None
+        self.writes = []
+        self.losses = []
+        self.restarts = []
+        self.blocks_done = []
+
+    def push(self, band, tag, word):
+        self.heads[band].append((tag & TICK_MASK, word))
+
+    def core_reset(self):
+        """Heads dropped, slot counter at 0, and a search for the restart with no time lost."""
+        self.heads = [[] for _ in range(self.bands)]
+        self.slots = RingSlotCounter()
+        self.expected = None
+
+    def run(self):
+        while all(self.heads):
+            if self.expected is None:
+                if not self.search():
+                    break
+                continue
+            tags = [head[0][0] for head in self.heads]
+            if all(tag == self.expected for tag in tags):
+                self.write()
+                continue
+            in_sequence = any(tag == self.expected for tag in tags)
+            lost = frozenset(band for band, tag in enumerate(tags) if in_sequence and tag != self.expected)
+            self.losses.append(Loss(self.expected, lost, len(self.writes)))
+            self.expected = None
+            # A block left incomplete is written again from its first word
+            self.slots.word = 0
+        return self
+
+    def search(self):
+        """Discards words that do not start a block and older block starts; True once it has restarted."""
+        for head in self.heads:
+            while head and head[0][0] % SAMPLES_PER_BLOCK:
+                head.pop(0)
+        if not all(self.heads):
+            return False
+        tags = [head[0][0] for head in self.heads]
+        newest = tags[0]
+        for tag in tags[1:]:
+            if tick_before(newest, tag):
+                newest = tag
+        if all(tag == newest for tag in tags):
+            self.expected = newest
+            self.restarts.append(newest)
+            self.write()
+            return True
+        for head in self.heads:
+            if head[0][0] != newest:
+                head.pop(0)
+        return True
+
+    def write(self):
+        entries = [head.pop(0) for head in self.heads]
+        tag = entries[0][0]
+        self.writes.append(Written(tag, self.slots.address(), tuple(word for _, word in entries)))
+        self.expected = (tag + SAMPLES_PER_WORD) & TICK_MASK
+        if self.slots.advance():
+            self.blocks_done.append(block_of_tick(tag))

@@ -140,13 +140,15 @@ def restore_state(generator, image, block, next_epoch):
                        True)
 
 
-def handover_image(t_snap, phase, car_fw, code_nom=0x0666_6666, aid=(0, 8), period=0):
-    """Start image that a handover builds from a peak (half-chip phase and the bin's carrier word)."""
+def handover_image(t_snap, phase, car_fw, code_nom=0x0666_6666, aid=(0, 8), period=0, sec=0):
+    """Start image that a handover builds from a peak (half-chip phase and the bin's carrier word).
+
+    sec is HO_SEC, the secondary index of the prompt's period at T_snap (release 1.3; 0 before)."""
     ratio, shift = aid
     code = (code_nom + ((signed(car_fw, 32) * ratio) >> shift)) & MASK32
     code_fw = clamp(signed(code, 32), 0, CODE_WORD_MAX)
     return StateImage(t_src=t_snap & TICK_MASK, car_phase=0, car_cycles=0, chip=phase >> 1,
-                      code_frac=(phase & 1) << 31, period=period & MASK32, sec=0, car_fw=car_fw & MASK32,
+                      code_frac=(phase & 1) << 31, period=period & MASK32, sec=sec & 0x7F, car_fw=car_fw & MASK32,
                       code_fw=code_fw)
 
 

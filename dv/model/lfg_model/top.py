@@ -230,8 +230,10 @@ def truth_image(satellite, component_index, t_src, nco_start):
                       sec=start["period"] % config.sec_len, car_fw=start["car_fw"], code_fw=start["code_fw"])
 
 
-def loop_config(mode, component, integration_ms, periods_per_bit, side_peak=False):
-    """Third-order 10 Hz PLL, 10 Hz FLL and 1 Hz DLL gains for the integration time."""
+def loop_config(mode, component, integration_ms, periods_per_bit, side_peak=False, carrier_hz=None):
+    """Third-order 10 Hz PLL, 10 Hz FLL and 1 Hz DLL gains for the integration time.
+
+    The carrier aid assumes L5 for 10.23 Mchip/s and L1 otherwise unless carrier_hz names the band's carrier."""
     period_ms = {"bpsk1": 1.0, "boc11": 4.0, "bpsk10": 1.0}[mode]
     lengths = (1, 2, 4, 5, 10, 20)
     periods = max(1, round(integration_ms / period_ms))
@@ -243,7 +245,8 @@ def loop_config(mode, component, integration_ms, periods_per_bit, side_peak=Fals
     v = 10.0 / 0.53
     wc = 1.0 / 0.53
     q = 0.375
-    carrier_hz = 1176.45e6 if mode == "bpsk10" else 1575.42e6
+    if carrier_hz is None:
+        carrier_hz = 1176.45e6 if mode == "bpsk10" else 1575.42e6
     chip_rate = 10.23e6 if mode == "bpsk10" else 1.023e6
     config = LoopConfig(
         order=3, component=component, int_code=int_code, bit_code=bit_code, bit_source=0, bit_start=0,

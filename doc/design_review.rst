@@ -521,7 +521,8 @@ Third band
 The plan's section on the third band (release 1.3) was reviewed in the same
 way before design work, which gave DR-18 to DR-20. None of the top-level
 tests named below has been built yet, and the RTL of release 1.3 does not
-exist yet either, so these rows name the tests to be built.
+exist yet either, so these rows name the tests to be built. The model tests
+named (in ``dv/model/tests/test_third_band.py``) have run and pass.
 
 .. list-table::
    :header-rows: 1
@@ -546,7 +547,10 @@ exist yet either, so these rows name the tests to be built.
      - To be built, not yet built: ``top_handover_e5b_pilot`` (an L1 and
        E5b capture, an aided E5b pilot search and a handover with a nonzero
        secondary index reaching phase lock, records equal to the model) and
-       ``top_handover_l5_pilot`` (the same onto a band 1 pilot).
+       ``top_handover_l5_pilot`` (the same onto a band 1 pilot). In the
+       model, ``test_handover_onto_the_e5b_pilot`` starts the E5b pilot from
+       a handover with HO_SEC 37 and with 0: the first keeps every prompt
+       within a quarter turn of the one before, the second does not.
    * - DR-19
      - A word lost on band 2 with 96 channels tracking and three epochs
        open. The plan said band 2 alone halts, but the ring writer keeps
@@ -560,7 +564,9 @@ exist yet either, so these rows name the tests to be built.
        checks this on band 2.
      - To be built, not yet built: ``top_band2_lost`` (a word dropped on
        band 2 in mid-traffic, time lost as on bands 0 and 1, band 2
-       reported, every record up to the loss equal to the model).
+       reported, every record up to the loss equal to the model). In the
+       model, ``test_word_lost_on_band_2`` and
+       ``test_band_lost_halts_every_channel``.
    * - DR-20
      - Isolation with a width switch and a gain step on band 2. Both change
        the sums of every band 2 channel from B_eff on, so a check that
@@ -572,4 +578,6 @@ exist yet either, so these rows name the tests to be built.
      - To be built, not yet built: ``top_iso_three_band`` (commits on
        channels of every band, then a band 2 width switch and gain step,
        records of bands 0 and 1 identical to the run without them, band 2
-       against the model).
+       against the model). In the model,
+       ``test_band_2_width_switch_leaves_the_other_bands`` and
+       ``test_commit_on_band_2``.

@@ -719,7 +719,12 @@ an engine so that an overrun meets the burst before the switching one, or
 the switching burst itself, in the prefetch slot. ``chan_sched_halt_rollback``
 stops a channel while its rollback is queued and while it is served, and
 ``chan_sched_halt_guard_snap`` while its guard snapshot is queued, taken, or
-queued behind four software snapshots. ``top_rcfg_halt_switch_reduced``
+queued behind four software snapshots. ``chan_sched_halt_rollback_start``
+halts a channel in each of those two rollback states and then asks for its
+start stamp. The stamp must be refused two cycles after the request, and the
+channel's STATUS, stamp, lag, active bank, membership and bursts must stay as
+they were, with no flip and no halt report. The rollback then ends with its
+usual outcome, and a start after it is accepted and the channel tracks. ``top_rcfg_halt_switch_reduced``
 stops a channel just after its switching burst at the top level, snapshots
 it and starts a channel from that snapshot, with every record and the
 snapshot record against the model. Both the bench test and the top-level

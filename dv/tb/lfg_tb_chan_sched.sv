@@ -990,6 +990,7 @@ module lfg_tb_chan_sched;
       "halt_switch_overrun": test_halt_switch_overrun();
       "halt_rollback": test_halt_rollback();
       "halt_guard_snap": test_halt_guard_snap();
+      "halt_rollback_start": test_halt_rollback_start();
       default: begin
         $error("unknown test %s", name);
         errors++;

@@ -1607,6 +1607,144 @@
     end
   endtask
 
+  // Watch of one channel's flips and halt reports while a refused start is checked
+  bit refuse_watch = 1'b0;
+  int refuse_chan = 0;
+  int refuse_flips = 0;
+  int refuse_halts = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && refuse_watch) begin
+      if (bank.flip_valid && int'(bank.flip_chan) == refuse_chan) refuse_flips++;
+      if (epoch.halt_valid && int'(epoch.halt_chan) == refuse_chan) refuse_halts++;
+    end
+  end
+
+  // A start stamp of a halted channel whose rollback is with the sequencer
+  // must be refused and leave the channel as it was
+  task automatic start_refused(input int chan);
+    bit err;
+    int waited;
+    longint unsigned burst_block;
+    logic [RegW-1:0] status_before;
+    logic [RegW-1:0] stamp_before;
+    logic [RegW-1:0] stamp_high_before;
+    bit active_before;
+    reg_read(chan_addr(chan, 8'h04), status_before);
+    reg_read(chan_addr(chan, 8'h08), stamp_before);
+    reg_read(chan_addr(chan, 8'h0c), stamp_high_before);
+    active_before = bank.active[chan];
+    burst_block = next_block[chan];
+    refuse_chan = chan;
+    refuse_flips = 0;
+    refuse_halts = 0;
+    refuse_watch = 1'b1;
+
+    // Request held until its answer, one cycle after it is taken
+    ctx.stamp_req  <= 1'b1;
+    ctx.stamp_kind <= STAMP_START;
+    ctx.stamp_chan <= ChanW'(chan);
+    waited = 0;
+    do begin
+      @(posedge clk);
+      waited++;
+    end while (!ctx.stamp_ack && waited < 16);
+    err = ctx.stamp_err;
+    ctx.stamp_req <= 1'b0;
+    $display("start stamp of halted channel %0d: ack after %0d cycles, err %0d", chan, waited,
+             err);
+    if (!ctx.stamp_ack || waited != 2) begin
+      $error("start stamp of channel %0d answered after %0d cycles, expected 2", chan, waited);
+      errors++;
+    end
+    if (!err) begin
+      $error("start stamp of channel %0d accepted while its rollback is with the sequencer", chan);
+      errors++;
+    end
+
+    repeat (400) @(posedge clk);
+    refuse_watch = 1'b0;
+    reg_expect(chan_addr(chan, 8'h04), status_before);
+    reg_expect(chan_addr(chan, 8'h08), stamp_before);
+    reg_expect(chan_addr(chan, 8'h0c), stamp_high_before);
+    reg_expect(chan_addr(chan, 8'h18), 32'h0);
+    if (bank.active[chan] != active_before || refuse_flips != 0 || refuse_halts != 0 ||
+        epoch.member[chan] || next_block[chan] != burst_block) begin
+      $error("channel %0d changed after a refused start: bank %0d to %0d, %0d flips",
+             chan, active_before, bank.active[chan], refuse_flips);
+      $display("%0d halt reports, member %0d, bursts from block %0d to %0d", refuse_halts,
+               epoch.member[chan], burst_block, next_block[chan]);
+      errors++;
+    end
+  endtask
+
+  // A start of a channel halted while its rollback is with the sequencer,
+  // queued on channel 0 and in service on channel 1: refused with no change,
+  // the rollback finishes as without the request, and a start after it is
+  // accepted and tracks
+  task automatic test_halt_rollback_start();
+    u_ring.word_period = 50;
+    wait_blocks(2);
+    start_channel(0, 0, 0);
+    start_channel(1, 1, 1);
+    start_channel(2, 0, 1);
+    wait_blocks(4);
+    for (int chan = 0; chan < 2; chan++) begin
+      guard_to_fail(chan, 2);
+      ref_slot[chan] = 0;
+    end
+
+    // Rollback queued
+    commit(0, 1'b1, 1, SIG_BPSK1, 16'd6000);
+    wait_ref_state(0, REF_GUARD, 400000);
+    seq_pause = 1'b1;
+    wait_ref_state(0, REF_ROLLBACK, 400000);
+    wait_queued(RSEQ_ROLLBACK, 0);
+    reg_write(chan_addr(0, 8'h00), 32'h1);
+    repeat (200) @(posedge clk);
+    start_refused(0);
+    if (queued(RSEQ_ROLLBACK, 0) != 1 || ref_state[0] != REF_ROLLBACK) begin
+      $error("rollback of channel 0 left the queue while the start was refused");
+      errors++;
+    end
+    seq_pause = 1'b0;
+    wait_ref_state(0, REF_NONE, 100000);
+    repeat (300) @(posedge clk);
+    reg_expect(chan_addr(0, 8'h04), 32'h3, 32'h7);
+    check_outcome(0, 4, 1'b1, 2, CauseStop, 1'b1);
+    reg_expect(chan_addr(0, 8'hf8), RegW'(ref_rb_block[0]));
+    start_channel(0, 0, 0);
+
+    // Rollback in service
+    rb_service_delay = 3000;
+    commit(1, 1'b1, 0, SIG_BOC11, 16'd7000);
+    wait_ref_state(1, REF_ROLLBACK, 400000);
+    while (!rb_in_service) @(posedge clk);
+    repeat (100) @(posedge clk);
+    reg_write(chan_addr(1, 8'h00), 32'h1);
+    repeat (100) @(posedge clk);
+    start_refused(1);
+    if (!rb_in_service || ref_state[1] != REF_ROLLBACK) begin
+      $error("rollback of channel 1 ended before the refused start was checked");
+      errors++;
+    end
+    wait_ref_state(1, REF_NONE, 100000);
+    repeat (300) @(posedge clk);
+    reg_expect(chan_addr(1, 8'h04), 32'h3, 32'h7);
+    check_outcome(1, 4, 1'b1, 2, CauseStop, 1'b1);
+    reg_expect(chan_addr(1, 8'hf8), RegW'(ref_rb_block[1]));
+    start_channel(1, 1, 1);
+
+    wait_blocks(8);
+    drain();
+    check_quiet_lags();
+    if (rollbacks_served != 2 || u_rcfg.slot_busy_q != '0 || bank.lock[1:0] != '0) begin
+      $error("%0d rollbacks served, slots %b, locks %b after the restarts", rollbacks_served,
+             u_rcfg.slot_busy_q, bank.lock[1:0]);
+      errors++;
+    end
+  endtask
+
   // A halt while the guard snapshot waits: in the sequencer's queue (channel
   // 0), not yet taken by the sequencer (channel 1), and queued behind several
   // software snapshots (channel 2). The snapshot is dropped, the slot freed,

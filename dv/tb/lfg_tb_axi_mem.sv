@@ -45,6 +45,7 @@ module lfg_tb_axi_mem #(
     logic [IdW-1:0]  id;
     logic [1:0]      resp;
     int unsigned     number;
+    longint unsigned last_cycle;
   } burst_t;
 
   // Memory and burst log
@@ -63,6 +64,8 @@ module lfg_tb_axi_mem #(
   longint unsigned stall_left = 0;
   int unsigned burst_count = 0;
   int unsigned resp_delay = 0;
+  int unsigned resp_hold = 0;
+  longint unsigned cycles = 0;
   logic [1:0] forced_resp[int unsigned];
 
   // Random backpressure in percent of cycles ready, and a response delay
@@ -71,6 +74,11 @@ module lfg_tb_axi_mem #(
     aw_ready_pct = aw_pct;
     w_ready_pct  = w_pct;
     b_delay_max  = b_delay;
+  endtask
+
+  // No response earlier than the given number of cycles after the burst's last beat
+  task automatic hold_responses(input int unsigned hold);
+    resp_hold = hold;
   endtask
 
   // Accept nothing and answer nothing for the given number of cycles
@@ -123,6 +131,7 @@ module lfg_tb_axi_mem #(
   end
 
   always @(posedge clk) begin
+    cycles++;
     if (!rst_n) begin
       pending_data.delete();
       pending_resp.delete();
@@ -184,6 +193,7 @@ module lfg_tb_axi_mem #(
                  burst.beats, wlast);
         end
         if (data_beat == burst.beats) begin
+          burst.last_cycle = cycles;
           void'(pending_data.pop_front());
           pending_resp.push_back(burst);
           data_beat = 0;
@@ -193,7 +203,8 @@ module lfg_tb_axi_mem #(
       // Responses in order, after a random delay
       if (bvalid && bready) begin
         bvalid <= 1'b0;
-      end else if (!bvalid && pending_resp.size() != 0 && stall_left == 0) begin
+      end else if (!bvalid && pending_resp.size() != 0 && stall_left == 0 &&
+                   cycles >= pending_resp[0].last_cycle + resp_hold) begin
         if (resp_delay == 0) begin
           burst_t burst;
           burst = pending_resp.pop_front();

@@ -37,6 +37,15 @@ module lfg_tb_resets (
     core_resets++;
   endtask
 
+  // Core domain alone, from the caller's own time step, so that a caller woken
+  // by a clock edge places the reset right after that edge
+  task automatic core_reset_now(input int unsigned cycles);
+    rst_n <= 1'b0;
+    repeat (cycles) @(posedge clk);
+    rst_n <= 1'b1;
+    core_resets++;
+  endtask
+
   // Sample domain alone
   task automatic sample_reset(input int unsigned cycles);
     @(posedge smp_clk);

@@ -218,6 +218,24 @@ module lfg_tb_top;
       .bready (bready)
   );
 
+  lfg_tb_axi_check axi_check (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .awid   (awid),
+      .awaddr (awaddr),
+      .awlen  (awlen),
+      .awvalid(awvalid),
+      .awready(awready),
+      .wdata  (wdata),
+      .wlast  (wlast),
+      .wvalid (wvalid),
+      .wready (wready),
+      .bid    (bid),
+      .bresp  (bresp),
+      .bvalid (bvalid),
+      .bready (bready)
+  );
+
   lfg_tb_watchdog watchdog (.clk(clk));
 
   lfg_tb_ring_reader #(.Ring(RING_OBS)) obs_ring (.clk(clk));
@@ -969,6 +987,59 @@ module lfg_tb_top;
     end
   endtask
 
+  // Core reset on an AXI event of the next burst, with a write in the first
+  // cycle after the reset ends. Points follow the checker's burst states:
+  // 0 address offered (the memory takes no address meanwhile), 1 address
+  // accepted, 2 a beat other than the last taken, 3 the last beat taken (the
+  // memory holds its response meanwhile).
+  task automatic reset_on_axi(input int unsigned point, input int unsigned cycles,
+                              input int unsigned address, input bit [RegW-1:0] value);
+    localparam longint unsigned WaitLimit = 2_000_000;
+    localparam int unsigned ResponseHold = 64;
+    longint unsigned waited = 0;
+    int unsigned resets_before;
+    int unsigned aw_ready_pct;
+    bit seen = 1'b0;
+    aw_ready_pct = axi_mem.aw_ready_pct;
+    polling = 1'b0;
+    repeat (poll_interval) @(posedge clk);
+    if (point == 0) axi_mem.aw_ready_pct = 0;
+    if (point == 3) axi_mem.hold_responses(ResponseHold);
+    resets_before = axi_check.resets_seen;
+    while (!seen && waited < WaitLimit) begin
+      @(posedge clk);
+      waited++;
+      case (point)
+        0: seen = awvalid === 1'b1 && awready !== 1'b1;
+        1: seen = awvalid === 1'b1 && awready === 1'b1;
+        2: seen = wvalid === 1'b1 && wready === 1'b1 && wlast === 1'b0;
+        default: seen = wvalid === 1'b1 && wready === 1'b1 && wlast === 1'b1;
+      endcase
+    end
+    if (!seen) begin
+      board.fail($sformatf("no AXI event of point %0d within %0d cycles", point, WaitLimit));
+      return;
+    end
+    resets.core_reset_now(cycles);
+    apb.write(20'(address), value);
+    board.note($sformatf(
+               "core reset on AXI point %0d after %0d cycles, write in the first cycle after it, %0d wait cycles",
+               point,
+               waited,
+               apb.last_wait
+               ));
+    axi_mem.aw_ready_pct = aw_ready_pct;
+    axi_mem.hold_responses(0);
+    if (axi_check.resets_seen != resets_before + 1 || !axi_check.last_points[point]) begin
+      board.fail($sformatf(
+                 "the reset met the bus in states 0x%0h (%0d resets), not point %0d",
+                 axi_check.last_points,
+                 axi_check.resets_seen - resets_before,
+                 point
+                 ));
+    end
+  endtask
+
   // Interrupt outputs under a mask, in the order of the ports
   task automatic check_irq(input bit [5:0] expected, input bit [5:0] mask);
     bit [5:0] seen;
@@ -1174,6 +1245,7 @@ module lfg_tb_top;
                      ));
         end
         "CH": hold_clock(a);
+        "XR": reset_on_axi(int'(a), int'(b), int'(c), 32'(d));
         "CK": begin
           clk_half = (a == 0) ? ClkHalf : ClkHalf * real'(a);
           board.note($sformatf("core clock period %0t", 2 * clk_half));

@@ -29,6 +29,7 @@ rtl/time/lfg_time_bind.sv
 rtl/acq/lfg_acq_checker.sv
 rtl/acq/lfg_acq_bind.sv
 dv/tb/lfg_tb_axi_mem.sv
+dv/tb/lfg_tb_axi_check.sv
 dv/tb/lfg_tb_front_end.sv
 dv/tb/lfg_tb_apb_master.sv
 dv/tb/lfg_tb_resets.sv

@@ -29,14 +29,15 @@ Simulation tests
    * - Top level
      - ``top_one_channel``, ``top_multi``, ``top_ordering``,
        ``top_tick_wrap``, ``top_axi_stress``, ``top_resets``,
-       ``top_regs_smoke``, ``top_regs_windows``, ``top_regs_windows_reduced``,
+       ``top_reset_axi``, ``top_regs_smoke``, ``top_regs_windows``, ``top_regs_windows_reduced``,
        ``regs_header_top``
      - Samples from the NumPy generator through the whole block to AXI
        records, compared with the model; dumps early, mid and late in a
        block; a latch on a dump sample; a start long after reset; receiver
        time wrapping at 2^48; a 5 ms AXI stall and an error response in
        mid-epoch; each reset alone in mid-traffic with an access in the first
-       cycle after it; every register address of the built units; every
+       cycle after it; core resets placed on the AXI events of a burst;
+       every register address of the built units; every
        word of the channel windows above the last built channel
    * - Reconfiguration
      - ``top_iso_small``, ``top_iso_modes``, ``top_rcfg_commit_reduced``,
@@ -703,6 +704,41 @@ two-bit loss, for Doppler held at 0, 2, 20, 60, 120 Hz and 1 kHz:
 
 ``make accuracy`` was run as its steps, not as one call, because one seed
 took 23 to 30 minutes on the loaded machine.
+
+Core resets under AXI traffic
+-----------------------------
+
+Every top-level run has a checker on the AXI write channels
+(``lfg_tb_axi_check``). It models the port's synchronized reset from
+``rst_n`` with two flops of its own, as the specification places it, and
+checks that:
+
+* ``awvalid``, ``wvalid`` and ``bready`` are low while the master is in
+  reset, ``bready`` is high out of reset, and neither valid rises on the
+  first edge out of reset;
+* each valid is held with its payload until its ready, except where that
+  side is reset;
+* no W beat goes beyond its burst's length and ``wlast`` marks the last,
+  also for beats sent ahead of their address;
+* no response comes without a burst whose beats are all sent, counted from
+  the last reset;
+* the memory drives ``awready``, ``wready`` and ``bvalid`` low in reset.
+
+At the first edge of each reset it records which of the specification's
+burst states the bus was in. ``top_reset_axi`` runs one channel at 1 kHz
+and resets the core four times, each time on an event of the next epoch's
+burst, seen on the bench's AXI signals: the address accepted, a beat other
+than the last taken, the last beat taken while the memory holds the
+response for 64 cycles, and the address offered while the memory takes no
+address. The reset is driven in the time step of that edge, and the bench
+fails unless the checker recorded that state at the reset. A write of
+ring 0 BASE_LO goes out in the first cycle after each reset. It must be
+answered without an error and read back, and every other ring register,
+the interrupt status registers, the channel and the epoch grid must read
+their reset values with every interrupt output low. The ring and the
+channel are then set up again, and the records after each restart are
+compared with the model (one epoch after each of the first three resets,
+two after the last).
 
 Halts against the switching burst
 ---------------------------------

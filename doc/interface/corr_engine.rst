@@ -213,7 +213,7 @@ is added one stage after its low word, from the registered carry. The full
        carry. The step and the lane offsets of the next group are picked
        here (at the burst start for group 0), so each add reads registers
    * - 2
-     - Eight sample carrier phases (their top ten bits kept, to which the
+     - Eight sample carrier phases (their top twelve bits kept, to which the
        next stage adds the dither for the wipe index) and code fractions,
        latch carrier phase
    * - 3
@@ -225,19 +225,21 @@ is added one stage after its low word, from the registered carry. The full
        split only when the burst may dump), latch cycle count, chip and
        period
    * - 5
-     - Wipe, 80 products (7 bits, magnitude at most 51), split at the dump
-       sample, first adder level (8-bit pair sums)
+     - Wipe, 80 products (9 bits, magnitude at most 204), split at the dump
+       sample, first adder level (10-bit pair sums)
    * - 6
-     - Rest of the 20 adder trees (10-bit sums, magnitude at most 408)
+     - Rest of the 20 adder trees (12-bit sums, magnitude at most 1,632)
    * - 7
      - 24-bit saturating accumulators and dump sums
    * - Output
      - Event register and hold register, write-back register
 
-The widths of stages 5 to 7 are those of release 1.1, which takes two-bit
-samples (`Correlator arithmetic with two-bit samples`_). On a one-bit block
-every product is 7 or 17 in magnitude and a group sum at most 136, as in
-release 1.0, and the accumulators never reach their limits.
+The widths of stages 5 to 7 hold the two-bit samples of `Correlator
+arithmetic with two-bit samples`_ on the 32-phase table. The wipe looks up
+each of its two terms from the index, the sign and the magnitude bit, so it
+costs one add. On a one-bit block a product is at most 68 in magnitude and a
+group sum at most 544, and a long period can reach the accumulator limits
+on either width.
 
 Reset
 ~~~~~
@@ -264,8 +266,8 @@ dumped (so at most one switch dump per burst).
 
 For the sample width it asserts that a one-bit block has no magnitude bit
 set, that every group of a burst has the width of its descriptor and the
-dump carries it, that each wiped part has a magnitude of the table for its
-width and each group sum at most eight times the largest, and that a sum
-saturates on a one-bit block only when it started the burst within 8,704
-(512 x 17) of the limit, which a period takes only from two-bit blocks
-before a width switch.
+dump carries it, that each wiped part is a value the table gives for its
+width and each group sum at most eight times the largest (68 and 204), and
+that a sum saturates only when it started the burst within 512 times that
+largest part of the limit (34,816 on a one-bit block, 104,448 on a two-bit
+block).

@@ -19,7 +19,7 @@ module lfg_corr_accum
     input logic                                     s5_last,
     input logic                                     s5_tag,
     input logic [     GroupBitsW-1:0]               s5_samples,
-    input logic [SamplesPerCycle-1:0][WipeIdxW-1:0] s5_wipe,
+    input logic [SamplesPerCycle-1:0][WipeBinW-1:0] s5_wipe,
     input logic [SamplesPerCycle-1:0][ NumTaps-1:0] s5_replica,
     input logic [SamplesPerCycle-1:0]               s5_dump_side,
     input logic                                     s5_latch,
@@ -175,7 +175,7 @@ module lfg_corr_accum
   //
   // An add overflows only when both operands have one sign and the result
   // the other, and the result then takes the limit of the operands' sign. A
-  // group sum never exceeds 408, so the sum after a dump needs no limit.
+  // group sum never exceeds 1,632, so the sum after a dump needs no limit.
   logic [NumSums-1:0][AccW-1:0] acc_q;
   logic [NumSums-1:0][AccW-1:0] raw_total;
   logic [NumSums-1:0]           overflow;

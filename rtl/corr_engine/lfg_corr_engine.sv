@@ -236,7 +236,7 @@ module lfg_corr_engine
   logic                                             s5_last;
   logic                                             s5_tag;
   logic        [     GroupBitsW-1:0]                s5_samples;
-  logic        [SamplesPerCycle-1:0][ WipeIdxW-1:0] s5_wipe;
+  logic        [SamplesPerCycle-1:0][ WipeBinW-1:0] s5_wipe;
   logic        [SamplesPerCycle-1:0][  NumTaps-1:0] s5_replica;
   logic        [SamplesPerCycle-1:0]                s5_dump_side;
   logic                                             s5_latch;

@@ -72,11 +72,12 @@ module lfg_corr_engine_checker
   localparam int unsigned AgeW = 9;
   localparam int unsigned RunW = 8;
   localparam int unsigned FracShift = 32;
-  localparam int unsigned ProdMaxOneBit = 17;
-  localparam int unsigned ProdMaxTwoBit = 51;
+  localparam int unsigned ProdMaxOneBit = 68;
+  localparam int unsigned ProdMaxTwoBit = 204;
   localparam int unsigned GroupSumMaxOneBit = SamplesPerCycle * ProdMaxOneBit;
   localparam int unsigned GroupSumMaxTwoBit = SamplesPerCycle * ProdMaxTwoBit;
   localparam int OneBitBurstReach = SamplesPerBlock * ProdMaxOneBit;
+  localparam int TwoBitBurstReach = SamplesPerBlock * ProdMaxTwoBit;
   localparam int AccLimit = (1 << (AccW - 1)) - 1;
 
   // Sample whose prompt chip reaches the flagged period start while the
@@ -403,9 +404,8 @@ module lfg_corr_engine_checker
           && {1'b0, latch_at_q[owner]} < dump_at_q[owner] |-> seen_latch_q[owner])
   else $error("engine %0d: dump ahead of an earlier latch", EngineId);
 
-  // Sample width. A one-bit block has no magnitude set, every wiped part of
-  // a group belongs to its burst's width, and only a two-bit sum can reach
-  // the accumulator limits.
+  // Sample width. A one-bit block has no magnitude set, and every wiped part
+  // of a group belongs to its burst's width.
   logic accept_magnitudes;
   logic burst_two_bit_q;
 
@@ -416,15 +416,36 @@ module lfg_corr_engine_checker
     end
   end
 
+  // A wiped part is a x c(r) + b x c(7 - r) for the cosines c of the first
+  // quarter, with a and b of +1 or -1, and also of +3 or -3 on two-bit blocks.
+  // The parts each width allows are marked by their 9-bit code.
+  localparam int unsigned PartCodes = 2 ** ProdW;
+  localparam int FirstQuarterCos[8] = '{48, 46, 43, 37, 31, 22, 14, 5};
+  localparam int Weights[4] = '{1, -1, 3, -3};
+
+  function automatic logic [PartCodes-1:0] wiped_parts(input logic two_bit);
+    logic [PartCodes-1:0] parts;
+    logic [    ProdW-1:0] code;
+    parts = '0;
+    for (int entry = 0; entry < 8; entry++) begin
+      for (int first = 0; first < 4; first++) begin
+        for (int second = 0; second < 4; second++) begin
+          code = ProdW'(Weights[first] * FirstQuarterCos[entry]
+              + Weights[second] * FirstQuarterCos[7-entry]);
+          if (two_bit || (first < 2 && second < 2)) begin
+            parts[code] = 1'b1;
+          end
+        end
+      end
+    end
+    return parts;
+  endfunction
+
+  localparam logic [PartCodes-1:0] PartsOneBit = wiped_parts(1'b0);
+  localparam logic [PartCodes-1:0] PartsTwoBit = wiped_parts(1'b1);
+
   function automatic logic wiped_allowed(input logic [ProdW-1:0] value, input logic two_bit);
-    logic [ProdW-1:0] size;
-    size = value[ProdW-1] ? -value : value;
-    case (size)
-      ProdW'(7), ProdW'(17): wiped_allowed = 1'b1;
-      ProdW'(3), ProdW'(21), ProdW'(27), ProdW'(31), ProdW'(41), ProdW'(51):
-      wiped_allowed = two_bit;
-      default: wiped_allowed = 1'b0;
-    endcase
+    return two_bit ? PartsTwoBit[value] : PartsOneBit[value];
   endfunction
 
   function automatic logic sum_allowed(input logic [GroupSumW-1:0] value, input logic two_bit);
@@ -474,22 +495,25 @@ module lfg_corr_engine_checker
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1) acc_step |-> &sums_ok)
   else $error("engine %0d: group sum beyond eight products of its width", EngineId);
 
-  // A one-bit period never reaches the limits, but a period that had
-  // two-bit blocks before a width switch can, so a one-bit burst may only
-  // saturate a sum that started within its reach of the limit.
+  // A period of either width can reach the limits, but only over many
+  // bursts. A sum saturates in a burst only when it started the burst within
+  // 512 times the largest wiped part of the burst's width of the limit, since
+  // the sums after a dump restart from one group sum.
   logic [NumSums-1:0] start_near_limit;
 
   always_comb begin
+    int reach;
+    reach = sum_two_bit ? TwoBitBurstReach : OneBitBurstReach;
     for (int sum = 0; sum < NumSums; sum++) begin
-      start_near_limit[sum] = (int'($signed(sum_start_acc[sum])) > AccLimit - OneBitBurstReach) ||
-          (int'($signed(sum_start_acc[sum])) < OneBitBurstReach - AccLimit - 1);
+      start_near_limit[sum] = (int'($signed(sum_start_acc[sum])) > AccLimit - reach) ||
+          (int'($signed(sum_start_acc[sum])) < reach - AccLimit - 1);
     end
   end
 
-  a_saturate_two_bit :
+  a_saturate_near_limit :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-      acc_step && (overflow != '0) && !sum_two_bit |-> (overflow & ~start_near_limit) == '0)
-  else $error("engine %0d: accumulator limit reached on a one-bit block", EngineId);
+      acc_step && (overflow != '0) |-> (overflow & ~start_near_limit) == '0)
+  else $error("engine %0d: accumulator limit reached from a start far from it", EngineId);
 
   a_dump_two_bit :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1)

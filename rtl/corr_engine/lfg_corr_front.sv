@@ -31,7 +31,7 @@ module lfg_corr_front
     output logic                                     s5_last,
     output logic                                     s5_tag,
     output logic [     GroupBitsW-1:0]               s5_samples,
-    output logic [SamplesPerCycle-1:0][WipeIdxW-1:0] s5_wipe,
+    output logic [SamplesPerCycle-1:0][WipeBinW-1:0] s5_wipe,
     output logic [SamplesPerCycle-1:0][ NumTaps-1:0] s5_replica,
     output logic [SamplesPerCycle-1:0]               s5_dump_side,
     output logic                                     s5_latch,
@@ -48,7 +48,7 @@ module lfg_corr_front
   // Wipe dither of 64 levels, the tick's lane and low group bits
   localparam int unsigned DitherW = 6;
   localparam int unsigned DitherGroupW = DitherW - LaneW;
-  localparam int unsigned WipeTopW = WipeIdxW + DitherW + 1;
+  localparam int unsigned WipeTopW = WipeBinW + DitherW + 1;
 
   // Stage 1: group bases
   logic      [           NcoW-1:0]           car_phase_q;
@@ -352,11 +352,11 @@ module lfg_corr_front
   //
   // The wipe index takes a dither of one table bin from the sample tick
   // modulo 64 (the group and lane, as a block starts on a multiple of 512),
-  // bit-reversed and spread over the odd multiples of 2^22 from -63 to +63,
+  // bit-reversed and spread over the odd multiples of 2^20 from -63 to +63,
   // so its mean is zero. Without it a slowly turning carrier keeps every
   // sample of an integration in one bin, and the loop locks to the table
   // rather than to the signal. Only the top bits of the phase take the
-  // dither, because its low 22 bits are zero.
+  // dither, because its low 20 bits are zero.
   function automatic logic [WipeTopW-1:0] wipe_dither(input logic [DitherW-1:0] level);
     logic [DitherW-1:0] reversed;
     for (int position = 0; position < DitherW; position++) begin
@@ -366,12 +366,12 @@ module lfg_corr_front
   endfunction
 
   logic [SamplesPerCycle-1:0][WipeTopW-1:0] wipe_sum3;
-  logic [SamplesPerCycle-1:0][WipeIdxW-1:0] wipe3;
+  logic [SamplesPerCycle-1:0][WipeBinW-1:0] wipe3;
 
   always_comb begin
     for (int lane = 0; lane < SamplesPerCycle; lane++) begin
       wipe_sum3[lane] = s3_wipe_q[lane] + wipe_dither({s3_dither_group_q, LaneW'(lane)});
-      wipe3[lane] = wipe_sum3[lane][WipeTopW-1-:WipeIdxW];
+      wipe3[lane] = wipe_sum3[lane][WipeTopW-1-:WipeBinW];
     end
   end
 
@@ -408,7 +408,7 @@ module lfg_corr_front
   logic                                                    s4_last_q;
   logic                                                    s4_tag_q;
   logic [     GroupBitsW-1:0]                              s4_samples_q;
-  logic [SamplesPerCycle-1:0][  WipeIdxW-1:0]              s4_wipe_q;
+  logic [SamplesPerCycle-1:0][  WipeBinW-1:0]              s4_wipe_q;
   logic [SamplesPerCycle-1:0][   PosIntW-1:0]              s4_prompt_q;
   logic [SamplesPerCycle-1:0][NumOffsets-1:0]              s4_tap_carry_q;
   logic [SamplesPerCycle-1:0][NumOffsets-1:0][PosIntW-1:0] s4_tap_hi_q;
@@ -517,7 +517,7 @@ module lfg_corr_front
   logic                                     s5_last_q;
   logic                                     s5_tag_q;
   logic [     GroupBitsW-1:0]               s5_samples_q;
-  logic [SamplesPerCycle-1:0][WipeIdxW-1:0] s5_wipe_q;
+  logic [SamplesPerCycle-1:0][WipeBinW-1:0] s5_wipe_q;
   logic [SamplesPerCycle-1:0][ NumTaps-1:0] s5_replica_q;
   logic [SamplesPerCycle-1:0]               s5_dump_side_q;
   logic                                     s5_latch_q;

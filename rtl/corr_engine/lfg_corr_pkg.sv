@@ -28,14 +28,14 @@ package lfg_corr_pkg;
   localparam int unsigned OffLate = 2;
   localparam int unsigned OffVeryLate = 3;
 
+  // Carrier wipe index and table entry
+  localparam int unsigned WipeBinW = 5;
+  localparam int unsigned WipeEntryW = 3;
+
   // Product and partial sum widths of the eight-sample adder trees. A wiped
-  // part is at most 51 in magnitude with two-bit samples (17 with one-bit),
-  // and eight of them stay within 408.
-  localparam int unsigned ProdW = 7;
-  localparam logic signed [ProdW-1:0] WipeLarge = ProdW'(12);
-  localparam logic signed [ProdW-1:0] WipeSmall = ProdW'(5);
-  localparam logic signed [ProdW-1:0] WipeLargeMag = ProdW'(36);
-  localparam logic signed [ProdW-1:0] WipeSmallMag = ProdW'(15);
+  // part is at most 204 in magnitude with two-bit samples (68 with one-bit),
+  // and eight of them stay within 1,632.
+  localparam int unsigned ProdW = 9;
   localparam int unsigned PairW = ProdW + 1;
   localparam int unsigned GroupSumW = ProdW + 3;
 
@@ -277,40 +277,56 @@ package lfg_corr_pkg;
     hi[7] = word[FreqW-1-:MulHiW] + {MulHiW{1'b1}} + MulHiW'(carry[2]);
   endfunction
 
+  // Table value of entry r, the cosine of bin r in the first quarter and the
+  // sine of bin 7 - r
+  function automatic logic [ProdW-1:0] wipe_size(input logic [WipeEntryW-1:0] entry,
+                                                 input logic magnitude);
+    logic [ProdW-1:0] size;
+    case (entry)
+      3'd0: size = ProdW'(48);
+      3'd1: size = ProdW'(46);
+      3'd2: size = ProdW'(43);
+      3'd3: size = ProdW'(37);
+      3'd4: size = ProdW'(31);
+      3'd5: size = ProdW'(22);
+      3'd6: size = ProdW'(14);
+      default: size = ProdW'(5);
+    endcase
+    return magnitude ? ProdW'(3 * size) : size;
+  endfunction
+
   // One term of the wipe, a table value with its sign, weighed by 3 when the
   // sample's magnitude bit is set
   function automatic logic signed [ProdW-1:0] wipe_term(
-      input logic large_entry, input logic negative, input logic magnitude);
+      input logic [WipeEntryW-1:0] entry, input logic negative, input logic magnitude);
     logic signed [ProdW-1:0] size;
-    case ({
-      large_entry, magnitude
-    })
-      2'b00:   size = WipeSmall;
-      2'b01:   size = WipeSmallMag;
-      2'b10:   size = WipeLarge;
-      default: size = WipeLargeMag;
-    endcase
+    size = $signed(wipe_size(entry, magnitude));
     return negative ? -size : size;
   endfunction
 
-  // Wiped sample for one carrier phase eighth, cos and sin of its centre
-  // times 13. The terms are constants of the index, signs and magnitudes, so
-  // the one add is the only arithmetic.
+  // Wiped sample for one of 32 carrier phases. A quarter turn maps (cos, sin)
+  // to (-sin, cos), so odd quarters swap the entries of the two terms. The
+  // terms are constants of the index, signs and magnitudes, so the one add is
+  // the only arithmetic.
   function automatic logic [1:0][ProdW-1:0] wipe(input logic sign_i, input logic sign_q,
                                                  input logic mag_i, input logic mag_q,
-                                                 input logic [WipeIdxW-1:0] index);
-    logic                    cos_large;
-    logic                    cos_negative;
-    logic                    sin_negative;
-    logic signed [ProdW-1:0] wiped_i;
-    logic signed [ProdW-1:0] wiped_q;
-    cos_large = index[1] == index[0];
-    cos_negative = index[2] != index[1];
-    sin_negative = index[2];
-    wiped_i = wipe_term(cos_large, cos_negative ^ sign_i, mag_i) +
-        wipe_term(!cos_large, sin_negative ^ sign_q, mag_q);
-    wiped_q = wipe_term(cos_large, cos_negative ^ sign_q, mag_q) -
-        wipe_term(!cos_large, sin_negative ^ sign_i, mag_i);
+                                                 input logic [WipeBinW-1:0] index);
+    logic        [           1:0] quarter;
+    logic        [WipeEntryW-1:0] cos_entry;
+    logic        [WipeEntryW-1:0] sin_entry;
+    logic                         cos_negative;
+    logic                         sin_negative;
+    logic signed [     ProdW-1:0] wiped_i;
+    logic signed [     ProdW-1:0] wiped_q;
+    quarter = index[WipeBinW-1-:2];
+    cos_entry = index[WipeEntryW-1:0] ^ {WipeEntryW{quarter[0]}};
+    sin_entry = ~cos_entry;
+    cos_negative = quarter[1] != quarter[0];
+    sin_negative = quarter[1];
+    wiped_i = wipe_term(cos_entry, cos_negative ^ sign_i, mag_i) +
+        wipe_term(sin_entry, sin_negative ^ sign_q, mag_q);
+    wiped_q = wipe_term(cos_entry, cos_negative ^ sign_q, mag_q) -
+        wipe_term(sin_entry, sin_negative ^ sign_i, mag_i);
     return {wiped_q, wiped_i};
   endfunction
 

@@ -82,17 +82,21 @@ module lfg_tb_corr_engine_smoke;
     logic [5:0] reversed;
     level = 6'(n % 64);
     for (int k = 0; k < 6; k++) reversed[k] = level[5-k];
-    return 32'((2 * int'(reversed) - 63) * (1 << 22));
+    return 32'((2 * int'(reversed) - 63) * (1 << 20));
   endfunction
 
-  function automatic int wipe_cos(input int index);
-    int table_cos[8] = '{12, 5, -5, -12, -12, -5, 5, 12};
-    return table_cos[index];
-  endfunction
-
-  function automatic int wipe_sin(input int index);
-    int table_sin[8] = '{5, 12, 12, 5, -5, -12, -12, -5};
-    return table_sin[index];
+  // Table entry k = 8 x quarter + r: the pair of r turned by quarter quarter turns
+  function automatic void wipe_entry(input int index, output int cos_value, output int sin_value);
+    int pair_cos[8] = '{48, 46, 43, 37, 31, 22, 14, 5};
+    int pair_sin[8] = '{5, 14, 22, 31, 37, 43, 46, 48};
+    int turned;
+    cos_value = pair_cos[index%8];
+    sin_value = pair_sin[index%8];
+    for (int quarter = 0; quarter < index / 8; quarter++) begin
+      turned = cos_value;
+      cos_value = -sin_value;
+      sin_value = turned;
+    end
   endfunction
 
   // First sample whose prompt, at the burst's own code word, reaches a switch at window offset W
@@ -129,6 +133,8 @@ module lfg_tb_corr_engine_smoke;
     int q_value;
     int wiped_i;
     int wiped_q;
+    int cos_value;
+    int sin_value;
     int replica;
     int index;
     int events;
@@ -234,10 +240,11 @@ module lfg_tb_corr_engine_smoke;
       i_value = job.samples[n/64][2*(n%64)] ? -1 : 1;
       q_value = job.samples[n/64][2*(n%64)+1] ? -1 : 1;
       dithered = carrier[31:0] + wipe_dither(n);
-      index = int'(dithered[31:29]);
-      wiped_i = i_value * wipe_cos(index) + q_value * wipe_sin(index);
-      wiped_q = q_value * wipe_cos(index) - i_value * wipe_sin(index);
-      chips = d.window.chips;
+      index = int'(dithered[31:27]);
+      wipe_entry(index, cos_value, sin_value);
+      wiped_i = i_value * cos_value + q_value * sin_value;
+      wiped_q = q_value * cos_value - i_value * sin_value;
+      chips   = d.window.chips;
       for (int tap = 0; tap < NumTaps; tap++) begin
         tap_pos  = prompt + 64'(2 - tap) * (fresh ? new_spacing_step : spacing_step);
         tap_chip = int'(tap_pos >> FracShift);

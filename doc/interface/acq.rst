@@ -219,10 +219,10 @@ at phase 0 on sample 0 of every bin:
 COS is (2, 1, -1, -2, -2, -1, 1, 2) and SIN is (1, 2, 2, 1, -1, -2, -2, -1)
 for idx = 0 to 7, the rotation by the phase at the middle of each eighth of
 a cycle. The wipe turns the same way as in the engines, so a bin's carrier
-word is the word a tracking channel would use for that Doppler. It keeps
-the coarse table without the engines' dither (`Correlator arithmetic`_),
-because a search only needs the power of a cell and no loop follows its
-phase. Decimated sample m sums R
+word is the word a tracking channel would use for that Doppler. The search
+has its own coarse table of eight phases and no dither, unlike the engines'
+table of 32 phases (`Correlator arithmetic`_), because a search only needs
+the power of a cell and no loop follows its phase. Decimated sample m sums R
 consecutive wiped samples and quantizes each part to 3 bits:
 
 .. code-block:: text

@@ -25,9 +25,12 @@ CODE_WORD_MAX = 0x4400_0000
 SPACING_MIN = 3277
 SPACING_MAX = 32768
 
-WIPE_COS = (12, 5, -5, -12, -12, -5, 5, 12)
-WIPE_SIN = (5, 12, 12, 5, -5, -12, -12, -5)
-DITHER_STEP = 1 << 22
+WIPE_COS = (48, 46, 43, 37, 31, 22, 14, 5, -5, -14, -22, -31, -37, -43, -46, -48,
+            -48, -46, -43, -37, -31, -22, -14, -5, 5, 14, 22, 31, 37, 43, 46, 48)
+WIPE_SIN = (5, 14, 22, 31, 37, 43, 46, 48, 48, 46, 43, 37, 31, 22, 14, 5,
+            -5, -14, -22, -31, -37, -43, -46, -48, -48, -46, -43, -37, -31, -22, -14, -5)
+WIPE_BITS = 5
+DITHER_STEP = 1 << 20
 DITHER_LEVELS = 64
 
 # Tap order VE, E, P, L, VL and their multiples of the spacing
@@ -162,7 +165,7 @@ def dump_sample(burst):
 
 
 def wipe_dither(ticks):
-    """Dither of the wipe index from the sample tick: odd multiples of 2^22 from -63 to +63, one table bin wide."""
+    """Dither of the wipe index from the sample tick: odd multiples of 2^20 from -63 to +63, one table bin wide."""
     level = ticks.astype(np.int64) % DITHER_LEVELS
     reversed_level = np.zeros_like(level)
     for bit in range(6):
@@ -171,11 +174,11 @@ def wipe_dither(ticks):
 
 
 def wipe_index(carrier, ticks):
-    """Table index of each sample: bits 31:29 of the carrier phase plus the dither, modulo 2^32.
+    """Table index of each sample: bits 31:27 of the carrier phase plus the dither, modulo 2^32.
 
     A block starts on a multiple of 512 ticks, so the sample number within the block stands for the tick."""
     phase = (carrier & np.uint64(MASK32)).astype(np.int64)
-    return ((phase + wipe_dither(ticks)) & MASK32) >> 29
+    return ((phase + wipe_dither(ticks)) & MASK32) >> (32 - WIPE_BITS)
 
 
 def word_bits(words):

@@ -3,9 +3,11 @@
 The correlator sums of each code period come from the true carrier and code phase of a signal and from the
 engine's NCOs, which run on the loop's own words at sample resolution and take a new word from the block after
 the dump that produced it. Noise is Gaussian and correlated across the five taps as the code autocorrelation
-says. One-bit sampling is a loss of 2/pi in C/N0, and the sums are scaled like the engine's (a wiped one-bit
-sample has a noise variance of 169 per component). Two-bit sampling weighs a sample 3 when its magnitude is set,
-and its loss follows from the fraction of samples with the magnitude set.
+says. One-bit sampling is a loss of 2/pi in C/N0, and the sums are scaled like the engine's: a wiped one-bit
+sample has the mean square of the wipe table's magnitudes (about 2,326) as its noise variance per component, and
+the signal passes with the table's mean magnitude times the loss of the dithered phase bins (about 48.07).
+Two-bit sampling weighs a sample 3 when its magnitude is set, and its loss follows from the fraction of samples
+with the magnitude set.
 """
 
 import math
@@ -13,11 +15,16 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
-from .engine import DumpEvent, LatchEvent
+from .engine import WIPE_COS, WIPE_SIN, DumpEvent, LatchEvent
 
 SAMPLE_RATE = 40.92e6
 ONE_BIT_LOSS = 2 / math.pi
-SAMPLE_NOISE = 13.0
+WIPE_MAGNITUDES = np.hypot(WIPE_COS, WIPE_SIN)
+SAMPLE_NOISE = float(np.sqrt(np.mean(WIPE_MAGNITUDES ** 2)))
+
+# The index error is the sum of the bin's rounding and the dither, each uniform over one bin
+HALF_BIN = math.pi / len(WIPE_COS)
+SIGNAL_GAIN = float(np.mean(WIPE_MAGNITUDES)) * (math.sin(HALF_BIN) / HALF_BIN) ** 2
 SAMPLES_PER_BLOCK = 512
 CHUNK = 64
 TAP_STEPS = np.array((2, 1, 0, -1, -2), dtype=float)
@@ -267,13 +274,13 @@ class Tracker:
     def sums(self, taps, component, samples):
         part = self.signal.components[component]
         if self.signal.width == 1:
-            amplitude = samples * SAMPLE_NOISE * math.sqrt(2 * effective_cn0(self.signal.cn0_dbhz) / SAMPLE_RATE)
+            amplitude = samples * SIGNAL_GAIN * math.sqrt(2 * effective_cn0(self.signal.cn0_dbhz) / SAMPLE_RATE)
             deviation = SAMPLE_NOISE
         else:
             # A wiped two-bit sample carries the input amplitude times the quantizer gain, in noise of the
-            # quantizer's own deviation, both on the wipe's scale of 13
+            # quantizer's own deviation, both on the wipe's scale
             gain, spread = two_bit_gains(threshold_for_fraction(self.signal.fraction))
-            amplitude = samples * SAMPLE_NOISE * gain * math.sqrt(2 * 10 ** (self.signal.cn0_dbhz / 10) / SAMPLE_RATE)
+            amplitude = samples * SIGNAL_GAIN * gain * math.sqrt(2 * 10 ** (self.signal.cn0_dbhz / 10) / SAMPLE_RATE)
             deviation = SAMPLE_NOISE * spread
         amplitude *= math.sqrt(part.share) * self.signal.bit(component, self.period)
         noise = math.sqrt(samples) * deviation * (self.noise_shape @ self.noise_rng.standard_normal((5, 2)))

@@ -250,7 +250,7 @@ def loop_config(mode, component, integration_ms, periods_per_bit, side_peak=Fals
         fll_k1=gain_register(1.414 * v * u), fll_k2=gain_register(min(v * v * t * u * 2 ** 16, 65535.0)),
         dll_k1=gain_register(1.414 * wc * q * u * 2), dll_k2=gain_register(wc * wc * t * q * u * 2),
         aid=gain_register(2 ** 8 * chip_rate / carrier_hz), side_peak=side_peak,
-        cn0_shift=4 + max(0, math.ceil(math.log2(periods * period_ms))))
+        cn0_shift=6 + max(0, math.ceil(math.log2(periods * period_ms))))
     if config.aid[1] < 8:
         config.aid = (config.aid[0] >> (8 - config.aid[1]), 8)
     return config

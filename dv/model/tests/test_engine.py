@@ -9,13 +9,13 @@ from lfg_model.code import CodeGenerator
 from lfg_model.engine import (ACC_MASK, DUMP, LATCH, Burst, EngineState, chips_advanced, run_burst, signed,
                               start_state)
 from lfg_model.ring import pack_words
+from wipe_reference import WIPE_PAIRS, wipe_table
 
 
 def scalar_sums(burst, split):
     """Sample-by-sample form of the correlator sums, kept apart from the model: (before split, from split on)."""
     state = burst.state
-    cos_table = (12, 5, -5, -12, -12, -5, 5, 12)
-    sin_table = (5, 12, 12, 5, -5, -12, -12, -5)
+    cos_table, sin_table = wipe_table()
     step = burst.car_fw - (1 << 32) if burst.car_fw >> 31 else burst.car_fw
     before = [0] * 10
     after = [0] * 10
@@ -26,7 +26,7 @@ def scalar_sums(burst, split):
         phase = ((state.car_cycles << 32) + state.car_phase + n * step) % (1 << 64) % (1 << 32)
         tick = 512 * burst.block + n
         level = int(format(tick % 64, "06b")[::-1], 2)
-        index = ((phase + (2 * level - 63) * (1 << 22)) % (1 << 32)) >> 29
+        index = ((phase + (2 * level - 63) * (1 << 20)) % (1 << 32)) >> 27
         wi = i * cos_table[index] + q * sin_table[index]
         wq = q * cos_table[index] - i * sin_table[index]
         prompt = (2 << 32) + state.code_frac + n * burst.code_fw
@@ -81,13 +81,31 @@ def test_sums_match_scalar_form(generator, seed):
         assert [signed(v, 24) for v in result.writeback.state.acc] == before
 
 
-def test_wipe_table_matches_rounded_rotation():
+def test_wipe_table_matches_specification():
     from lfg_model.engine import WIPE_COS, WIPE_SIN
-    for index in range(8):
-        angle = (index + 0.5) * math.pi / 4
-        assert WIPE_COS[index] == round(13 * math.cos(angle))
-        assert WIPE_SIN[index] == round(13 * math.sin(angle))
-        assert WIPE_COS[index] ** 2 + WIPE_SIN[index] ** 2 == 169
+    assert (WIPE_COS, WIPE_SIN) == wipe_table()
+    assert (WIPE_COS[8], WIPE_SIN[8]) == (-5, 48)
+    assert (WIPE_COS[16], WIPE_SIN[16]) == (-48, -5)
+    assert (WIPE_COS[31], WIPE_SIN[31]) == (48, -5)
+    for r, (cos, sin) in enumerate(WIPE_PAIRS):
+        angle = (r + 0.5) * math.pi / 16
+        assert abs(cos - 48.2 * math.cos(angle)) < 1 and abs(sin - 48.2 * math.sin(angle)) < 1
+        assert 48.08 <= round(math.hypot(cos, sin), 2) <= 48.30
+
+
+def test_wipe_ripple_over_dither():
+    """Gain and phase of the wipe averaged over the 64 dither levels, as the carrier phase turns."""
+    from lfg_model.engine import wipe_index, WIPE_COS, WIPE_SIN
+    phases = np.arange(0, 1 << 32, 1 << 16, dtype=np.uint64)
+    gain = np.zeros(len(phases), dtype=complex)
+    for tick in range(64):
+        index = wipe_index(phases, np.full(len(phases), tick, dtype=np.uint64))
+        rotor = np.array(WIPE_COS)[index] - 1j * np.array(WIPE_SIN)[index]
+        gain += np.exp(2j * math.pi * phases.astype(float) / 2 ** 32) * rotor / 64
+    magnitude = np.abs(gain)
+    phase = np.angle(gain) / (2 * math.pi)
+    assert magnitude.std() / magnitude.mean() < 0.0020
+    assert phase.std() < 0.0013 and np.abs(phase).max() < 0.0032
 
 
 def test_dump_split_and_period(generator):
@@ -205,8 +223,8 @@ def test_prompt_correlates_with_generated_signal(tmp_path):
         total_i += signed(state.acc[4], 24)
         total_q += signed(state.acc[5], 24)
         prompt_power.append(total_i ** 2 + total_q ** 2)
-    # 60 dB-Hz over 6,144 samples: about 2.0 per sample after one-bit loss and wipe gain
-    expected = (2.0 * 6144) ** 2
+    # 60 dB-Hz over 6,144 samples: about 8.5 per sample after one-bit loss and wipe gain
+    expected = (8.5 * 6144) ** 2
     assert 0.5 * expected < prompt_power[0] < 2 * expected
     assert prompt_power[1] < 0.05 * prompt_power[0]
 

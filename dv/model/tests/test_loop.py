@@ -157,7 +157,7 @@ def test_loops_track_generated_signal():
         order=2, component=COMPONENT_PILOT, int_code=0, bit_code=0, pll_k1=gain_register(1.414 * pll_w * U),
         pll_k2=gain_register(pll_w ** 2 * period * U), 
         dll_k1=gain_register(1.414 * dll_w * gain * U * 2), dll_k2=gain_register(dll_w ** 2 * period * gain * U * 2),
-        aid=gain_register(2 ** 8 * 10.23 / 1575.42), lock_shift=3, cn0_shift=2, cn0_offset=40 * 256,
+        aid=gain_register(2 ** 8 * 10.23 / 1575.42), lock_shift=3, cn0_shift=4, cn0_offset=40 * 256,
         cn0_window=7)
     loop.init(0, car_fw, code_fw)
     for block in range(blocks):

@@ -10,13 +10,14 @@ import lfg_samples
 from lfg_model import codes
 from lfg_model.code import CodeGenerator
 from lfg_model.engine import DUMP, Burst, EngineState, chips_advanced, run_burst, sample_values, start_state
-from lfg_model.floatloop import (ONE_BIT_LOSS, Component, Signal, Tracker, cell_changes, expected_cn0_dbhz,
-                                 magnitude_fraction, quantization_loss, thermal_jitter, threshold_for_fraction,
-                                 tracking_error, two_bit_gains, two_bit_loss)
+from lfg_model.floatloop import (ONE_BIT_LOSS, SAMPLE_NOISE, Component, Signal, Tracker, cell_changes,
+                                 expected_cn0_dbhz, magnitude_fraction, quantization_loss, thermal_jitter,
+                                 threshold_for_fraction, tracking_error, two_bit_gains, two_bit_loss)
 from lfg_model.frontend import (GAIN_NOMINAL, LEVEL_SCALE, THRESHOLD, THRESHOLD_TABLE, front_end, gain_db,
                                 load_threshold_table, quantize, word_per_sample)
 from lfg_model.loop import COMPONENT_PILOT, LoopConfig, LoopProcessor, gain_register
 from lfg_model.ring import pack_two_bit_words, pack_words, ring_words, unpack_word
+from wipe_reference import wipe_table
 
 # SHA-256 of the one-bit files of seed 4 over 0.5 ms, as the first release's generator wrote them
 RELEASE_DIGESTS = {
@@ -156,8 +157,7 @@ def weighted_scalar_sums(burst, split=-1, start=(0,) * 10):
     """Sample-by-sample correlator sums with the two-bit weights and saturation in groups of eight samples:
     (sums at the dump or at the end of the burst, sums from the dump sample on)."""
     state = burst.state
-    cos_table = (12, 5, -5, -12, -12, -5, 5, 12)
-    sin_table = (5, 12, 12, 5, -5, -12, -12, -5)
+    cos_table, sin_table = wipe_table()
     step = burst.car_fw - (1 << 32) if burst.car_fw >> 31 else burst.car_fw
     acc = list(start)
     group = [0] * 10
@@ -170,7 +170,7 @@ def weighted_scalar_sums(burst, split=-1, start=(0,) * 10):
         q = (-1 if (word >> (bit + 1)) & 1 else 1) * (3 if (weights >> (bit + 1)) & 1 else 1)
         phase = ((state.car_cycles << 32) + state.car_phase + n * step) % (1 << 32)
         level = int(format((512 * burst.block + n) % 64, "06b")[::-1], 2)
-        index = ((phase + (2 * level - 63) * (1 << 22)) % (1 << 32)) >> 29
+        index = ((phase + (2 * level - 63) * (1 << 20)) % (1 << 32)) >> 27
         wiped_i = i * cos_table[index] + q * sin_table[index]
         wiped_q = q * cos_table[index] - i * sin_table[index]
         prompt = (2 << 32) + state.code_frac + n * burst.code_fw
@@ -333,7 +333,7 @@ def test_float_tracker_two_bit_prompt_snr():
     for width in (1, 2):
         values = prompts(width)
         _, spread = two_bit_gains(threshold_for_fraction(1 / 3)) if width == 2 else (None, 1.0)
-        noise = 2 * (13 * spread) ** 2 * 40920
+        noise = 2 * (SAMPLE_NOISE * spread) ** 2 * 40920
         snr = (np.mean(np.abs(values) ** 2) - noise) / noise
         assert abs(10 * math.log10(snr / 1e-3) - expected_cn0_dbhz(45.0, width)) < 0.5
 
@@ -369,8 +369,8 @@ class Update:
 def float_cn0_estimates(width, cn0=45.0, windows=6, seed=21):
     """C/N0 estimates of the bit-exact loop processor on the float model's sums, NCOs held on the truth."""
     loop = LoopProcessor(1)
-    # c = 4 for a 1 ms prompt, the rule of the specification, with the width's extra bit in the loop
-    loop.banks[0][0] = LoopConfig(component=COMPONENT_PILOT, int_code=0, bit_code=0, cn0_shift=4, cn0_window=7)
+    # c = 6 for a 1 ms prompt, the rule of the specification, with the width's extra bit in the loop
+    loop.banks[0][0] = LoopConfig(component=COMPONENT_PILOT, int_code=0, bit_code=0, cn0_shift=6, cn0_window=7)
     signal = Signal(cn0_dbhz=cn0, doppler=700.0, seed=seed, components={0: Component(0.0, 0), 1: Component(1.0, 0)},
                     width=width)
     tracker = Tracker(signal, 0, start_sample=4000)
@@ -405,7 +405,7 @@ def test_closed_loop_two_bit_jitter():
                         pll_k1=gain_register(1.414 * w * u), pll_k2=gain_register(w * w * 1e-3 * u),
                         dll_k1=gain_register(1.414 * (1 / 0.53) * 0.375 * u * 2),
                         dll_k2=gain_register((1 / 0.53) ** 2 * 1e-3 * 0.375 * u * 2),
-                        aid=gain_register(2 ** 8 / 1540), cn0_shift=4)
+                        aid=gain_register(2 ** 8 / 1540), cn0_shift=6)
     loop.banks[0] = [config, config]
     signal = Signal(cn0_dbhz=45.0, doppler=-900.0, seed=12, components={0: Component(0.0, 0), 1: Component(1.0, 0)},
                     width=2)

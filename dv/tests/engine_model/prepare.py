@@ -38,7 +38,7 @@ WIDTH_RUN = 5
 SAT_BURSTS = 804
 SAT_CODE_WORD = 0x0666_6666
 SAT_MAGNITUDE = 0.8
-PRODUCT_MAX = 51
+PRODUCT_MAX = 204
 
 
 class PendingSwitch:
@@ -468,13 +468,13 @@ def two_bit_coverage(channels):
     """Widths the two-bit runs must contain: bursts and dumps of each width, a period summed over both widths,
     and the largest wiped part."""
     hit = {key: False for key in ("one-bit burst", "two-bit burst", "one-bit dump", "two-bit dump",
-                                  "period of both widths", "wiped part 51")}
+                                  "period of both widths", "wiped part 204")}
     for channel in channels:
         period_widths = set()
         for burst, result in channel.runs:
             name = "two-bit" if burst.two_bit else "one-bit"
             hit[f"{name} burst"] = True
-            hit["wiped part 51"] |= wiped_largest(burst) == PRODUCT_MAX
+            hit["wiped part 204"] |= wiped_largest(burst) == PRODUCT_MAX
             if result.dump_sample >= 0:
                 hit[f"{name} dump"] = True
                 hit["period of both widths"] |= len(period_widths | {burst.two_bit}) == 2
@@ -495,16 +495,16 @@ def matched_words(channel, rng):
 
 def saturate_channels(rng, ram):
     """Two channels on a 10,230-chip code at 1.023 Mchip/s with a two-bit input matched to the replica. The
-    carrier stays in table bin 0 for one and bin 4 for the other (no Doppler, the phase at the bin centre, so
-    the dither never leaves it), so the prompt I products average about 44 and the sums run into the upper
+    carrier stays in table bin 3 for one and bin 19 for the other (no Doppler, the phase at the bin centre, so
+    the dither never leaves it), so the prompt I products average about 177 and the sums run into the upper
     and the lower limit before the period ends. Each period starts inside a group of eight."""
     config = codes.truncated_config(rng, 14, 10230, 10230, 9000, galois=True)
     channels = []
-    for chan, phase_bin, cross_sample in ((40, 0, 3), (41, 4, 260)):
+    for chan, phase_bin, cross_sample in ((40, 3, 3), (41, 19, 260)):
         generator = CodeGenerator(config, ram)
         base, code_frac = place_crossing(generator, 7000 + chan, 1, cross_sample, SAT_CODE_WORD,
                                          int(rng.integers(0, SAT_CODE_WORD)))
-        carrier = (phase_bin << 29) + (1 << 28)
+        carrier = (phase_bin << 27) + (1 << 26)
         state = start_state(base, code_frac, carrier, next_epoch=chan)
         channel = Channel(chan, config, ram, 0, 16384, False, state, 0, SAT_CODE_WORD, 0)
         channel.widths = lambda band, block: 1

@@ -37,10 +37,14 @@ The engine holds two descriptor slots. A descriptor is taken in a cycle with
 per-burst constants (multiples of the carrier and code words, tap offsets,
 end-of-burst carrier and code fraction) are formed in the two cycles after
 it is taken. A slot is free again in the cycle of its burst's write-back.
-``desc_ready`` is registered: it is high while the next slot in turn is
-free, rises the cycle after a write-back frees it, and falls the cycle after
-an accept that leaves no slot free. It is low during reset and in the first
-cycle after reset ends, and high from the second.
+``desc_ready`` comes straight from a register: it is high while the next
+slot in turn is free, rises the cycle after a write-back frees it, and falls
+the cycle after an accept that leaves no slot free. It falls at the first
+clock edge of a reset, so it can still be high in the first cycle in which
+``rst_n`` is low. It is low from the second cycle of the reset to the first
+cycle after reset ends, and high from the second. A descriptor offered in
+the first cycle of a reset is not taken, and the scheduler, which shares the
+core reset, drops it at the same edge.
 
 Bursts are processed in the order their descriptors were taken. The
 scheduler must not give the engine a channel that is already in one of its
@@ -252,9 +256,10 @@ Checks
 ~~~~~~
 
 A bound checker asserts, in every simulation: that ``desc_valid`` and the
-descriptor hold until taken, that no descriptor is taken in reset or into a
-full engine, that the code word is at most ``0x4400_0000``, exactly one
-write-back per descriptor within 160 cycles and only after all its events,
+descriptor hold until taken, that ``desc_ready`` is low from the second
+cycle of a reset, that no descriptor is taken into a full engine, that the
+code word is at most ``0x4400_0000``, exactly one write-back per descriptor
+within 160 cycles and only after all its events,
 events in burst order with the dump and latch counts that the descriptor
 implies and in sample order, ``busy`` high for exactly 64 cycles per burst,
 and at most four idle cycles while a taken descriptor waits. For the bank

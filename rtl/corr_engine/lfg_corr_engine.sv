@@ -173,8 +173,11 @@ module lfg_corr_engine
     end
   end
 
-  // No descriptor is taken while the engine is in reset
-  assign burst.desc_ready = desc_ready_q && rst_n;
+  // The ready comes straight from its register, to keep the core reset's
+  // fan-out off the scheduler's handover path, so it falls one cycle into a
+  // reset. A descriptor offered in that cycle is dropped with the slots, and
+  // the scheduler, on the same reset, drops it too.
+  assign burst.desc_ready = desc_ready_q;
 
   lfg_corr_setup u_setup (
       .clk       (clk),

@@ -253,9 +253,15 @@ module lfg_corr_engine_checker
   ))
   else $error("engine %0d: descriptor dropped or changed before it was taken", EngineId);
 
+  // The ready is a register, so it may still be high in the first cycle of a
+  // reset. The initial value is for simulation only.
+  logic reset_seen_q = 1'b0;
+
+  always_ff @(posedge clk) reset_seen_q <= (rst_n !== 1'b1);
+
   a_no_accept_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !desc_ready)
-  else $error("engine %0d: desc_ready during reset", EngineId);
+  assert property (@(posedge clk) !rst_n && reset_seen_q |-> !desc_ready)
+  else $error("engine %0d: desc_ready after the first cycle of a reset", EngineId);
 
   a_no_overflow :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1) accept |-> !used_q[tail_q])

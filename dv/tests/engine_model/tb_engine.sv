@@ -76,6 +76,8 @@ module tb_engine;
   int timing_checks = 0;
   int reset_burst = -1;
   int resets_done = 0;
+  // desc_ready is registered and may still be high in the first cycle of a reset
+  int reset_cycles = 0;
   bit reset_requested = 1'b0;
   bit reset_now = 1'b0;
   bit after_reset = 1'b0;
@@ -456,10 +458,12 @@ module tb_engine;
   endfunction
 
   always @(posedge clk) begin
-    if (!rst_n && (evt.valid || burst.wb_valid || burst.desc_ready) && resets_done > 0) begin
+    if (!rst_n && (evt.valid || burst.wb_valid || (burst.desc_ready && reset_cycles > 0))
+        && resets_done > 0) begin
       $error("event, write-back or desc_ready during reset");
       errors++;
     end
+    reset_cycles = rst_n ? 0 : reset_cycles + 1;
     if (rst_n && after_reset) begin
       if (burst.desc_valid && burst.desc_ready) after_reset = 1'b0;
       else if (evt.valid || burst.wb_valid) begin

@@ -141,18 +141,10 @@ package lfg_corr_pkg;
     return {low[HalfW] ? high_carried : high_plain, low[HalfW-1:0]};
   endfunction
 
-  // Operands of k * word for k = 0 to 8, as one sum of a shifted word and a
-  // second term of word, 2 * word or -word
+  // Factors k = 0 to 8 of the chip-rate change products, one-hot
   localparam int unsigned FactorW = 4;
-  localparam int unsigned NumShifts = 4;
-  localparam int unsigned NumPlusShifts = 2;
+  localparam int unsigned NumFactors = SamplesPerCycle + 1;
   localparam int unsigned NumMixProducts = SamplesPerCycle - 1;
-
-  typedef struct packed {
-    logic [NumShifts-1:0]     shifted;
-    logic [NumPlusShifts-1:0] plus;
-    logic                     minus;
-  } multiple_sel_t;
 
   // Multiple of a word as a 32-bit low word with its carry and the sum of
   // the two operands' high parts, which still takes the carry (hi_part +
@@ -163,87 +155,76 @@ package lfg_corr_pkg;
     logic [CodeFracW-1:0] lo;
   } multiple_t;
 
-  function automatic multiple_sel_t multiple_select(input logic [FactorW-1:0] factor);
-    multiple_sel_t sel;
-    sel = '0;
-    case (factor)
-      4'd1: sel.shifted = 4'b0001;
-      4'd2: sel.shifted = 4'b0010;
-      4'd3: begin
-        sel.shifted = 4'b0010;
-        sel.plus    = 2'b01;
-      end
-      4'd4: sel.shifted = 4'b0100;
-      4'd5: begin
-        sel.shifted = 4'b0100;
-        sel.plus    = 2'b01;
-      end
-      4'd6: begin
-        sel.shifted = 4'b0100;
-        sel.plus    = 2'b10;
-      end
-      4'd7: begin
-        sel.shifted = 4'b1000;
-        sel.minus   = 1'b1;
-      end
-      4'd8: sel.shifted = 4'b1000;
-      default: sel = '0;
-    endcase
-    return sel;
-  endfunction
-
   // Factors of the chip-rate change products. Lane j of the switch group
   // sits at min(j, l) * V + max(j - l, 0) * V2 from the group base, and the
   // next group base at l * V + (8 - l) * V2. Lane 0 is always zero.
   typedef struct packed {
-    multiple_sel_t [NumMixProducts-1:0] mix_old;
-    multiple_sel_t [NumMixProducts-1:0] mix_new;
-    multiple_sel_t                      join_old;
-    multiple_sel_t                      join_new;
+    logic [NumMixProducts-1:0][NumFactors-1:0] mix_old;
+    logic [NumMixProducts-1:0][NumFactors-1:0] mix_new;
+    logic [NumFactors-1:0]                     join_old;
+    logic [NumFactors-1:0]                     join_new;
   } mix_sel_t;
 
   function automatic mix_sel_t mix_select(input logic [LaneW-1:0] switch_lane);
     mix_sel_t sel;
+    logic [FactorW-1:0] old_factor;
+    logic [FactorW-1:0] new_factor;
     for (int lane = 1; lane < SamplesPerCycle; lane++) begin
       if (LaneW'(lane) <= switch_lane) begin
-        sel.mix_old[lane-1] = multiple_select(FactorW'(lane));
-        sel.mix_new[lane-1] = '0;
+        old_factor = FactorW'(lane);
+        new_factor = '0;
       end else begin
-        sel.mix_old[lane-1] = multiple_select(FactorW'(switch_lane));
-        sel.mix_new[lane-1] = multiple_select(FactorW'(lane) - FactorW'(switch_lane));
+        old_factor = FactorW'(switch_lane);
+        new_factor = FactorW'(lane) - FactorW'(switch_lane);
       end
+      sel.mix_old[lane-1] = NumFactors'(1) << old_factor;
+      sel.mix_new[lane-1] = NumFactors'(1) << new_factor;
     end
-    sel.join_old = multiple_select(FactorW'(switch_lane));
-    sel.join_new = multiple_select(FactorW'(SamplesPerCycle) - FactorW'(switch_lane));
+    sel.join_old = NumFactors'(1) << switch_lane;
+    sel.join_new = NumFactors'(1) << (FactorW'(SamplesPerCycle) - FactorW'(switch_lane));
     return sel;
   endfunction
 
-  // The one add of a multiple, after a select of its operands
-  function automatic multiple_t multiple_add(input logic [FreqW-1:0] word,
-                                             input multiple_sel_t sel);
-    logic      [MulHiW+CodeFracW-1:0] wide;
-    logic      [MulHiW+CodeFracW-1:0] first;
-    logic      [MulHiW+CodeFracW-1:0] second;
-    multiple_t                        result;
-    wide   = (MulHiW + CodeFracW)'(word);
-    first  = '0;
-    second = '0;
-    for (int shift = 0; shift < NumShifts; shift++) begin
-      if (sel.shifted[shift]) begin
-        first = first | (wide << shift);
-      end
+  // The multiples k * word for k = 0 to 8, from the word and its 3, 5 and 7
+  // multiples with their carries. Six times the word takes its whole high
+  // part, so its carry is zero.
+  function automatic multiple_t [NumFactors-1:0] multiple_table(
+      input logic [FreqW-1:0] word, input logic [FreqW-1:0] x3, input logic [FreqW-1:0] x5,
+      input logic [FreqW-1:0] x7, input logic [2:0] carry);
+    multiple_t [NumFactors-1:0] table_out;
+    logic      [    MulHiW-2:0] hi3;
+    hi3 = (MulHiW - 1)'(word[FreqW-1]) + (MulHiW - 1)'(carry[0]);
+    table_out = '0;
+    table_out[1].lo = word;
+    table_out[2].lo = word << 1;
+    table_out[2].hi_part = MulHiW'(word[FreqW-1]);
+    table_out[3].lo = x3;
+    table_out[3].hi_part = MulHiW'(word[FreqW-1]);
+    table_out[3].carry = carry[0];
+    table_out[4].lo = word << 2;
+    table_out[4].hi_part = MulHiW'(word[FreqW-1-:2]);
+    table_out[5].lo = x5;
+    table_out[5].hi_part = MulHiW'(word[FreqW-1-:2]);
+    table_out[5].carry = carry[1];
+    table_out[6].lo = x3 << 1;
+    table_out[6].hi_part = {hi3, x3[FreqW-1]};
+    table_out[7].lo = x7;
+    table_out[7].hi_part = word[FreqW-1-:MulHiW] + {MulHiW{1'b1}};
+    table_out[7].carry = carry[2];
+    table_out[8].lo = word << 3;
+    table_out[8].hi_part = word[FreqW-1-:MulHiW];
+    return table_out;
+  endfunction
+
+  // One entry of the table, picked by a one-hot factor
+  function automatic multiple_t multiple_pick(input logic [NumFactors-1:0] factor,
+                                              input multiple_t [NumFactors-1:0] table_in);
+    multiple_t picked;
+    picked = '0;
+    for (int k = 0; k < NumFactors; k++) begin
+      picked = picked | (factor[k] ? table_in[k] : '0);
     end
-    for (int shift = 0; shift < NumPlusShifts; shift++) begin
-      if (sel.plus[shift]) begin
-        second = second | (wide << shift);
-      end
-    end
-    if (sel.minus) begin
-      second = ~wide;
-    end
-    {result.carry, result.lo} = split_add(first[CodeFracW-1:0], second[CodeFracW-1:0], sel.minus);
-    result.hi_part = first[CodeFracW+:MulHiW] + second[CodeFracW+:MulHiW];
-    return result;
+    return picked;
   endfunction
 
   // Multiples j * word for j = 0 to 7 from the word, 3 * word, 5 * word and

@@ -71,6 +71,8 @@ module lfg_corr_setup
   logic      [        CycleW-1:0] end_high;
   logic      [          NcoW-1:0] end_frac;
   logic                           frac_below_word;
+  multiple_t [    NumFactors-1:0] code_table;
+  multiple_t [    NumFactors-1:0] rate_table;
   multiple_t [NumMixProducts-1:0] mix_old;
   multiple_t [NumMixProducts-1:0] mix_new;
   multiple_t                      join_old;
@@ -104,14 +106,18 @@ module lfg_corr_setup
     sw_neg_two = NcoW'(0) - {sw_spacing[SpacingW-2:0], 17'b0};
 
     // Chip-rate change products. Each lane offset is the sum of a multiple of
-    // each word, formed here from operands that the switch lane picked at
-    // accept and added in the second stage.
+    // each word, added in the second stage. We pick the multiples after the
+    // adds above, with factors that the switch lane decoded at accept, so the
+    // select lines have the adds' time to settle and no select sits in front
+    // of a carry chain.
+    code_table = multiple_table(code_fw, code_x3, code_x5, code_x7, {code_c7, code_c5, code_c3});
+    rate_table = multiple_table(sw_code_fw, rate_x3, rate_x5, rate_x7, {rate_c7, rate_c5, rate_c3});
     for (int lane = 0; lane < NumMixProducts; lane++) begin
-      mix_old[lane] = multiple_add(code_fw, mix_sel.mix_old[lane]);
-      mix_new[lane] = multiple_add(sw_code_fw, mix_sel.mix_new[lane]);
+      mix_old[lane] = multiple_pick(mix_sel.mix_old[lane], code_table);
+      mix_new[lane] = multiple_pick(mix_sel.mix_new[lane], rate_table);
     end
-    join_old = multiple_add(code_fw, mix_sel.join_old);
-    join_new = multiple_add(sw_code_fw, mix_sel.join_new);
+    join_old = multiple_pick(mix_sel.join_old, code_table);
+    join_new = multiple_pick(mix_sel.join_new, rate_table);
   end
 
   logic                           s1_valid_q;

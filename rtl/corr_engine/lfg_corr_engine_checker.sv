@@ -257,10 +257,11 @@ module lfg_corr_engine_checker
   // reset. The initial value is for simulation only.
   logic reset_seen_q = 1'b0;
 
-  always_ff @(posedge clk) reset_seen_q <= (rst_n !== 1'b1);
+  // An unknown reset from the synchronizer at start-up is not yet a reset
+  always_ff @(posedge clk) reset_seen_q <= (rst_n === 1'b0);
 
   a_no_accept_in_reset :
-  assert property (@(posedge clk) !rst_n && reset_seen_q |-> !desc_ready)
+  assert property (@(posedge clk) rst_n === 1'b0 && reset_seen_q |-> !desc_ready)
   else $error("engine %0d: desc_ready after the first cycle of a reset", EngineId);
 
   a_no_overflow :

@@ -173,8 +173,11 @@ module lfg_corr_engine
     end
   end
 
-  // No descriptor is taken while the engine is in reset
-  assign burst.desc_ready = desc_ready_q && rst_n;
+  // The ready comes straight from its register, to keep the core reset's
+  // fan-out off the scheduler's handover path, so it falls one cycle into a
+  // reset. A descriptor offered in that cycle is dropped with the slots, and
+  // the scheduler, on the same reset, drops it too.
+  assign burst.desc_ready = desc_ready_q;
 
   lfg_corr_setup u_setup (
       .clk       (clk),
@@ -236,7 +239,7 @@ module lfg_corr_engine
   logic                                             s5_last;
   logic                                             s5_tag;
   logic        [     GroupBitsW-1:0]                s5_samples;
-  logic        [SamplesPerCycle-1:0][ WipeIdxW-1:0] s5_wipe;
+  logic        [SamplesPerCycle-1:0][ WipeBinW-1:0] s5_wipe;
   logic        [SamplesPerCycle-1:0][  NumTaps-1:0] s5_replica;
   logic        [SamplesPerCycle-1:0]                s5_dump_side;
   logic                                             s5_latch;

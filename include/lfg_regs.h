@@ -512,7 +512,7 @@
 #define LFG_LOOP_AID_SHIFT_MIN   8u
 #define LFG_LOOP_LOCK_CFG        0xa8u /* RW, reset 3 */
 #define LFG_LOOP_LOCK_CFG_MASK   0x00000007u
-#define LFG_LOOP_LOCK_THR        0xacu /* RW, reset 0x0a3d051f */
+#define LFG_LOOP_LOCK_THR        0xacu /* RW, reset 0x10000800 */
 #define LFG_LOOP_LOCK_THR_ON_MASK 0x0000ffffu
 #define LFG_LOOP_LOCK_THR_OFF_SHIFT 16
 #define LFG_LOOP_LOCK_THR_OFF_MASK 0xffff0000u

@@ -203,7 +203,7 @@ Offsets 0xc0-0xdf answer PSLVERR.
    * - 0xac
      - LOCK_THR
      - RW
-     - 0x0a3d051f
+     - 0x10000800
      - Bits 15:0 lock-on level, bits 31:16 lock-off level (must not be below
        the lock-on level)
    * - 0xb0
@@ -429,6 +429,88 @@ A complete dump updates the phase-lock indicator,
 when ``pli`` is at or below the lock-on level and clears when it is above the
 lock-off level. Each clearing of phase lock adds one to ``slips`` and pulses
 ``lock_lost_valid`` with the channel in the retire cycle.
+
+The reset levels of LOCK_THR (lock-on 1/32 cycle, lock-off 1/16 cycle) and
+LOCK_CFG (LK = 3) hold lock on the weakest signal the block supports. That
+signal has the coherent SNR per integration of a 45 dB-Hz signal at 1 ms on
+one-bit samples, the case of the carrier-phase accuracy target, so it gets
+3 dB weaker with every doubling of the integration time. The loop bandwidth
+must stay at or below B_n T = 0.05, so that the loop's own jitter adds
+little to the discriminator noise.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Integration
+     - Weakest signal
+     - Widest PLL bandwidth
+     - ``pli`` mean and deviation, data / pilot (cycle)
+   * - 1 ms
+     - 45 dB-Hz
+     - 10 Hz
+     - 0.0206 / 0.0208, 0.0040 / 0.0040
+   * - 2 ms
+     - 42 dB-Hz
+     - 10 Hz
+     - 0.0209 / 0.0207, 0.0042 / 0.0041
+   * - 4 ms
+     - 39 dB-Hz
+     - 10 Hz
+     - 0.0214 / 0.0215, 0.0044 / 0.0044
+   * - 5 ms
+     - 38 dB-Hz
+     - 10 Hz
+     - 0.0222 / 0.0222, 0.0043 / 0.0045
+   * - 10 ms
+     - 35 dB-Hz
+     - 5 Hz
+     - 0.0233 / 0.0240, 0.0041 / 0.0047
+   * - 20 ms
+     - 32 dB-Hz
+     - 2.5 Hz
+     - 0.0266 / 0.0269, 0.0057 / 0.0056
+
+The last column comes from the float model closing a third-order PLL with
+a 10 Hz FLL around this loop processor, seed 1, over 3,800 integrations
+after pull-in (2,800 at 10 and 20 ms, ``python3 dv/model/lock_levels.py``). We derive the levels from the 1 ms case. After the
+one-bit loss of 2/pi, C/N0 T is 20.1, the phase noise of the discriminator is
+1/sqrt(2 x 20.1) = 0.158 rad or 0.0251 cycle, and ``|e_p|`` has a mean of
+0.0200 cycle and a deviation of 0.0151 cycle. With LK = 3 the indicator is a
+mean over about 15 integrations, so it settles at 0.0204 cycle with a
+deviation of 0.0040 cycle, as the float model shows. The release 1.1 levels
+(0.020 and 0.040 cycle) put the lock-on level at that mean and the lock-off
+level five deviations above it, and the indicator rose above 0.040 cycle in
+about one integration in 60,000, once a minute at 1 ms.
+
+The lock-on level of 1/32 cycle lies 2.7 deviations above the mean, so the
+indicator is at or below it in 99.2% of integrations and the flag sets as
+soon as the pull-in is over. After a loop init (``pli`` = 1/4 cycle) that
+takes about 25 integrations at LK = 3. The lock-off level of 1/16 cycle is
+what a channel that has lost lock passes on its way to 1/8 cycle (Costas) or
+1/4 cycle (pilot), in about four integrations on the data component and two
+on the pilot. A guard window should therefore be at least a few
+integrations longer than that.
+
+The false-loss rate is the probability per integration that a locked
+indicator rises above the lock-off level on noise alone. We compute it from
+the indicator's stationary distribution, a Markov chain over its value with
+the exact phase distribution of a noisy prompt
+(``dv/model/lfg_model/locklevels.py``, checked by ``make test``). At the
+weakest signal and 1 ms it is below 1e-13 on the data component and 2e-11 on
+the pilot, which is one false loss in 1.6 years of tracking per pilot
+channel. The pilot's figure is set by a single integration whose phase
+lands near half a cycle, with a probability of the order of e^-20, which
+lifts the indicator by 1/16 cycle alone. The Costas discriminator folds such
+a phase into a quarter cycle. A smaller LK raises the rate at 1 ms to 1e-7
+(LK = 2) and 2.4e-4 (LK = 1), so the shorter smoothing suits only stronger
+signals or short runs.
+
+The longer integrations are less comfortable, because the loop's jitter and
+the code error raise the float model's mean. Taken with the SNR that gives
+that mean, the rate stays below 3e-10 per integration up to 5 ms, and is
+4e-10 (data) and 1.3e-8 (pilot) at 10 ms and 1.7e-7 on data at 20 ms, one
+false loss in about 32 hours at 32 dB-Hz. The 20 ms data row also reaches
+the lock-on level in only 82% of integrations.
 
 The C/N0 estimate uses the moments of the prompt power over 2^w complete
 integrations. The shift is ``c_eff = c + two_bit``, with c from CN0_CFG and

@@ -353,7 +353,7 @@ module lfg_tb_top;
       apb.read_check(window + 'h44, 1023);
       apb.read_check(window + 'h6c, 1);
       apb.read_check(window + 'h80, 32'h0502);
-      apb.read_check(window + 'hac, 32'h0a3d_051f);
+      apb.read_check(window + 'hac, 32'h1000_0800);
     end
     apb.read_check('h20000, 0, 0);
 

@@ -212,8 +212,8 @@ package lfg_loop_pkg;
       },
       status: '{
           lock_shift: 3'd3,
-          lock_on: 16'h051f,
-          lock_off: 16'h0a3d,
+          lock_on: 16'h0800,
+          lock_off: 16'h1000,
           cn0_offset: 16'h1e00,
           cn0_on: 16'h2300,
           cn0_off: 16'h2000

@@ -193,8 +193,8 @@ class LoopConfig:
     dll_k2: tuple = (0, 0)
     aid: tuple = (0, 8)
     lock_shift: int = 3
-    lock_on: int = 0x051F
-    lock_off: int = 0x0A3D
+    lock_on: int = 0x0800
+    lock_off: int = 0x1000
     cn0_shift: int = 0
     cn0_window: int = 4
     cn0_offset: int = 0x1E00

@@ -122,7 +122,7 @@ def test_config_rules():
     assert LoopConfig(lock_on=10, lock_off=9).check() == ["lock-off below lock-on"]
     assert LoopConfig(cn0_window=0).check() == ["C/N0 window"]
     assert dict(LoopConfig().registers())[0x80] == 0x0502
-    assert dict(LoopConfig().registers())[0xAC] == 0x0A3D051F
+    assert dict(LoopConfig().registers())[0xAC] == 0x10000800
 
 
 def test_loops_track_generated_signal():

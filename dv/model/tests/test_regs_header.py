@@ -70,7 +70,7 @@ def test_ring_registers_match_header():
 def test_loop_reset_values():
     assert LOOP_RESET_VALUES[regs.LOOP_CFG] == 0x0502
     assert LOOP_RESET_VALUES[regs.AID] == 0x0008_0000
-    assert LOOP_RESET_VALUES[regs.LOCK_THR] == 0x0A3D_051F
+    assert LOOP_RESET_VALUES[regs.LOCK_THR] == 0x1000_0800
     assert LOOP_RESET_VALUES[regs.CN0_CFG] == 0x40
     assert LOOP_RESET_VALUES[regs.CN0_OFFSET] == 0x1E00
     assert LOOP_RESET_VALUES[regs.CN0_THR] == 0x2000_2300

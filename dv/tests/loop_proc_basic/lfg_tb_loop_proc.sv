@@ -378,7 +378,7 @@ module lfg_tb_loop_proc;
 
     // Register access in the first cycle after reset, reset values, legality
     reg_check(0, 'h80, 32'h0000_0502);
-    reg_check(1, 'hac, 32'h0a3d_051f);
+    reg_check(1, 'hac, 32'h1000_0800);
     reg_write(1, 'h80, 32'h0000_0000, 1'b1);
     reg_write(1, 'h80, 32'h0000_0341, 1'b1);
     reg_write(1, 'hc0, 32'h0, 1'b1);

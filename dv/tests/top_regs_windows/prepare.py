@@ -17,7 +17,7 @@ WINDOW_SIZE = 0x100
 LAST_WINDOW = 127
 
 # Reset values of a built channel: spacing, code length, loop configuration, lock thresholds
-RESET_VALUES = ((0x14, 16384), (0x44, 1023), (0x80, 0x0502), (0xAC, 0x0A3D_051F))
+RESET_VALUES = ((0x14, 16384), (0x44, 1023), (0x80, 0x0502), (0xAC, 0x1000_0800))
 
 
 def main():

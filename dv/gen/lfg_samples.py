@@ -172,7 +172,10 @@ def parse_step(text):
 
 
 def nco_start(satellite, component_index, tick):
-    """NCO words and prompt position that follow a satellite's truth at a given tick."""
+    """NCO words and prompt position that follow one component of a satellite at a given tick.
+
+    A quadrature component (a pilot) sits a quarter cycle ahead of the satellite's carrier, as band_totals
+    builds it, so its start carrier does too."""
     component = satellite["components"][component_index]
     length = component["code"]["length"] if isinstance(component["code"], dict) else component["code"].length
     time = tick / SAMPLE_RATE
@@ -180,6 +183,8 @@ def nco_start(satellite, component_index, tick):
     extra = satellite["doppler"] * time + 0.5 * satellite["doppler_rate"] * time * time
     position = satellite["code_phase"] + satellite["chip_rate"] * (time + extra / satellite["carrier_hz"])
     cycles = satellite["carrier_phase"] + satellite["doppler"] * time + 0.5 * satellite["doppler_rate"] * time ** 2
+    if component["quadrature"]:
+        cycles += 0.25
     whole = math.floor(position)
     period, chip = divmod(whole, length)
     code_fw = satellite["chip_rate"] * (1 + doppler / satellite["carrier_hz"]) / SAMPLE_RATE
@@ -213,6 +218,14 @@ def truth(satellites, ram):
     return entries
 
 
+def parse_cn0(text):
+    """NAME:DB, a satellite of the scenario moved to another C/N0."""
+    name, _, value = text.rpartition(":")
+    if not name:
+        raise argparse.ArgumentTypeError(f"C/N0 {text!r} is not NAME:DB")
+    return name, float(value)
+
+
 def main(argv=None):
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--seed", type=int, default=1)
@@ -223,10 +236,18 @@ def main(argv=None):
                              "gain_threshold.hex, the front end's threshold for each gain word")
     parser.add_argument("--step", type=parse_step, action="append", default=[],
                         help="input level step TICK:DB[:BAND] for the values before quantization")
+    parser.add_argument("--cn0", type=parse_cn0, action="append", default=[],
+                        help="satellite NAME:DB at another C/N0; codes, data bits and noise stay those of the seed")
     args = parser.parse_args(argv)
 
     rng = np.random.default_rng(args.seed)
     satellites, ram = default_scenario(rng)
+    moved = dict(args.cn0)
+    unknown = set(moved) - {satellite["name"] for satellite in satellites}
+    if unknown:
+        parser.error(f"no satellite {sorted(unknown)}")
+    for satellite in satellites:
+        satellite["cn0"] = moved.get(satellite["name"], satellite["cn0"])
     samples = int(math.ceil(args.ms * 1e-3 * SAMPLE_RATE / SAMPLES_PER_BLOCK)) * SAMPLES_PER_BLOCK
     streams, levels = generate_streams(satellites, ram, samples, args.seed, args.step)
     args.out.mkdir(parents=True, exist_ok=True)

@@ -39,9 +39,13 @@ def channel_numbers(args, first_release):
     return lambda number: table.get(number, number)
 
 
-def make_samples(out, seed, milliseconds):
-    subprocess.run([sys.executable, str(REPO / "dv" / "gen" / "lfg_samples.py"), "--seed", str(seed), "--ms",
-                    f"{milliseconds:.3f}", "--out", str(out)], check=True)
+def make_samples(out, seed, milliseconds, cn0=None):
+    """The generator's files; cn0 moves satellites (name to dB-Hz) to another C/N0."""
+    command = [sys.executable, str(REPO / "dv" / "gen" / "lfg_samples.py"), "--seed", str(seed), "--ms",
+               f"{milliseconds:.3f}", "--out", str(out)]
+    for name, value in (cn0 or {}).items():
+        command += ["--cn0", f"{name}:{value}"]
+    subprocess.run(command, check=True)
     return load_samples(out)
 
 

@@ -25,13 +25,6 @@ SAMPLE_FILES = ("band0.hex", "band1.hex", "band0_levels.hex", "band1_levels.hex"
                 "truth.json")
 AUTO = GainConfig.from_registers(GAIN_CFG_RESET | MODE_AUTO)
 
-# Phase lock for 45 dB-Hz at 1 ms. On one-bit samples the mean |e_p| of such a channel is about 0.02 cycle from
-# noise alone, which is the reset lock-on level, so we set lock at 1/16 cycle and clear it above 3/32 cycle. A
-# channel that has really lost lock reads about 1/8 cycle (Costas) or 1/4 cycle (pilot).
-LOCK_ON_45 = 0x1000
-LOCK_OFF_45 = 0x1800
-
-
 def page(band, name):
     return regs.BAND_PAGE_BASE + regs.BAND_PAGE_STRIDE * band + regs.BAND_PAGE_REGS[name]
 
@@ -77,23 +70,8 @@ def make_level_samples_at(out, seed, milliseconds, cn0, steps=()):
     return words, truth, levels, load_threshold_table(out / "gain_threshold.hex")
 
 
-def on_component(plan, truth, name, component):
-    """The plan with its start carrier on the component's own phase.
-
-    The generator's start image follows the satellite's carrier, but a quadrature component (the L5 pilot) sits
-    a quarter cycle ahead of it, so a pilot channel started from that image is 90 degrees off and takes longer
-    than these runs to pull in. We add the quarter cycle."""
-    item = next(entry for entry in truth["satellites"] if entry["name"] == name)
-    if not item["components"][component]["quadrature"]:
-        return plan
-    image = plan.image
-    carrier = (((image.car_cycles << 32) | image.car_phase) + (1 << 30)) & ((1 << 64) - 1)
-    image = replace(image, car_phase=carrier & 0xFFFFFFFF, car_cycles=carrier >> 32)
-    return replace(plan, image=image)
-
-
-def lock_for_45(plan, lock_shift):
-    return replace(plan, loop=replace(plan.loop, lock_shift=lock_shift, lock_on=LOCK_ON_45, lock_off=LOCK_OFF_45))
+def lock_smoothing(plan, lock_shift):
+    return replace(plan, loop=replace(plan.loop, lock_shift=lock_shift))
 
 
 def lock_marks(run, grid):

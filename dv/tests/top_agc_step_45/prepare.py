@@ -12,8 +12,8 @@ from pathlib import Path
 sys.path.insert(0, str(Path(__file__).resolve().parent.parent))
 
 from top_scenario import EpochGrid, arguments, plan_channel  # noqa: E402
-from two_bit_scenario import AUTO, Band, GainWrite, build, gain_runs, lock_for_45, lock_held, lock_marks, \
-    make_level_samples_at, milliseconds_to, on_component, two_bit_words  # noqa: E402
+from two_bit_scenario import AUTO, Band, GainWrite, build, gain_runs, lock_held, lock_marks, lock_smoothing, \
+    make_level_samples_at, milliseconds_to, two_bit_words  # noqa: E402
 from lfg_model.gain import interval_fractions, settling  # noqa: E402
 
 CN0 = {"L1CA-B": 45.0, "L5-1": 48.0}
@@ -24,6 +24,7 @@ DOWN_TICK = UP_TICK + 14 * INTERVAL
 END_TICK = DOWN_TICK + 14 * INTERVAL
 STEP_DB = 6.0
 SWITCH_BLOCK = 10
+# Lock smoothed over two integrations, so it is set within the 8 ms before the first step
 LOCK_SHIFT = 1
 CHANNELS = [("L1CA-B", dict(chan=2, engine=1, block=13)),
             ("L5-1", dict(chan=10, engine=0, block=16, component=0, spacing=32768)),
@@ -39,10 +40,7 @@ def main():
                                                         CN0, steps)
     bands = [Band(gain=[GainWrite(SWITCH_BLOCK, AUTO)], widths=[(SWITCH_BLOCK, 2)]) for _ in range(2)]
     runs = gain_runs(levels, table, bands)
-    plans = []
-    for name, where in CHANNELS:
-        plan = plan_channel(truth, name, **where)
-        plans.append(lock_for_45(on_component(plan, truth, name, where.get("component", 0)), LOCK_SHIFT))
+    plans = [lock_smoothing(plan_channel(truth, name, **where), LOCK_SHIFT) for name, where in CHANNELS]
     chain = build(args.out, two_bit_words(runs), truth, grid, plans, epochs, bands, runs)
 
     # What the model predicts, for the compare step and as a check that the scenario shows what it must

@@ -11,14 +11,15 @@ from pathlib import Path
 sys.path.insert(0, str(Path(__file__).resolve().parent.parent))
 
 from top_scenario import EpochGrid, arguments, plan_channel  # noqa: E402
-from two_bit_scenario import AUTO, Band, GainWrite, build, gain_runs, lock_for_45, lock_held, lock_marks, \
-    make_level_samples_at, milliseconds_to, on_component, two_bit_words  # noqa: E402
+from two_bit_scenario import AUTO, Band, GainWrite, build, gain_runs, lock_held, lock_marks, lock_smoothing, \
+    make_level_samples_at, milliseconds_to, two_bit_words  # noqa: E402
 
 CN0 = {"L1CA-B": 45.0, "L5-1": 48.0}
 GAIN_BLOCK = 10
-UP_BLOCK = 480
+UP_BLOCK = 720
 DOWN_BLOCK = UP_BLOCK + 800
-# Lock smoothed over two integrations, so it is set about 3 ms after the start
+# Lock smoothed over two integrations. The channels pull in and set it 4 to 8 ms after the start, well before
+# the first switch
 LOCK_SHIFT = 1
 CN0_WINDOW = 2
 AFTER_TICKS = 5 * 40920
@@ -38,9 +39,7 @@ def main():
     runs = gain_runs(levels, table, bands)
     plans = []
     for name, where in CHANNELS:
-        plan = plan_channel(truth, name, **where)
-        plan = on_component(plan, truth, name, where.get("component", 0))
-        plan = lock_for_45(plan, LOCK_SHIFT)
+        plan = lock_smoothing(plan_channel(truth, name, **where), LOCK_SHIFT)
         plans.append(replace(plan, loop=replace(plan.loop, cn0_window=CN0_WINDOW)))
     chain = build(args.out, two_bit_words(runs), truth, grid, plans, args.epochs, bands, runs)
 

@@ -54,6 +54,7 @@ class Scenario:
     on_dump: bool = False
     restores: list = field(default_factory=list)
     milliseconds: float = 0.0
+    cn0: dict = field(default_factory=dict)
 
 
 def bank_of(plan, **changes):
@@ -233,7 +234,7 @@ def build(out, seed, scenario, runs=("with", "without"), check=None):
     out = Path(out)
     first = out / runs[0]
     milliseconds = max(milliseconds_for(scenario.grid, scenario.epochs), scenario.milliseconds)
-    words, truth = make_samples(first, seed, milliseconds)
+    words, truth = make_samples(first, seed, milliseconds, scenario.cn0)
     ready = ready_blocks(run_model(words, truth, scenario, True)[0], scenario)
     for run in runs:
         folder = out / run
@@ -294,12 +295,12 @@ def ready_blocks(chain, scenario):
     return ready
 
 
-def locked_restore(words, truth, grid, plan, name, block, component=0):
+def locked_restore(words, truth, grid, plan, name, block, component=0, lock_block=LOCK_BLOCK):
     """A restore at block that puts the plan's channel straight into phase lock. The NCO words follow the
-    generator's truth there, and the loop state is the one the model's run of the channel holds at LOCK_BLOCK."""
+    generator's truth there, and the loop state is the one the model's run of the channel holds at lock_block."""
     free = replace(plan, commits=[], stop_block=None)
-    chain = SnapshotChain(words, truth_ram(truth), grid, [free], [Snapshot(plan.chan, LOCK_BLOCK)])
-    chain.run(LOCK_BLOCK)
-    loop = chain.images[(plan.chan, LOCK_BLOCK)].loop
+    chain = SnapshotChain(words, truth_ram(truth), grid, [free], [Snapshot(plan.chan, lock_block)])
+    chain.run(lock_block)
+    loop = chain.images[(plan.chan, lock_block)].loop
     source = plan_channel(truth, name, chan=plan.chan, engine=plan.engine, block=block, component=component)
     return Restore(plan.chan, block, image=Image(source.image, loop))

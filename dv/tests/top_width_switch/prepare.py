@@ -2,8 +2,9 @@
 """Both bands switched from one-bit to two-bit and back, 800 blocks apart (the shortest interval allowed), while
 four channels track with the gain loops automatic. One channel integrates 10 ms, so its integrations straddle
 each switch. Records, C/N0 and lock flags included, and the gain words against the model; the model's records
-must show the 48 dB-Hz channel locked through both switches with no slip. Phase lock of 45 dB-Hz channels
-through the switches is the subject of top_width_switch_45."""
+must show the 1 ms channels (L1CA-A at 48 dB-Hz, L1CA-B at 44 dB-Hz and the L5-1 pilot at 42 dB-Hz) locked
+through both switches with no slip. The 10 ms channel is left out, because its indicator needs about 50 ms to
+come down from a start and the span is 24 ms."""
 
 import sys
 from dataclasses import replace
@@ -21,7 +22,7 @@ DOWN_BLOCK = UP_BLOCK + 800
 # Lock smoothed over two integrations and C/N0 over four, so both show within the span
 LOCK_SHIFT = 1
 CN0_WINDOW = 2
-LOCK_CHECKED = (1,)
+LOCK_CHECKED = (1, 2, 11)
 
 
 def main():

@@ -5,7 +5,8 @@ With --switch the channels commit a new code bank, spacing, BOC flag or chip rat
 one channel a sample commits a code change whose target period starts on each of the last 80 samples of a
 block. With --two-bit the bands carry two-bit samples from the bench front end's quantizer, each band switching
 width every five blocks, and with --saturate two channels on a 10 ms code take a two-bit input matched to their
-replica, so that their prompt sums reach the accumulator limits."""
+replica, so that their prompt sums reach the accumulator limits (a one-bit input with --one-bit). With
+--long-period a 55 dB-Hz signal on a 10 ms code is tracked over a whole period in one-bit and in two-bit mode."""
 
 import argparse
 import os
@@ -19,7 +20,7 @@ sys.path.insert(0, str(REPO / "dv" / "model"))
 sys.path.insert(0, str(REPO / "dv" / "gen"))
 
 import lfg_samples  # noqa: E402
-from lfg_model import codes, frontend  # noqa: E402
+from lfg_model import codes, floatloop, frontend  # noqa: E402
 from lfg_model.code import (RATE_DOWN, RATE_SAME, RATE_UP, BankSwitch, CodeGenerator, CodeRam,  # noqa: E402
                             convert_code_word, period_before, switch_advance, switched_window, target_sec)
 from lfg_model.engine import (ACC_MAX, ACC_MASK, ACC_MIN, CODE_WORD_MAX, DUMP, MASK32, TAP_P,  # noqa: E402
@@ -38,7 +39,12 @@ WIDTH_RUN = 5
 SAT_BURSTS = 804
 SAT_CODE_WORD = 0x0666_6666
 SAT_MAGNITUDE = 0.8
-PRODUCT_MAX = 51
+ONE_BIT_PART_MAX = 68
+TWO_BIT_PART_MAX = 204
+LONG_CN0 = 55.0
+LONG_DOPPLER = 2.0
+# The prompt of the whole period must lie within this many noise deviations of the float model's mean
+LONG_DEVIATIONS = 5.0
 
 
 class PendingSwitch:
@@ -194,9 +200,12 @@ def corner_coverage(channels):
     runs = [(c, b, r) for c in channels for b, r in c.runs]
     hit = {key: False for key in ("mode bpsk", "mode boc", "spacing min", "spacing max", "code word max",
                                   "doppler positive", "doppler negative", "dump inside a group with a flip",
-                                  "latch on dump sample", "latch after dump sample", "latch before dump")}
+                                  "latch on dump sample", "latch after dump sample", "latch before dump",
+                                  "one-bit wiped part 68")}
     previous_dump = {}
     for channel, burst, result in runs:
+        if not burst.two_bit:
+            hit["one-bit wiped part 68"] |= wiped_largest(burst) == ONE_BIT_PART_MAX
         hit["mode boc"] |= burst.boc
         hit["mode bpsk"] |= not burst.boc
         hit["spacing min"] |= burst.spacing == 3277
@@ -468,13 +477,13 @@ def two_bit_coverage(channels):
     """Widths the two-bit runs must contain: bursts and dumps of each width, a period summed over both widths,
     and the largest wiped part."""
     hit = {key: False for key in ("one-bit burst", "two-bit burst", "one-bit dump", "two-bit dump",
-                                  "period of both widths", "wiped part 51")}
+                                  "period of both widths", "wiped part 204")}
     for channel in channels:
         period_widths = set()
         for burst, result in channel.runs:
             name = "two-bit" if burst.two_bit else "one-bit"
             hit[f"{name} burst"] = True
-            hit["wiped part 51"] |= wiped_largest(burst) == PRODUCT_MAX
+            hit["wiped part 204"] |= wiped_largest(burst) == TWO_BIT_PART_MAX
             if result.dump_sample >= 0:
                 hit[f"{name} dump"] = True
                 hit["period of both widths"] |= len(period_widths | {burst.two_bit}) == 2
@@ -483,32 +492,38 @@ def two_bit_coverage(channels):
     return hit
 
 
-def matched_words(channel, rng):
-    """Two-bit words whose signs follow the prompt chip of each sample, with random magnitudes."""
+def matched_words(channel, rng, magnitude):
+    """Words whose signs follow the prompt chip of each sample, with magnitudes set at the given rate."""
     probe = channel.burst((0,) * 8)
     offsets = sample_positions(probe, -1) >> 32
     chips = np.array([probe.window.chip(int(offset)) for offset in offsets], dtype=np.uint8)
-    mag_i = (rng.random(512) < SAT_MAGNITUDE).astype(np.uint8)
-    mag_q = (rng.random(512) < SAT_MAGNITUDE).astype(np.uint8)
+    mag_i = (rng.random(512) < magnitude).astype(np.uint8)
+    mag_q = (rng.random(512) < magnitude).astype(np.uint8)
     return tuple(pack_two_bit_words(chips, mag_i, chips, mag_q))
 
 
-def saturate_channels(rng, ram):
-    """Two channels on a 10,230-chip code at 1.023 Mchip/s with a two-bit input matched to the replica. The
-    carrier stays in table bin 0 for one and bin 4 for the other (no Doppler, the phase at the bin centre, so
-    the dither never leaves it), so the prompt I products average about 44 and the sums run into the upper
-    and the lower limit before the period ends. Each period starts inside a group of eight."""
+def saturate_channels(rng, ram, two_bit=True):
+    """Two channels on a 10,230-chip code at 1.023 Mchip/s with an input matched to the replica. The carrier
+    stays in the table bin of the largest cos + sin for one and of the smallest for the other (no Doppler, the
+    phase at the bin centre, so the dither never leaves it). The prompt I parts are then 68 times the sample
+    weight, and the sums run into the upper and the lower limit long before the period ends. Each period
+    starts inside a group of eight."""
     config = codes.truncated_config(rng, 14, 10230, 10230, 9000, galois=True)
+    entries = range(len(WIPE_COS))
+    upper = max(entries, key=lambda index: WIPE_COS[index] + WIPE_SIN[index])
+    lower = min(entries, key=lambda index: WIPE_COS[index] + WIPE_SIN[index])
+    bin_bits = 32 - (len(WIPE_COS) - 1).bit_length()
+    magnitude = SAT_MAGNITUDE if two_bit else 0.0
     channels = []
-    for chan, phase_bin, cross_sample in ((40, 0, 3), (41, 4, 260)):
+    for chan, phase_bin, cross_sample in ((40, upper, 3), (41, lower, 260)):
         generator = CodeGenerator(config, ram)
         base, code_frac = place_crossing(generator, 7000 + chan, 1, cross_sample, SAT_CODE_WORD,
                                          int(rng.integers(0, SAT_CODE_WORD)))
-        carrier = (phase_bin << 29) + (1 << 28)
+        carrier = (phase_bin << bin_bits) + (1 << (bin_bits - 1))
         state = start_state(base, code_frac, carrier, next_epoch=chan)
         channel = Channel(chan, config, ram, 0, 16384, False, state, 0, SAT_CODE_WORD, 0)
-        channel.widths = lambda band, block: 1
-        channel.word_source = lambda channel: matched_words(channel, rng)
+        channel.widths = lambda band, block: int(two_bit)
+        channel.word_source = lambda channel: matched_words(channel, rng, magnitude)
         channel.plan = {1: "after", SAT_BURSTS - 4: "dump"}
         channels.append(channel)
     return channels
@@ -527,6 +542,58 @@ def check_saturation(channels):
         print(f"channel {channel.chan}: period sums " + " ".join(f"{value:06x}" for value in dumps[1].sums))
 
 
+def long_period_channels(seed):
+    """A 55 dB-Hz signal on a 10,230-chip code at 1.023 Mchip/s, tracked at its truth by channel 0 in one-bit
+    and channel 1 in two-bit mode, from a period start in the second burst to the next, 10 ms later."""
+    rng = np.random.default_rng(seed + 500)
+    ram = CodeRam()
+    config = codes.truncated_config(rng, 14, 10230, 10230, 9000, galois=True)
+    satellite = {"name": "L1-10ms", "band": 0, "mode": "bpsk1", "cn0": LONG_CN0, "code_phase": 10230 - 20.0,
+                 "doppler": LONG_DOPPLER, "doppler_rate": 0.0, "carrier_phase": float(rng.uniform(0, 1)),
+                 "components": [{"code": config, "quadrature": False, "share": 1.0, "periods_per_bit": 0}]}
+    signs, levels = lfg_samples.generate_streams([satellite], ram, 512 * SAT_BURSTS, seed)
+    sign_i, sign_q = signs[0]
+    _, mag_i = frontend.quantize(levels[0][0], frontend.GAIN_NOMINAL)
+    _, mag_q = frontend.quantize(levels[0][1], frontend.GAIN_NOMINAL)
+    words = (pack_words(sign_i, sign_q), pack_two_bit_words(sign_i, mag_i, sign_q, mag_q))
+    fraction = float(np.mean(np.concatenate([mag_i, mag_q])))
+    truth = lfg_samples.truth([satellite], ram)[0]
+    channels = []
+    for chan in (0, 1):
+        channel = truth_channel(chan, truth, 0, ram, 16384, 0)
+        channel.widths = lambda band, block, width=chan: width
+        channel.word_source = lambda channel, stream=words[chan]: tuple(stream[8 * channel.block:8 * channel.block + 8])
+        channel.plan = {1: "after", SAT_BURSTS - 4: "dump"}
+        channels.append(channel)
+    return channels, ram, fraction
+
+
+def check_long_period(channels, fraction):
+    """The whole period's prompt against the float model's mean for its width, and clear of the limits."""
+    amplitude = floatloop.SIGNAL_GAIN * np.sqrt(2 * 10 ** (LONG_CN0 / 10) / floatloop.SAMPLE_RATE)
+    gain, spread = floatloop.two_bit_gains(floatloop.threshold_for_fraction(fraction))
+    for channel, (signal, noise) in zip(channels, ((np.sqrt(2 / np.pi), 1.0), (gain, spread))):
+        dumps = [(index, result) for index, (_, result) in enumerate(channel.runs) if result.dump_sample >= 0]
+        if len(dumps) != 2:
+            raise SystemExit(f"channel {channel.chan}: expected a partial dump and one whole period")
+        (first, start), (last, end) = dumps
+        samples = 512 * (last - first) + end.dump_sample - start.dump_sample
+        event = next(event for event in end.events if event.kind == DUMP)
+        sums = [value - (1 << 24) if value >> 23 else value for value in event.sums]
+        prompt = abs(complex(sums[2 * TAP_P], sums[2 * TAP_P + 1]))
+        expected = samples * amplitude * signal
+        deviation = np.sqrt(samples) * floatloop.SAMPLE_NOISE * noise
+        largest = max(abs(value) for value in sums)
+        print(f"channel {channel.chan}: {channel.chan + 1}-bit 10 ms period at {LONG_CN0:.0f} dB-Hz, prompt "
+              f"{prompt:.0f}, float model {expected:.0f} (noise deviation {deviation:.0f}), largest sum {largest}, "
+              f"magnitude fraction {fraction:.3f}")
+        if abs(prompt - expected) > LONG_DEVIATIONS * deviation:
+            raise SystemExit(f"channel {channel.chan}: prompt {prompt:.0f} is not within {LONG_DEVIATIONS} "
+                             f"deviations of {expected:.0f}")
+        if largest >= ACC_MAX:
+            raise SystemExit(f"channel {channel.chan}: a sum reached the limit")
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--edge", action="store_true", help="period starts at window offsets 1 and 2")
@@ -536,6 +603,9 @@ def main():
     parser.add_argument("--two-bit", action="store_true", help="two-bit samples, widths switching by block")
     parser.add_argument("--saturate", action="store_true",
                         help="two channels whose prompt sums saturate over a 10 ms period")
+    parser.add_argument("--one-bit", action="store_true", help="with --saturate, a one-bit input")
+    parser.add_argument("--long-period", action="store_true",
+                        help="a 55 dB-Hz signal over a whole 10 ms period in both widths")
     parser.add_argument("--bursts", type=int, default=16)
     args = parser.parse_args()
 
@@ -551,8 +621,11 @@ def main():
         streams = [pack_words(*band) for band in lfg_samples.generate(satellites, ram, 512 * STREAM_BLOCKS, seed)]
     truth = lfg_samples.truth(satellites, ram)
     ram = CodeRam() if args.edge else ram
-    if args.saturate:
-        channels = saturate_channels(rng, ram)
+    if args.long_period:
+        channels, ram, fraction = long_period_channels(seed)
+        args.bursts = SAT_BURSTS
+    elif args.saturate:
+        channels = saturate_channels(rng, ram, two_bit=not args.one_bit)
         args.bursts = SAT_BURSTS
     elif args.sweep:
         channels = sweep_channels(rng, ram)
@@ -586,6 +659,8 @@ def main():
             raise SystemExit(f"commits of channels {unfinished} did not complete")
         if args.sweep and sorted(sample for _, sample in switches) != list(range(512 - LATE_SAMPLES, 512)):
             raise SystemExit("the switch dumps do not cover each of the last 80 samples once")
+    elif args.long_period:
+        check_long_period(channels, fraction)
     elif args.saturate:
         check_saturation(channels)
     elif not args.edge:

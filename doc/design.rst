@@ -196,13 +196,14 @@ slot remembers the width of its block, so a channel that runs far behind
 still sees the switch at the right block.
 
 The engines weight a sample by 3 when its magnitude is set. With the
-dithered wipe table a product then reaches 51, and a 10 ms period could sum
-to 20.9 million, well past the 24-bit accumulators. We keep the 24 bits and
-let the accumulators saturate once per group of eight samples, because no
-code of 4 ms or less can reach the limit and a 10 ms code reaches it only
-for an input about eight times stronger than a 55 dB-Hz satellite. The
-dumps stay 24-bit values, so every width in the loop processor holds as it
-was, and only the C/N0 prompt shift takes one more bit on a two-bit band. A
+32-phase wipe table a part then reaches 68 on one-bit and 204 on two-bit
+samples, and a 10 ms period could sum to 83 million, well past the 24-bit
+accumulators. We keep the 24 bits and let the accumulators saturate once per
+group of eight samples in both widths, because no 1 ms code can reach the
+limit and the prompt of a real 55 dB-Hz signal over 10 ms stays near 4.4
+million on two-bit samples. The dumps stay 24-bit values, so every width in
+the loop processor holds, and only the C/N0 prompt shift takes one more bit
+on a two-bit band. A
 width switch restarts each channel's C/N0 window at the first integration
 that starts after its first dump in the new width, and the last estimate is
 held meanwhile.

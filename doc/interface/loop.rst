@@ -462,12 +462,16 @@ closes the window with all n powers, using the new w (from window 7 down to
 where s2 stays below 2^23, m2 below 2^22 and X below 2^45.
 
 The power saturates once ``a*a + b*b`` reaches 2^24, so software chooses c
-to keep the strongest expected prompt below 2^12. A wiped sample adds about
-1.2 to the prompt of a 55 dB-Hz signal (13 times its one-bit amplitude), so
-a 1 ms prompt reaches about 2^15.6 and needs c = 4, and every doubling of
-the integration time adds one. The extra bit of ``c_eff`` covers the larger
-prompt of a two-bit band, so the same c serves both widths. The testbenches
-follow that rule.
+to keep the strongest expected prompt below 2^12. On a one-bit band a wiped
+sample adds about 4.8 to the prompt of a 55 dB-Hz signal (the wipe's signal
+gain of 48.07 times the signal's one-bit amplitude), so a 1 ms prompt
+reaches about 2^17.6 and needs c = 6, and every doubling of the integration
+time adds one. For an integration of T ms, c = 6 + ceil(log2 T), for
+example 11 at 20 ms. The extra bit of ``c_eff`` covers the larger prompt of
+a two-bit band, so the same c serves both widths. The noise of a weak signal
+then still spans about 150 steps of ``a`` at 1 ms and 21 at 20 ms, so the
+truncation of ``pw`` costs nothing measurable. The testbenches follow that
+rule.
 
 ``SQRT16(X)`` is 16 sqrt(X) from a table with linear interpolation. Let k =
 len(X) - 1 and j = floor((k - 14) / 2); ``y = X >> 2j`` (or ``X << -2j``) lies in

@@ -94,54 +94,66 @@ The engine weights a sample by 3 when its magnitude bit is set and by 1
 otherwise. Sample values i and q are therefore plus or minus 1 or 3, with the
 sign from the sign bit, and the wipe is unchanged, ``wi = i * cos + q * sin``
 and ``wq = q * cos - i * sin`` with the table of `Correlator arithmetic`_.
-The magnitudes of ``wi`` and ``wq`` are 3, 7, 17, 21, 27, 31, 41 or 51. A
-product reaches its largest value, 51, when both magnitude bits are set at a
-wipe index whose cosine and sine are 12 and 5 in some order and the two
-terms have the same sign, for example i = q = +3 at index 0 gives
-``wi = 3 * 12 + 3 * 5 = 51``. On a one-bit band the magnitudes are zero and
-every product is 7 or 17 in magnitude, as before.
+On a one-bit band the magnitudes are zero, and ``|wi|`` and ``|wq|`` take the
+values ``|cos + sin|`` and ``|cos - sin|`` of the table's pairs, that is 6,
+21, 32, 43, 53, 60, 65 or 68. On a two-bit band they are
+``|a * cos + b * sin|`` with a and b plus or minus 1 or 3, 31 values from 4
+to 204. A part reaches 204 when both magnitude bits are set at an index
+whose cosine and sine are 37 and 31 in some order and the two terms have the
+same sign, for example i = q = +3 at index 3 gives
+``wi = 3 * 37 + 3 * 31 = 204``.
 
-Each tap adds ``wi * r`` and ``wq * r`` as before, but the accumulators now
-saturate. The engine takes the samples in groups of eight, group g holding
-samples 8g to 8g + 7 of the block, and for each tap and part forms the group
-sum s_g of the products before the dump sample and the group sum s'_g of the
-products from the dump sample on (s'_g is zero in a group without a dump):
+Each tap adds ``wi * r`` and ``wq * r``, and the accumulators saturate in
+both widths. The engine takes the samples in groups of eight, group g
+holding samples 8g to 8g + 7 of the block, and for each tap and part forms
+the group sum s_g of the products before the dump sample and the group sum
+s'_g of the products from the dump sample on (s'_g is zero in a group
+without a dump):
 
 .. code-block:: text
 
    acc = sat24(acc + s_g)         for every group
    at the dump:  the ten sums are acc;  then acc = s'_g
 
-``sat24`` limits to -8,388,608 to 8,388,607. A group sum is at most 408 in
-magnitude (8 x 51). A period lasts at most 409,200 samples, so on a two-bit
-band its sum could reach 409,200 x 51 = 20,869,200, beyond the 24 bits the
-accumulators have. Any period of 164,482 samples or fewer (8,388,607 / 51)
-never saturates, which covers every code of 1 ms and 4 ms, such as 1,023 and
-4,092 chips at 1.023 Mchip/s and 10,230 chips at 10.23 Mchip/s. Only codes of
-more than 4,112 chips at 1.023 Mchip/s can reach it, and then only when the
-mean product over the period is above 20.5, about eight times what the
-prompt of a 55 dB-Hz signal adds (about 2.7 per sample on a two-bit band at
-the default target). On a one-bit band a period sums at most 409,200 x 17 =
-6,956,400, so saturation never acts and the sums are exactly those of the
-first release.
+``sat24`` limits to -8,388,608 to 8,388,607. A group sum is at most 544 in
+magnitude on a one-bit band (8 x 68) and 1,632 on a two-bit band (8 x 204).
+A period lasts at most 409,200 samples (10,230 chips at 1.023 Mchip/s), so
+its sum could reach 27,825,600 on one-bit and 83,476,800 on two-bit
+samples, beyond the 24 bits the accumulators have. The sums of a period are
+exact unless it lasts more than 123,361 samples on a one-bit band
+(8,388,607 / 68, about 3.01 ms) or more than 41,120 samples on a two-bit
+band (8,388,607 / 204). Every code of 1 ms therefore never saturates in
+either width, even with code Doppler, while codes of 2 ms and more on a
+two-bit band, and of 4 ms and 10 ms on a one-bit band, can saturate on a
+noise-free test vector matched to the replica.
 
-The engine's products widen to 7 bits and its group sums to 10 bits, and the
-accumulate stage gains the saturation. The scheduler reads the 256-bit ring
-words into the burst and adds the block's ``two_bit`` to the descriptor, and
-the engine copies it into the dump event. Acquisition keeps using sign bits
-only: the ring writer's word tap carries the low half of each word, so
-snapshots and searches are those of the first release (on a two-bit band the
-snapshot loses about 1.4 dB against two-bit tracking). The sign-balance
-monitor counts sign bits as before.
+A real signal cannot saturate. The float model gives the mean prompt of a
+period as the number of samples times the wipe's signal gain (48.07, the
+mean magnitude of the table's pairs times the loss of the dithered bins),
+the quantizer's gain and the signal's amplitude in noise. At 55 dB-Hz a
+wiped sample adds about 4.77 to the prompt on a one-bit band (gain
+``sqrt(2 / pi)``) and 10.74 on a two-bit band at the default target (gain
+1.80), so the prompt of a 10 ms period is about 1.95 million and 4.40
+million, with a noise deviation of about 31,000 and 59,000, against
+8,388,607. A 10 ms period on a two-bit band reaches the limit only above
+about 60.6 dB-Hz.
+
+The accumulate stage saturates after each group. The scheduler reads the
+256-bit ring words into the burst and adds the block's ``two_bit`` to the
+descriptor, and the engine copies it into the dump event. Acquisition keeps
+using sign bits only: the ring writer's word tap carries the low half of
+each word, so snapshots and searches are those of the first release (on a
+two-bit band the snapshot loses about 1.4 dB against two-bit tracking). The
+sign-balance monitor counts sign bits as before.
 
 Loop processor with two-bit samples
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 On a two-bit band at the default target the prompt of a weak signal is about
 2.25 times its one-bit value and the noise power about 3.67 times. Every
-value downstream of the accumulators can therefore be larger than in the
-first release. The table gives the bound of each against its width; the
-one-bit column is that of the first release.
+value downstream of the accumulators can therefore be larger than on a
+one-bit band. The table gives the bound of each against its width, at the
+scale of the 32-phase wipe.
 
 .. list-table::
    :header-rows: 1
@@ -151,34 +163,35 @@ one-bit column is that of the first release.
      - Two-bit bound
      - Width and result
    * - Product ``wi * r``, ``wq * r``
-     - 17
-     - 51
-     - 7 bits signed
+     - 68
+     - 204
+     - 9 bits signed
    * - Group sum of eight products
-     - 136
-     - 408
-     - 10 bits signed
+     - 544
+     - 1,632
+     - 12 bits signed
    * - Dump sum (one period, at most 409,200 samples)
-     - 6,956,400
-     - 20,869,200 before saturation, 8,388,607 after
+     - 27,825,600 before saturation, 8,388,607 after
+     - 83,476,800 before saturation, 8,388,607 after
      - 24 bits, saturating
    * - Coherent sum ``acc`` (at most 20 dumps)
-     - 139,128,000
      - 167,772,160 (20 x 2^23)
-     - 32 bits, below 2^31. Both stay below 2^28, so the CORDIC input bound
-       of `Discriminators`_ holds unchanged.
+     - 167,772,160 (20 x 2^23)
+     - 32 bits, below 2^28, so the CORDIC input bound of `Discriminators`_
+       holds unchanged
    * - Coherent sum over 20 ms of 1 ms periods
-     - 13,912,800
-     - 41,738,400
+     - 55,651,200
+     - 166,953,600
      - 32 bits
    * - Normalized ``v[k]`` and powers ``W_t``
      - -2^14 to 2^14 - 1, below 2^29
      - Same (e takes the larger sums)
      - Unchanged
    * - ``prompt_i``, ``prompt_q`` (records)
-     - ``sat_24``, about 982,000 for 20 ms at 55 dB-Hz
-     - ``sat_24``, about 2,210,000 for 20 ms at 55 dB-Hz
-     - 24 bits, saturating as before
+     - ``sat_24``, about 3,900,000 for 20 ms at 55 dB-Hz
+     - ``sat_24``, about 8,790,000 for 20 ms at 55 dB-Hz, so it
+       saturates
+     - 24 bits, saturating
    * - C/N0 ``a``, ``b``, ``pw``, ``s2``, ``s4``, ``X``
      - ``sat16``, at most 65,535, below 2^23, 2^39, 2^45
      - Same, because of the shift rule below
@@ -187,6 +200,21 @@ one-bit column is that of the first release.
      - Angles and a ratio
      - Same, they do not depend on scale
      - Unchanged
+
+We rechecked every width of the loop processor for the 32-phase wipe, whose
+dump sums are about 3.7 times those of the eight-phase table of release 1.1
+(48.07 against 13). The saturation of the dump sums keeps the coherent sums
+and the CORDIC, FLL and DLL inputs within their widths, and the
+discriminators, the phase-lock indicator and the lock flags work on angles,
+normalized values and ratios, so none of them depends on the scale. The
+C/N0 moments stay within their widths once c follows the rule of `Lock,
+slips and C/N0`_, which takes two more bits than in release 1.1. The
+record's 24-bit prompt is the one width that the new scale outgrows. A
+two-bit band at 55 dB-Hz with 20 ms integrations gives a prompt of about
+8.79 million, so ``prompt_i`` and ``prompt_q`` saturate at 8,388,607 above
+about 54.6 dB-Hz with 20 ms (and above about 60.6 dB-Hz with 10 ms), and
+software must not take their magnitude as the signal level there. The loop
+itself works on the 32-bit coherent sums and is not affected.
 
 The C/N0 prompt shift follows the width. A complete dump uses
 ``c_eff = c + two_bit`` in place of c, where c comes from CN0_CFG and
@@ -197,8 +225,8 @@ The C/N0 prompt shift follows the width. A complete dump uses
    a = sat16(acc'[P_I] >>> c_eff);  b = sat16(acc'[P_Q] >>> c_eff)
 
 The extra bit takes the prompt's growth of 2.25 (1.17 bits), so the rule of
-`Lock, slips and C/N0`_ for choosing c (c = 4 for a 1 ms prompt of 55 dB-Hz,
-one more for every doubling of the integration time) holds in both widths,
+`Lock, slips and C/N0`_ for choosing c holds in both widths (a 1 ms two-bit
+prompt at 55 dB-Hz reaches about 2^18.7, and 2^11.7 after a shift of 7),
 and the noise in ``pw`` is 3.67 / 4 = 0.92 times its one-bit value. On a
 one-bit band ``c_eff`` is c and nothing changes.
 

@@ -99,12 +99,13 @@ class Engine:
         self.length = len(self.primary)
         self.replica = 1.0 - 2.0 * np.concatenate([self.primary] * 3)
         # Indexed by sign I, sign Q, magnitude I, magnitude Q and wipe index; a set magnitude weighs 3
-        wiped_i = np.zeros((2, 2, 2, 2, 8), dtype=np.float32)
-        wiped_q = np.zeros((2, 2, 2, 2, 8), dtype=np.float32)
+        entries = len(engine.WIPE_COS)
+        wiped_i = np.zeros((2, 2, 2, 2, entries), dtype=np.float32)
+        wiped_q = np.zeros((2, 2, 2, 2, entries), dtype=np.float32)
         for bit_i, bit_q, mag_i, mag_q in np.ndindex(2, 2, 2, 2):
             i = (1 - 2 * bit_i) * (1 + 2 * mag_i)
             q = (1 - 2 * bit_q) * (1 + 2 * mag_q)
-            for index in range(8):
+            for index in range(entries):
                 wiped_i[bit_i, bit_q, mag_i, mag_q, index] = i * engine.WIPE_COS[index] + q * engine.WIPE_SIN[index]
                 wiped_q[bit_i, bit_q, mag_i, mag_q, index] = q * engine.WIPE_COS[index] - i * engine.WIPE_SIN[index]
         self.wiped_i = wiped_i
@@ -151,7 +152,7 @@ def dump_offset(code, code_fw, boundary, previous):
 class Channel:
     """Closed loop of one channel: engine arithmetic, bit-exact loop model, latched phases against the truth."""
 
-    def __init__(self, satellite, seed, start_tick, errors, two_bit=False, stream=None, chan=0):
+    def __init__(self, satellite, seed, start_tick, errors, two_bit=False, stream=None, chan=0, config=None):
         self.satellite = satellite
         self.two_bit = int(two_bit)
         self.samples = Samples(satellite, seed, two_bit)
@@ -173,7 +174,7 @@ class Channel:
         # With a stream, the dumps also go into the loop processor replay
         self.stream = stream
         self.chan = chan
-        config = loop_config(order=3, bandwidth=BANDWIDTH)
+        config = config or loop_config(order=3, bandwidth=BANDWIDTH)
         if stream is None:
             self.loop = LoopProcessor(chan + 1)
             self.loop.banks[chan] = [config, config]

@@ -70,7 +70,7 @@ def dll_gains(bandwidth, integration, spacing=SPACING):
 
 def cn0_shift(integration):
     """Prompt shift that keeps a 55 dB-Hz prompt below 2^12 for the C/N0 powers."""
-    return 4 + max(0, math.ceil(math.log2(round(integration * 1e3))))
+    return 6 + max(0, math.ceil(math.log2(round(integration * 1e3))))
 
 
 def loop_config(order=2, bandwidth=10.0, periods=1, period=1e-3, fll=0.0, component=COMPONENT_DATA, bit=20,

@@ -639,8 +639,19 @@ test is unchanged. The times are simulator runs on a loaded machine.
    * - ``engine_two_bit``, ``engine_two_bit_edge``,
        ``engine_two_bit_switch``, ``engine_two_bit_sat``
      - The engine's model tests on two-bit samples with widths switching
-       every five blocks, products of 51, and a two-bit input matched to
+       every five blocks, parts of 204, and a two-bit input matched to
        the replica over a 10 ms period whose prompt sums sit at both limits
+   * - ``engine_one_bit_sat``
+     - The matched input of ``engine_two_bit_sat`` on one-bit samples, whose
+       parts of 68 reach both limits about 123,000 samples into the period
+   * - ``engine_long_period``
+     - A 55 dB-Hz signal on a 10,230-chip code at 1.023 Mchip/s, tracked at
+       its truth over a whole 10 ms period by one channel in each width,
+       against the model. The prepare step also checks each period's prompt
+       against the float model's mean, within five noise deviations, and
+       that no sum reaches a limit. On seed 1 the prompts are 1,968,991
+       (one-bit, float model 1,951,333) and 4,371,151 (two-bit, float model
+       4,405,377)
    * - ``loop_cn0_restart``
      - The specification's example of a switch in period 101, a switch at
        each period of a 20-period integration with the moments read

@@ -295,6 +295,24 @@ def cn0_range(stream, rng):
     return channels
 
 
+def wipe_scale(stream, rng):
+    """Dumps at the scale of the 32-phase wipe: a 55 dB-Hz one-bit channel at 1 ms with c = 6, and a two-bit
+    channel of 20 ms integrations with c = 11 whose 1 ms dumps are near the largest a 1 ms period can give,
+    so the coherent prompt nears 20 x 2^23 and the record prompt saturates."""
+    common = dict(order=2, component=COMPONENT_PILOT, pll_k1=(40000, 12), pll_k2=(30000, 18), cn0_window=4)
+    one_bit = Channel(stream, 90, rng, Synthetic(rng, amplitude=195000, noise=9756, walk=0.002))
+    two_bit = Channel(stream, 91, rng, Synthetic(rng, amplitude=8300000, noise=18650, walk=0.002, bit_length=20))
+    two_bit.two_bit = 1
+    stream.configure(90, LoopConfig(cn0_shift=6, **common))
+    stream.configure(91, LoopConfig(cn0_shift=11, int_code=5, bit_code=5, **common))
+    for channel in (one_bit, two_bit):
+        channel.start(*random_words(rng))
+    for index in range(800):
+        one_bit.burst(index % 2, "dump..latch" if index % 50 == 0 else "dump")
+        two_bit.burst(1 - index % 2, "dump..latch" if index % 20 == 19 else "dump")
+    return one_bit, two_bit
+
+
 def bit_sync(stream, rng):
     """Bit sync from a noisy prompt, and the secondary and software bit sources near the period wrap."""
     common = dict(order=2, component=COMPONENT_DATA, pll_k1=(40000, 12), pll_k2=(30000, 18), lock_on=0x2000,
@@ -615,8 +633,16 @@ def main():
         set_width(channel, 1 - channel.two_bit)
     mixed_run(stream, channels[:6], rng, 300)
 
+    scale_channels = wipe_scale(stream, rng)
+
     hits = stream.model.hits
     results = [(True, f"model stream: {stream.events} events, {len(stream.updates)} updates")]
+    for channel in scale_channels:
+        state = stream.model.states[channel.chan]
+        saturated = max(abs(state.prompt_i), abs(state.prompt_q)) >= (1 << 23) - 1
+        results.append((saturated == bool(channel.two_bit),
+                        f"wipe scale: channel {channel.chan} prompt {state.prompt_i} {state.prompt_q}, C/N0 "
+                        f"{state.cn0 / 256:.1f} dB-Hz, record prompt {'' if saturated else 'not '}saturated"))
     for name in REQUIRED_HITS:
         results.append((hits[name] > 0, f"model coverage: {name} {hits[name]}"))
     missing = [name for name in REQUIRED_HITS if not hits[name]]

@@ -111,7 +111,7 @@ agc:
 # Carrier-phase accuracy of the loop processor, also part of the test target, then
 # through the engine arithmetic on three seeds in one-bit and in two-bit samples,
 # each against the 1.3 limit with its own quantization loss, then the C/N0 of both
-# widths on one signal against the float model
+# widths on one signal against the float model, at 1 ms and at 20 ms
 ACCURACY_SEEDS := 1 2 3
 
 accuracy:
@@ -126,8 +126,8 @@ accuracy:
 	  cat $(BUILD)/accuracy/two_bit_seed$$seed.log; \
 	done; \
 	grep -h "worst" $(BUILD)/accuracy/seed*.log $(BUILD)/accuracy/two_bit_seed*.log; \
-	python3 dv/run.py --long loop_cn0_width || status=1; \
-	grep -h "^C/N0" $(BUILD)/tests/loop_cn0_width/s*/sim.log || status=1; \
+	python3 dv/run.py -j 2 --long loop_cn0_width loop_cn0_width_20ms || status=1; \
+	grep -h "^C/N0" $(BUILD)/tests/loop_cn0_width/s*/sim.log $(BUILD)/tests/loop_cn0_width_20ms/s*/sim.log || status=1; \
 	exit $$status
 
 .PHONY: throughput-fast ordering-full synth-unit handover-narrow

@@ -398,7 +398,9 @@ below has run and passes in `make test` unless its row says otherwise.
        55 dB-Hz signal on codes longer than 4,112 chips at 1.023 Mchip/s
      - The accumulators stay 24 bits, as the requirements set, and saturate
        once per group of eight samples. No period of 164,482 samples or
-       fewer can reach the limit, and one-bit sums never do.
+       fewer can reach the limit, and one-bit sums never do. These are the
+       figures of the eight-phase table; DR-21 gives those of the 32-phase
+       table, on which one-bit sums can saturate too.
      - ``engine_two_bit_sat`` in the engine's bench (a two-bit input matched
        to the replica over a 10 ms period, prompt sums at both limits against
        the model's saturating rule).
@@ -514,3 +516,54 @@ below has run and passes in `make test` unless its row says otherwise.
        event's ``two_bit`` with the model. The scheduler bench compares the
        descriptor's ``two_bit`` with its own ring model's block width, not
        with the transaction model.
+
+Carrier wipe resolution
+-----------------------
+
+The change of the engines' wipe from eight to 32 carrier phases was
+reviewed in the same way before design work, which gave DR-21 and DR-22.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 10 30 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-21
+     - The plan still said the accumulators cannot overflow because a
+       product is at most 12, while the eight-phase table already gave 17 a
+       sample (51 on two-bit samples), and a finer table at a useful scale
+       gives several times that. A noise-free vector on a 10 ms period
+       saturates, and the loop processor's widths and C/N0 shifts had been
+       checked at the old scale only.
+     - Medium, a stated bound is void
+     - The accumulators saturate in both widths. The specification states
+       the table (parts of at most 68 and 204, group sums of at most
+       1,632), which periods can saturate, the prompt of a real 10 ms
+       period at 55 dB-Hz from the float model (about 1.95 and 4.40
+       million against 8,388,607), the recheck of every loop processor
+       width, and c = 6 + ceil(log2 T) for the C/N0 shift. The recheck
+       found one width that the new scale outgrows: the 24-bit prompt of
+       the records saturates on a two-bit band above about 54.6 dB-Hz with
+       20 ms integrations. The loop works on the 32-bit sums and is not
+       affected.
+     - ``engine_two_bit_sat`` and ``engine_one_bit_sat`` (inputs matched
+       to the replica, prompt sums at both limits against the model),
+       ``engine_long_period`` (55 dB-Hz over a whole 10 ms period in each
+       width against the model, prompts within five noise deviations of
+       the float model's mean), ``loop_model_exact`` (dumps at the new
+       scale with c = 6 at 1 ms and c = 11 at 20 ms, the saturated record
+       prompt), and the model tests of the table.
+   * - DR-22
+     - C/N0 with 16 phases. The gain ripple is about 0.57% rms, the
+       estimator adds r^2 x 2 C/N0 T to the noise, and at 55 dB-Hz with
+       20 ms integrations and a Doppler of 1 to 3 Hz it reads about 1.5 dB
+       low.
+     - High, the C/N0 target fails at an allowed integration time
+     - 32 phases with a one-bin dither, whose gain ripple is 0.19% rms
+       over the carrier phase (against 2.4% for the eight-phase table).
+     - COVERAGE
+

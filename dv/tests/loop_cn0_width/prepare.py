@@ -4,7 +4,8 @@ each against the float model's figure for its width, and the replay of every cha
 
 At each signal level the same satellite and noise feed one channel as one-bit samples and another as two-bit
 samples, each in its own closed loop. When the testbench finds every output of the loop processor equal to the
-model's, the estimates below are those the hardware makes on these sums.
+model's, the estimates below are those the hardware makes on these sums. With --long-integration the script runs
+the 20 ms case alone.
 """
 
 import os
@@ -26,7 +27,8 @@ SEED = int(os.environ.get("LFG_SEED", "1"))
 # Doppler the carrier phase moves little within an integration, so any ripple of the wipe's gain with the
 # carrier phase changes the prompt's amplitude from one integration to the next, and the moments count that as
 # noise. The pair at 1 kHz shows the same level without it, and 20 ms at 2 Hz is a static station's case.
-CASES = ((45.0, 20.0, 1, 2000), (55.0, 20.0, 1, 2000), (55.0, 1000.0, 1, 2000), (55.0, 2.0, 20, 12800))
+CASES = ((45.0, 20.0, 1, 2000), (55.0, 20.0, 1, 2000), (55.0, 1000.0, 1, 2000))
+LONG_CASES = ((55.0, 2.0, 20, 12800),)
 PULL_IN_EPOCHS = 500
 LONG_PULL_IN_EPOCHS = 1000
 # A C/N0 window holds 2^4 integrations
@@ -43,10 +45,11 @@ def case_config(periods):
 
 
 def main():
+    cases = LONG_CASES if "--long-integration" in sys.argv[1:] else CASES
     stream = LoopStream()
     results = []
     figures = {}
-    runs = [(case, width) for case in CASES for width in (1, 2)]
+    runs = [(case, width) for case in cases for width in (1, 2)]
     for chan, ((level, doppler, periods, epochs), width) in enumerate(runs):
         satellite = make_satellite(SEED, doppler)
         satellite["cn0"] = level
@@ -69,7 +72,7 @@ def main():
                             f"seed {SEED}"))
         slips = stream.model.states[chan].slips
         results.append((slips == 0, f"{name}: {slips} slips"))
-    for level, doppler, periods, _ in CASES:
+    for level, doppler, periods, _ in cases:
         results.append((True, f"C/N0 {level:.0f} dB-Hz {doppler:.0f} Hz {periods} ms, two-bit less one-bit: "
                               f"{figures[level, doppler, periods, 2] - figures[level, doppler, periods, 1]:+.2f} "
                               f"dB, float model {expected_cn0_dbhz(level, 2) - expected_cn0_dbhz(level, 1):+.2f} "

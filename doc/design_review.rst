@@ -565,5 +565,8 @@ reviewed in the same way before design work, which gave DR-21 and DR-22.
      - High, the C/N0 target fails at an allowed integration time
      - 32 phases with a one-bin dither, whose gain ripple is 0.19% rms
        over the carrier phase (against 2.4% for the eight-phase table).
-     - COVERAGE
+     - ``loop_cn0_width`` (45 and 55 dB-Hz at 1 ms with 20 Hz of Doppler,
+       55 dB-Hz at 1 kHz) and ``loop_cn0_width_20ms`` (55 dB-Hz at 20 ms
+       with 2 Hz), each width against the float model's figure, in ``make
+       accuracy``; the model test of the wipe's ripple.
 

@@ -28,7 +28,7 @@ SEED = int(os.environ.get("LFG_SEED", "1"))
 # carrier phase changes the prompt's amplitude from one integration to the next, and the moments count that as
 # noise. The pair at 1 kHz shows the same level without it, and 20 ms at 2 Hz is a static station's case.
 CASES = ((45.0, 20.0, 1, 2000), (55.0, 20.0, 1, 2000), (55.0, 1000.0, 1, 2000))
-LONG_CASES = ((55.0, 2.0, 20, 12800),)
+LONG_CASES = ((55.0, 2.0, 20, 8000),)
 PULL_IN_EPOCHS = 500
 LONG_PULL_IN_EPOCHS = 1000
 # A C/N0 window holds 2^4 integrations

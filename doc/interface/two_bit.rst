@@ -122,12 +122,12 @@ its sum could reach 27,825,600 on one-bit and 83,476,800 on two-bit
 samples, beyond the 24 bits the accumulators have. The sums of a period are
 exact unless it lasts more than 123,361 samples on a one-bit band
 (8,388,607 / 68, about 3.01 ms) or more than 41,120 samples on a two-bit
-band (8,388,607 / 204). Every code of 1 ms therefore never saturates in
-either width, even with code Doppler, while codes of 2 ms and more on a
+band (8,388,607 / 204). No code of 1 ms can saturate in either width,
+even with code Doppler, while codes of 2 ms and more on a
 two-bit band, and of 4 ms and 10 ms on a one-bit band, can saturate on a
 noise-free test vector matched to the replica.
 
-A real signal cannot saturate. The float model gives the mean prompt of a
+A real signal stays well below the limit. The float model gives the mean prompt of a
 period as the number of samples times the wipe's signal gain (48.07, the
 mean magnitude of the table's pairs times the loss of the dithered bins),
 the quantizer's gain and the signal's amplitude in noise. At 55 dB-Hz a

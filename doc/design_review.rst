@@ -432,9 +432,10 @@ below has run and passes in `make test` unless its row says otherwise.
      - Medium
      - A two-bit dump uses c + 1, so one rule for c serves both widths.
      - ``loop_cn0_width`` in ``make accuracy`` (one signal in both widths,
-       each against the float model). It passes at 45 dB-Hz and at 55 dB-Hz
-       with 1 kHz of Doppler, and fails at 55 dB-Hz with 20 Hz by 0.89 and
-       1.18 dB against the 0.5 dB limit (known issues).
+       each against the float model). With the eight-phase table it failed
+       at 55 dB-Hz with 20 Hz of Doppler by 0.89 and 1.18 dB. With the
+       32-phase table of DR-22 every case passes, the largest difference
+       being +0.41 dB.
    * - R5-1
      - A switch takes effect at block s, and a WIDTH write is taken in the
        cycle that completes block s + 798. If that completion counts toward
@@ -568,5 +569,8 @@ reviewed in the same way before design work, which gave DR-21 and DR-22.
      - ``loop_cn0_width`` (45 and 55 dB-Hz at 1 ms with 20 Hz of Doppler,
        55 dB-Hz at 1 kHz) and ``loop_cn0_width_20ms`` (55 dB-Hz at 20 ms
        with 2 Hz), each width against the float model's figure, in ``make
-       accuracy``; the model test of the wipe's ripple.
+       accuracy``; the model test of the wipe's ripple. The 1 ms cases pass
+       (+0.18 to +0.41 dB). The 20 ms case fails by -0.99 and -2.15 dB
+       because of the C/N0 estimator's square-root table, not the wipe
+       (known issues).
 

@@ -657,11 +657,61 @@ test is unchanged. The times are simulator runs on a loaded machine.
        each period of a 20-period integration with the moments read
        through the image, and image word 29 around a switch back to one-bit
        and a restore of a two-bit image
-   * - ``loop_cn0_width`` (``make accuracy``)
-     - The C/N0 of one signal at 45 and 55 dB-Hz in each width against the
-       float model's figure for that width, replayed bit for bit on the loop
-       processor. It fails at 55 dB-Hz with 20 Hz of Doppler (known
-       failure)
+   * - ``loop_cn0_width``, ``loop_cn0_width_20ms`` (``make accuracy``)
+     - The C/N0 of one signal in each width against the float model's
+       figure for that width, replayed bit for bit on the loop processor,
+       at 1 ms for 45 dB-Hz and 55 dB-Hz with 20 Hz of Doppler and 55 dB-Hz
+       with 1 kHz, and at 20 ms for 55 dB-Hz with 2 Hz. The 20 ms case
+       fails (known failure, see below)
+
+The C/N0 runs of ``make accuracy`` with the 32-phase wipe gave the
+differences below from the float model's figure (seed 1, one-bit and
+two-bit, against a limit of 0.5 dB). Every case ran without a slip, and
+the loop processor matched the model on every event.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Estimates
+     - One-bit
+     - Two-bit
+     - Result
+   * - 45 dB-Hz, 20 Hz, 1 ms
+     - 125
+     - +0.33 dB
+     - +0.33 dB
+     - Pass
+   * - 55 dB-Hz, 20 Hz, 1 ms
+     - 125
+     - +0.18 dB
+     - +0.18 dB
+     - Pass
+   * - 55 dB-Hz, 1 kHz, 1 ms
+     - 125
+     - +0.27 dB
+     - +0.41 dB
+     - Pass
+   * - 55 dB-Hz, 2 Hz, 20 ms
+     - 25
+     - -0.99 dB
+     - -2.15 dB
+     - Fail
+
+The eight-phase table read 0.89 and 1.18 dB low at 20 Hz, from its gain
+ripple. The 20 ms case fails for another reason. There the signal-to-noise
+ratio of one integration is 36 to 38 dB, so the noise term
+``16 m2 - Pd`` of the estimator is about 1/4,000 of ``Pd``, and the
+estimate depends on the last bits of ``Pd``. ``SQRT16`` interpolates with a
+relative error of up to about 1.2 x 10^-4 (always low), and ``m2`` and
+``m4`` are truncated. We separated the causes with the float model's sums,
+which have no wipe ripple, through the bit-exact loop model with the same
+loop settings (60 estimates a width): it reads -0.25 dB (one-bit) and
+-1.54 dB (two-bit) from the float model's figure, and +0.06 and +0.07 dB
+when ``SQRT16`` is replaced by an exact square root. The error moves with
+the position of X between two table points, so it changes with the signal
+level and the shift c. The 32-phase wipe has done its part, and the C/N0
+estimator's arithmetic is what remains.
 
 Many top-level tests of release 1.0 were moved to the reduced build or
 shortened after the release to cut the cost of CI, so they are no longer

@@ -570,7 +570,8 @@ reviewed in the same way before design work, which gave DR-21 and DR-22.
        55 dB-Hz at 1 kHz) and ``loop_cn0_width_20ms`` (55 dB-Hz at 20 ms
        with 2 Hz), each width against the float model's figure, in ``make
        accuracy``; the model test of the wipe's ripple. The 1 ms cases pass
-       (+0.18 to +0.41 dB). The 20 ms case fails by -0.99 and -2.15 dB
-       because of the C/N0 estimator's square-root table, not the wipe
-       (known issues).
+       (+0.18 to +0.41 dB). The 20 ms case fails by -0.99 and -2.15 dB,
+       mostly from the C/N0 estimator's square-root table, with a further
+       loss of about 0.7 dB on one-bit samples not yet explained (known
+       issues).
 

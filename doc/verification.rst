@@ -699,19 +699,23 @@ the loop processor matched the model on every event.
      - Fail
 
 The eight-phase table read 0.89 and 1.18 dB low at 20 Hz, from its gain
-ripple. The 20 ms case fails for another reason. There the signal-to-noise
-ratio of one integration is 36 to 38 dB, so the noise term
-``16 m2 - Pd`` of the estimator is about 1/4,000 of ``Pd``, and the
-estimate depends on the last bits of ``Pd``. ``SQRT16`` interpolates with a
-relative error of up to about 1.2 x 10^-4 (always low), and ``m2`` and
-``m4`` are truncated. We separated the causes with the float model's sums,
-which have no wipe ripple, through the bit-exact loop model with the same
-loop settings (60 estimates a width): it reads -0.25 dB (one-bit) and
--1.54 dB (two-bit) from the float model's figure, and +0.06 and +0.07 dB
-when ``SQRT16`` is replaced by an exact square root. The error moves with
-the position of X between two table points, so it changes with the signal
-level and the shift c. The 32-phase wipe has done its part, and the C/N0
-estimator's arithmetic is what remains.
+ripple, and the 32-phase table removes that. The 20 ms case has two other
+causes, of which we found one. There the signal-to-noise ratio of one
+integration is 36 to 38 dB, so the noise term ``16 m2 - Pd`` of the
+estimator is about 1/4,000 of ``Pd``, and the estimate depends on the last
+bits of ``Pd``. ``SQRT16`` interpolates with a relative error of up to about
+1.2 x 10^-4 (low), and ``m2`` and ``m4`` are truncated. With the float
+model's sums, which have no wipe ripple, through the bit-exact loop model
+with the same loop settings (60 estimates a width), the estimate is -0.25 dB
+(one-bit) and -1.54 dB (two-bit) from the float model's figure, and +0.06 and
++0.07 dB when ``SQRT16`` is replaced by an exact square root. The error
+moves with the position of X between two table points, so it changes with
+the signal level and the shift c. Through the engine arithmetic with an
+exact square root, the one-bit case still reads -0.85 dB (15 estimates,
+standard error about 0.3 dB). The table's ripple of 0.19% accounts for
+about 0.12 dB of that, so a loss of about 0.7 dB in the engine path at
+20 ms and 2 Hz is not yet explained. These probes were run by hand with the
+scripts' own classes and are not part of any test.
 
 Many top-level tests of release 1.0 were moved to the reduced build or
 shortened after the release to cut the cost of CI, so they are no longer

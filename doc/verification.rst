@@ -201,8 +201,8 @@ before the closed loops the script checks it dump by dump against the engine
 model's bursts. The run takes about three minutes. ``make accuracy`` runs
 it on seeds 1, 2 and 3 and fails when any Doppler of any seed goes above 1.3
 times the jitter or slips. The table gives the RMS phase error as a multiple of
-the thermal-noise jitter from the runs we made of the script at each seed,
-with no slip in any of them.
+the thermal-noise jitter from the runs of ``make accuracy`` with the 32-phase
+wipe at each seed, with no slip in any of them.
 
 .. list-table::
    :header-rows: 1
@@ -216,28 +216,28 @@ with no slip in any of them.
      - 1 kHz
      - Result
    * - 1
-     - 1.14
-     - 1.08
-     - 0.95
-     - 1.06
-     - 1.12
-     - 1.06
+     - 0.91
+     - 0.99
+     - 0.88
+     - 0.93
+     - 1.04
+     - 1.01
      - Pass
    * - 2
-     - 1.02
-     - 1.03
-     - 1.13
-     - 0.99
+     - 0.96
+     - 0.92
+     - 1.06
+     - 0.96
+     - 1.04
      - 1.05
-     - 1.13
      - Pass
    * - 3
-     - 1.20
-     - 1.20
-     - 1.07
-     - 0.84
+     - 0.96
+     - 1.19
+     - 1.01
+     - 0.86
      - 0.92
-     - 0.97
+     - 0.92
      - Pass
 
 Reconfiguration
@@ -745,29 +745,39 @@ two-bit loss, for Doppler held at 0, 2, 20, 60, 120 Hz and 1 kHz:
      - 120 Hz
      - 1 kHz
    * - 1
-     - 1.16
-     - 1.07
+     - 1.01
+     - 0.99
+     - 1.02
+     - 0.96
+     - 0.99
+     - 1.01
+   * - 2
+     - 0.84
+     - 0.85
+     - 1.22
+     - 0.88
+     - 1.14
+     - 1.11
+   * - 3
+     - 0.96
+     - 1.21
+     - 0.87
+     - 0.84
      - 1.01
      - 1.03
-     - 1.05
-     - 1.05
-   * - 2
-     - 0.86
-     - 1.00
-     - 1.29
-     - 0.91
-     - 1.15
-     - 1.20
-   * - 3
-     - 1.17
-     - 1.15
-     - 0.90
-     - 0.86
-     - 1.03
-     - 1.09
 
-``make accuracy`` was run as its steps, not as one call, because one seed
-took 23 to 30 minutes on the loaded machine.
+``make accuracy`` was run as its steps: the target itself ran
+``loop_accuracy``, and then the six runs of ``engine_loop.py``,
+``loop_cn0_width`` and ``loop_cn0_width_20ms`` ran side by side with the
+target's commands, because one run took 40 to 70 minutes on the loaded
+machine.
+
+At 0 Hz of Doppler the carrier stands still against the table, and the mean
+of the latched phase error is the static error of the dithered wipe. The
+runs above gave +0.00020, -0.00045 and +0.00048 cycles on one-bit and
+-0.00033, -0.00030 and +0.00022 cycles on two-bit samples (seeds 1 to 3),
+of the size of the noise in a mean over 2,000 epochs of a 10 Hz loop, against
+the calculated bound of 0.0031 cycle for the 32-phase table.
 
 Halts against the switching burst
 ---------------------------------

@@ -214,8 +214,8 @@ before the closed loops the script checks it dump by dump against the engine
 model's bursts. The run takes about three minutes. ``make accuracy`` runs
 it on seeds 1, 2 and 3 and fails when any Doppler of any seed goes above 1.3
 times the jitter or slips. The table gives the RMS phase error as a multiple of
-the thermal-noise jitter from the runs we made of the script at each seed,
-with no slip in any of them.
+the thermal-noise jitter from the runs of ``make accuracy`` with the 32-phase
+wipe at each seed, with no slip in any of them.
 
 .. list-table::
    :header-rows: 1
@@ -229,28 +229,28 @@ with no slip in any of them.
      - 1 kHz
      - Result
    * - 1
-     - 1.14
-     - 1.08
-     - 0.95
-     - 1.06
-     - 1.12
-     - 1.06
+     - 0.91
+     - 0.99
+     - 0.88
+     - 0.93
+     - 1.04
+     - 1.01
      - Pass
    * - 2
-     - 1.02
-     - 1.03
-     - 1.13
-     - 0.99
+     - 0.96
+     - 0.92
+     - 1.06
+     - 0.96
+     - 1.04
      - 1.05
-     - 1.13
      - Pass
    * - 3
-     - 1.20
-     - 1.20
-     - 1.07
-     - 0.84
+     - 0.96
+     - 1.19
+     - 1.01
+     - 0.86
      - 0.92
-     - 0.97
+     - 0.92
      - Pass
 
 Reconfiguration
@@ -652,18 +652,83 @@ test is unchanged. The times are simulator runs on a loaded machine.
    * - ``engine_two_bit``, ``engine_two_bit_edge``,
        ``engine_two_bit_switch``, ``engine_two_bit_sat``
      - The engine's model tests on two-bit samples with widths switching
-       every five blocks, products of 51, and a two-bit input matched to
+       every five blocks, parts of 204, and a two-bit input matched to
        the replica over a 10 ms period whose prompt sums sit at both limits
+   * - ``engine_one_bit_sat``
+     - The matched input of ``engine_two_bit_sat`` on one-bit samples, whose
+       parts of 68 reach both limits about 123,000 samples into the period
+   * - ``engine_long_period``
+     - A 55 dB-Hz signal on a 10,230-chip code at 1.023 Mchip/s, tracked at
+       its truth over a whole 10 ms period by one channel in each width,
+       against the model. The prepare step also checks each period's prompt
+       against the float model's mean, within five noise deviations, and
+       that no sum reaches a limit. On seed 1 the prompts are 1,968,991
+       (one-bit, float model 1,951,333) and 4,371,151 (two-bit, float model
+       4,405,377)
    * - ``loop_cn0_restart``
      - The specification's example of a switch in period 101, a switch at
        each period of a 20-period integration with the moments read
        through the image, and image word 29 around a switch back to one-bit
        and a restore of a two-bit image
-   * - ``loop_cn0_width`` (``make accuracy``)
-     - The C/N0 of one signal at 45 and 55 dB-Hz in each width against the
-       float model's figure for that width, replayed bit for bit on the loop
-       processor. It fails at 55 dB-Hz with 20 Hz of Doppler (known
-       failure)
+   * - ``loop_cn0_width``, ``loop_cn0_width_20ms`` (``make accuracy``)
+     - The C/N0 of one signal in each width against the float model's
+       figure for that width, replayed bit for bit on the loop processor,
+       at 1 ms for 45 dB-Hz and 55 dB-Hz with 20 Hz of Doppler and 55 dB-Hz
+       with 1 kHz, and at 20 ms for 55 dB-Hz with 2 Hz. The 20 ms case
+       fails (known failure, see below)
+
+The C/N0 runs of ``make accuracy`` with the 32-phase wipe gave the
+differences below from the float model's figure (seed 1, one-bit and
+two-bit, against a limit of 0.5 dB). Every case ran without a slip, and
+the loop processor matched the model on every event.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Estimates
+     - One-bit
+     - Two-bit
+     - Result
+   * - 45 dB-Hz, 20 Hz, 1 ms
+     - 125
+     - +0.33 dB
+     - +0.33 dB
+     - Pass
+   * - 55 dB-Hz, 20 Hz, 1 ms
+     - 125
+     - +0.18 dB
+     - +0.18 dB
+     - Pass
+   * - 55 dB-Hz, 1 kHz, 1 ms
+     - 125
+     - +0.27 dB
+     - +0.41 dB
+     - Pass
+   * - 55 dB-Hz, 2 Hz, 20 ms
+     - 25
+     - -0.99 dB
+     - -2.15 dB
+     - Fail
+
+The eight-phase table read 0.89 and 1.18 dB low at 20 Hz, from its gain
+ripple, and the 32-phase table removes that. The 20 ms case has two other
+causes, of which we found one. There the signal-to-noise ratio of one
+integration is 36 to 38 dB, so the noise term ``16 m2 - Pd`` of the
+estimator is about 1/4,000 of ``Pd``, and the estimate depends on the last
+bits of ``Pd``. ``SQRT16`` interpolates with a relative error of up to about
+1.2 x 10^-4 (low), and ``m2`` and ``m4`` are truncated. With the float
+model's sums, which have no wipe ripple, through the bit-exact loop model
+with the same loop settings (60 estimates a width), the estimate is -0.25 dB
+(one-bit) and -1.54 dB (two-bit) from the float model's figure, and +0.06 and
++0.07 dB when ``SQRT16`` is replaced by an exact square root. The error
+moves with the position of X between two table points, so it changes with
+the signal level and the shift c. Through the engine arithmetic with an
+exact square root, the one-bit case still reads -0.85 dB (15 estimates,
+standard error about 0.3 dB). The table's ripple of 0.19% accounts for
+about 0.12 dB of that, so a loss of about 0.7 dB in the engine path at
+20 ms and 2 Hz is not yet explained. These probes were run by hand with the
+scripts' own classes and are not part of any test.
 
 Many top-level tests of release 1.0 were moved to the reduced build or
 shortened after the release to cut the cost of CI, so they are no longer
@@ -693,29 +758,39 @@ two-bit loss, for Doppler held at 0, 2, 20, 60, 120 Hz and 1 kHz:
      - 120 Hz
      - 1 kHz
    * - 1
-     - 1.16
-     - 1.07
+     - 1.01
+     - 0.99
+     - 1.02
+     - 0.96
+     - 0.99
+     - 1.01
+   * - 2
+     - 0.84
+     - 0.85
+     - 1.22
+     - 0.88
+     - 1.14
+     - 1.11
+   * - 3
+     - 0.96
+     - 1.21
+     - 0.87
+     - 0.84
      - 1.01
      - 1.03
-     - 1.05
-     - 1.05
-   * - 2
-     - 0.86
-     - 1.00
-     - 1.29
-     - 0.91
-     - 1.15
-     - 1.20
-   * - 3
-     - 1.17
-     - 1.15
-     - 0.90
-     - 0.86
-     - 1.03
-     - 1.09
 
-``make accuracy`` was run as its steps, not as one call, because one seed
-took 23 to 30 minutes on the loaded machine.
+``make accuracy`` was run as its steps: the target itself ran
+``loop_accuracy``, and then the six runs of ``engine_loop.py``,
+``loop_cn0_width`` and ``loop_cn0_width_20ms`` ran side by side with the
+target's commands, because one run took 40 to 70 minutes on the loaded
+machine.
+
+At 0 Hz of Doppler the carrier stands still against the table, and the mean
+of the latched phase error is the static error of the dithered wipe. The
+runs above gave +0.00020, -0.00045 and +0.00048 cycles on one-bit and
+-0.00033, -0.00030 and +0.00022 cycles on two-bit samples (seeds 1 to 3),
+of the size of the noise in a mean over 2,000 epochs of a 10 Hz loop, against
+the calculated bound of 0.0031 cycle for the 32-phase table.
 
 Core resets under AXI traffic
 -----------------------------

@@ -32,7 +32,7 @@ endif
 VERILATOR_LINT := verilator --lint-only -Wall --timing $(WAIVERS)
 SLANG_LINT     := slang --quiet
 
-.PHONY: all check lint test throughput isolation accuracy acq-speed snap-stall first-release-forms elab synth synth-reduced coverage formal mutants pnr pnr-full layout layout-report equivalence synth-pnr gate format clean
+.PHONY: all check lint test release-regression throughput isolation accuracy acq-speed snap-stall first-release-forms elab synth synth-reduced coverage formal mutants pnr pnr-full layout layout-report equivalence synth-pnr gate format clean
 all: lint test elab
 
 # Every check of CI. The proofs, coverage, simulator runs and planted faults
@@ -163,6 +163,20 @@ handover-narrow:
 first-release-forms:
 	python3 dv/run.py --long -j 2 top_one_channel_r10 top_multi_r10 top_resets_r10 top_iso_small_r10 \
 	  top_snap_restore_r10 top_rcfg_guard_rollback_r10
+
+# Every test of dv/tests/release_tests.txt in full, at each release closure on a clean
+# clone after make pnr, whose routed netlist the gate-level tests read. Then the
+# figures of the runs that measure a target.
+RELEASE_FIGURES := engine busy:|isolation:|snapshot records:|acquisition speed:|fill and seek: fill|gain ports:|^C/N0
+
+release-regression:
+	@status=0; \
+	$(MAKE) gate-list || status=1; \
+	python3 dv/run.py --release -j $(JOBS) || status=1; \
+	for test in $$(grep -v '^#' dv/tests/release_tests.txt | cut -f1); do \
+	  grep -HE "$(RELEASE_FIGURES)" $(BUILD)/tests/$$test/s*/sim.log $(BUILD)/tests/$$test/s*/run.log 2> /dev/null || true; \
+	done; \
+	exit $$status
 
 elab:
 	$(MAKE) -s -f tools/tools.mk tool-elab ELAB_TOP=$(TOP) ELAB_LIST=$(FULL_LIST)
@@ -369,7 +383,12 @@ GATE_CELLS    = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*
                 $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 GATE_TESTS   ?= top_gate_regs top_gate_windows top_gate_one_channel top_gate_commit top_gate_two_bit
 
-gate:
+gate: gate-list
+	python3 dv/run.py --long -j 2 $(GATE_TESTS)
+
+# The gate-level bench's file list around the routed netlist
+.PHONY: gate-list
+gate-list:
 	@test -f $(GATE_NETLIST) || { echo "gate: no netlist at $(GATE_NETLIST)"; exit 1; }
 	@mkdir -p $(GATE_DIR)
 	sed 's/^module $(TOP) *(/module $(TOP)_netlist (/' $(GATE_NETLIST) > $(GATE_DIR)/$(TOP)_netlist.v
@@ -383,7 +402,6 @@ gate:
 	  echo "dv/tb/lfg_tb_gate_top.sv"; \
 	  grep '^dv/tb/' dv/tb/top_tb.f; \
 	} > $(GATE_DIR)/top_tb_gate.f
-	python3 dv/run.py --long -j 2 $(GATE_TESTS)
 
 format:
 	verible-verilog-format --inplace $$(find rtl dv -name '*.sv')

@@ -25,6 +25,8 @@ TESTS = REPO / "dv" / "tests"
 BUILD = REPO / "build"
 KNOWN_FAILURES = TESTS / "known_failures.txt"
 NOT_UNDER_COVERAGE = TESTS / "not_under_coverage.txt"
+CI_LIST = TESTS / "ci_tests.txt"
+RELEASE_LIST = TESTS / "release_tests.txt"
 PATH_OPTIONS = ("-v", "-y", "-I")
 # Every simulator run of one top and file list takes the build that the first of them left here
 SIM_CACHE = BUILD / "sim-cache"
@@ -102,6 +104,47 @@ def known_failures(path=KNOWN_FAILURES):
                 name, _, reason = line.partition("\t")
                 known[name.strip()] = reason.strip()
     return known
+
+
+def listed(path):
+    """Test names of a list, one a line with an optional reason after a tab; returns (names, problems)."""
+    names = []
+    problems = []
+    if not path.is_file():
+        return names, [f"no list {path.relative_to(REPO)}"]
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        if not line.strip() or line.startswith("#"):
+            continue
+        name = line.split("\t", 1)[0].strip()
+        if name in names:
+            problems.append(f"{name} twice in {path.name} (line {number})")
+        else:
+            names.append(name)
+    return names, problems
+
+
+def test_lists():
+    """The CI list and the release regression list, with every way they fail to hold each test exactly once.
+    A test is a folder of dv/tests with a test.cfg or a long.cfg."""
+    ci, problems = listed(CI_LIST)
+    release, release_problems = listed(RELEASE_LIST)
+    problems += release_problems
+    folders = {path.name for path in TESTS.iterdir()
+               if (path / "test.cfg").is_file() or (path / "long.cfg").is_file()}
+    for name in sorted(folders - set(ci) - set(release)):
+        problems.append(f"{name} is in neither {CI_LIST.name} nor {RELEASE_LIST.name}")
+    for name in sorted(set(ci) & set(release)):
+        problems.append(f"{name} is in both {CI_LIST.name} and {RELEASE_LIST.name}")
+    for name in ci:
+        if not (TESTS / name / "test.cfg").is_file():
+            problems.append(f"{name} of {CI_LIST.name} has no test.cfg")
+    for name in release:
+        if name not in folders:
+            problems.append(f"{name} of {RELEASE_LIST.name} has no test.cfg or long.cfg")
+    for name in known_failures(NOT_UNDER_COVERAGE):
+        if name not in ci:
+            problems.append(f"{name} of {NOT_UNDER_COVERAGE.name} is not in {CI_LIST.name}")
+    return ci, release, problems
 
 
 def run_command(command, cwd, log, timeout, env=None, job=None):
@@ -554,19 +597,42 @@ def main():
                         help="under coverage, keep a binary built from the same file list after its last source change")
     parser.add_argument("--long", action="store_true",
                         help="run the named tests from their long.cfg, which the default run leaves out")
+    parser.add_argument("--release", action="store_true",
+                        help="run the release regression list, or the named tests of it, each from its long.cfg "
+                        "where it has one")
     args = parser.parse_args()
 
-    cfg_name = "long.cfg" if args.long else "test.cfg"
     if args.long and not args.tests:
         parser.error("--long needs test names")
-    names = args.tests or sorted(d.name for d in TESTS.iterdir() if (d / "test.cfg").is_file())
+    if args.release and (args.long or args.coverage):
+        parser.error("--release goes with neither --long nor --coverage")
     known = known_failures()
     skipped = known_failures(NOT_UNDER_COVERAGE) if args.coverage else {}
     selected = []
     failed = 0
     passed = 0
+
+    # A run of a whole list first checks that each test is in exactly one list
+    names = args.tests
+    if not names or args.release:
+        ci, release, problems = test_lists()
+        for problem in problems:
+            print(f"FAIL       test lists: {problem}", flush=True)
+        failed += len(problems)
+        if args.release:
+            outside = [name for name in names if name not in release]
+            for name in outside:
+                print(f"FAIL       {name}: not in {RELEASE_LIST.name}", flush=True)
+            failed += len(outside)
+            names = [name for name in names if name in release] if names else release
+        elif not names:
+            names = ci
+
     for name in names:
         try:
+            cfg_name = "long.cfg" if args.long else "test.cfg"
+            if args.release and (TESTS / name / "long.cfg").is_file():
+                cfg_name = "long.cfg"
             if not (TESTS / name / cfg_name).is_file():
                 raise ConfigError(f"no test named {name}")
             config = read_config(TESTS / name, cfg_name)

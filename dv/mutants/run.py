@@ -304,6 +304,13 @@ def main():
     for number in (signal.SIGINT, signal.SIGTERM, signal.SIGHUP):
         signal.signal(number, jobs.stop_all)
 
+    # A fault's test must run in CI, where a later change to the RTL is checked against it
+    own = runner(REPO)
+    ci, _ = own.listed(own.CI_LIST)
+    outside = [row for row in rows if row["test"] not in ci and not row["note"].startswith("waived:")]
+    for row in outside:
+        print(f"NOT-IN-CI   {row['id']} {row['unit']:11} {row['test']} is not in the CI list", flush=True)
+
     units = {}
     for row in rows:
         if not row["note"].startswith("waived:"):
@@ -321,7 +328,6 @@ def main():
     good = {}
     results = []
     waiting = []
-    own = runner(REPO)
     limits = {test: float(own.read_config(TESTS / test)["timeout"]) if (TESTS / test / "test.cfg").is_file()
               else 0.0 for test in units}
     with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
@@ -342,7 +348,8 @@ def main():
     order = {row["id"]: index for index, row in enumerate(rows)}
     results.sort(key=lambda result: order[result[0]["id"]])
 
-    passed = failed = 0
+    passed = 0
+    failed = len(outside)
     waived = [row["id"] for row in read_rows() if row["note"].startswith("waived:")]
     if len(waived) > MAX_WAIVED:
         print(f"TOO-MANY    {len(waived)} rows waived ({' '.join(waived)}), at most {MAX_WAIVED} may be")

@@ -69,6 +69,10 @@ def run(command, cwd=None, log=None, timeout=None, env=None, shell=False, own_gr
             pid, status, usage = os.wait4(process.pid, os.WNOHANG)
             if pid:
                 process.returncode = os.waitstatus_to_exitcode(status)
+                # A command ended by a signal may leave children that it never waited for, whose time
+                # wait4 does not see, so its CPU time is reported as unknown
+                if process.returncode < 0:
+                    return process.returncode, False, None
                 return process.returncode, False, usage.ru_utime + usage.ru_stime
             if deadline and time.monotonic() > deadline:
                 try:
@@ -251,6 +255,8 @@ def main():
     # The check's output goes straight through, and make's own children are counted with it
     code, _, cpu = run(argv)
     wall = time.monotonic() - started
+    if cpu is None:
+        print(f"cpu: total CPU NOT READ, since the check was ended by a signal after {wall:.0f} s")
     report(cpu, wall)
     return code if code >= 0 else 128 - code
 

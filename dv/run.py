@@ -278,7 +278,8 @@ def unoptimised_objects(obj_dir, top):
 def shared_runtime(obj_dir, top, make_command, log, deadline):
     """Verilator's runtime library, compiled once for every build whose make compiles it with the same
     commands. The first build to get the lock compiles it into its own folder and leaves a copy, and the others
-    take that copy, which make then finds newer than its sources. Returns the CPU seconds spent here."""
+    take that copy, which make then finds newer than its sources. Returns the CPU seconds spent here, or None
+    where they could not be read."""
     names = class_list(obj_dir / f"V{top}_classes.mk", "VM_GLOBAL_FAST")
     names += class_list(obj_dir / f"V{top}_classes.mk", "VM_GLOBAL_SLOW")
     targets = " ".join(f"{name}.o" for name in names)
@@ -304,7 +305,7 @@ def shared_runtime(obj_dir, top, make_command, log, deadline):
             shared.mkdir(parents=True, exist_ok=True)
             for name in names:
                 shutil.copy(obj_dir / f"{name}.o", shared / f"{name}.o")
-    return cpu or 0.0
+    return cpu
 
 
 def coverage_build(top, words, build_jobs, deadline, reuse=False):
@@ -354,7 +355,8 @@ def coverage_build(top, words, build_jobs, deadline, reuse=False):
                     text.write(f"run.py: runtime library not shared, it is built here: {error}\n")
             code, timed_out, compile_cpu = jobs.run(f"{make_command} -j {build_jobs}", cwd=build_dir, log=log,
                                                     timeout=remaining, shell=True)
-            cpu = None if cpu is None or compile_cpu is None else cpu + runtime_cpu + compile_cpu
+            parts = (cpu, runtime_cpu, compile_cpu)
+            cpu = None if None in parts else sum(parts)
     state = "timed out" if timed_out else "passed" if code == 0 else f"exit {code}"
     jobs.record(JOB_CLASS or "coverage", f"{JOB_LABEL}build {top}{reduced}", cpu, time.monotonic() - started,
                 state)

@@ -192,13 +192,12 @@ def test_costs():
 
 
 def readers(path):
-    """Every test whose file list reads the given RTL file"""
+    """Every test of the CI list whose file list reads the given RTL file"""
     own = runner(REPO)
     target = (REPO / path).resolve()
+    ci, _ = own.listed(own.CI_LIST)
     found = []
-    for folder in sorted(TESTS.iterdir()):
-        if not (folder / "test.cfg").is_file():
-            continue
+    for folder in sorted(TESTS / name for name in ci):
         try:
             config = own.read_config(folder)
             words = own.source_words(config, folder.name)

@@ -2,6 +2,7 @@
 """Line, branch and cover-point figures per RTL unit from the coverage data of a coverage run."""
 
 import argparse
+import re
 import subprocess
 import sys
 from collections import defaultdict
@@ -68,20 +69,60 @@ def unit_of(path):
     return relative.parts[0]
 
 
+def test_of(data):
+    """The test name of a data file, named test_sSEED.dat or test_sSEED_RUN.dat"""
+    match = re.match(r"(.+?)_s\d+(_[^_]+)?\.dat$", data.name)
+    if not match:
+        raise ReportError(f"data file {data.name} is not named test_sSEED.dat")
+    return match.group(1)
+
+
+def sole_points(runs):
+    """Cover points that the runs of one test alone hit, by test"""
+    tests = defaultdict(set)
+    for run in runs:
+        test = test_of(run)
+        for number, text in enumerate(run.read_text(errors="replace").splitlines(), 1):
+            if "t\x02user" not in text:
+                continue
+            fields, count = parse_point(text, number)
+            if fields["t"] == "user" and count:
+                tests[fields.get("o", "")].add(test)
+    sole = defaultdict(list)
+    for name, hitters in tests.items():
+        if len(hitters) == 1:
+            sole[next(iter(hitters))].append(name)
+    return sole
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--data", type=Path, default=COVERAGE / "data", help="folder of per-run .dat files")
+    parser.add_argument("--without", nargs="+", default=[], metavar="TEST",
+                        help="leave these tests' data out, to see what the figures depend on; the merged files "
+                        "then go to build/coverage/without")
+    parser.add_argument("--sole", action="store_true", help="also list the cover points that one test alone hits")
     args = parser.parse_args()
 
     runs = sorted(args.data.glob("*.dat"))
     if not runs:
         raise ReportError(f"no coverage data in {args.data}")
+    output = COVERAGE
+    if args.without:
+        left = [run for run in runs if test_of(run) in args.without]
+        missing = sorted(set(args.without) - {test_of(run) for run in left})
+        if missing:
+            raise ReportError(f"no data of {' '.join(missing)} to leave out")
+        runs = [run for run in runs if run not in left]
+        output = COVERAGE / "without"
+        output.mkdir(parents=True, exist_ok=True)
+        print(f"coverage: {len(left)} data files of {' '.join(args.without)} left out")
 
     # Merge and annotate with Verilator's own tool
-    merged = COVERAGE / "merged.dat"
+    merged = output / "merged.dat"
     for command in (["verilator_coverage", "--write", str(merged)],
-                    ["verilator_coverage", "--write-info", str(COVERAGE / "coverage.info")],
-                    ["verilator_coverage", "--annotate", str(COVERAGE / "annotated")]):
+                    ["verilator_coverage", "--write-info", str(output / "coverage.info")],
+                    ["verilator_coverage", "--annotate", str(output / "annotated")]):
         source = [str(run) for run in runs] if command[1] == "--write" else [str(merged)]
         result = subprocess.run(command + source, capture_output=True, text=True)
         if result.returncode != 0:
@@ -139,14 +180,14 @@ def main():
         status = 1
 
     # Points never reached, for the reader
-    with open(COVERAGE / "uncovered.txt", "w") as handle:
+    with open(output / "uncovered.txt", "w") as handle:
         for (unit, source, line), count in sorted(lines.items()):
             if not count:
                 handle.write(f"line    {source}:{line}\n")
         for (unit, source, line, column, kind), count in sorted(branches.items()):
             if not count:
                 handle.write(f"branch  {source}:{line}:{column} {kind}\n")
-    print(f"coverage: points never reached are listed in {(COVERAGE / 'uncovered.txt').relative_to(REPO)}")
+    print(f"coverage: points never reached are listed in {(output / 'uncovered.txt').relative_to(REPO)}")
 
     known = known_failures(KNOWN_UNCOVERED)
     print(f"{'cover point':40} {'hits':>10}")
@@ -166,6 +207,10 @@ def main():
     if not covers:
         print("coverage: no cover points in the data")
         status = 1
+
+    if args.sole:
+        for test, names in sorted(sole_points(runs).items()):
+            print(f"coverage: {test} alone hits {' '.join(sorted(names))}")
 
     print("coverage: " + ("passed" if status == 0 else "FAILED"))
     return status

@@ -12,10 +12,11 @@ Expected values come from the model, from the NumPy floating-point loop
 model, or from an independent reference written in a unit's testbench. Every
 test prints ``TEST PASSED`` or ``TEST FAILED`` and fails the simulator's exit
 code on any mismatch or assertion. ``make test`` runs the model's own pytest
-suite and every folder under ``dv/tests`` on its fixed seeds, with the bound
-checkers of every unit active. Tests listed in
-``dv/tests/known_failures.txt`` still run and are reported, but do not fail
-the target.
+suite and every test of the CI list (``dv/tests/ci_tests.txt``) on its fixed
+seeds, with the bound checkers of every unit active. The longest top-level
+runs are in the release regression list instead (CPU time of CI, below).
+Tests listed in ``dv/tests/known_failures.txt`` still run and are reported,
+but do not fail the target.
 
 Simulation tests
 ----------------
@@ -1776,8 +1777,94 @@ between runs. Most of them were taken on a machine at a load of 30 to 50 on
 8 cores.
 
 The requirements aim at half an hour for CI on 8 cores, and CI has 120
-minutes on a runner that may have only two cores. Both call for ``make
-check`` to take no more than about 3 CPU-hours.
+minutes on a runner that may have only two cores. We hold ``.ci/run`` to 35
+minutes on 8 cores and 100 minutes on two (``taskset -c 0,1``) on a clean
+clone, with room left for the tests of a third band. Two cores run the check
+at about two CPU seconds per second, so 100 minutes allow about 3.3
+CPU-hours.
+
+CI and release lists
+~~~~~~~~~~~~~~~~~~~~
+
+Every test folder under ``dv/tests`` is in exactly one of two lists.
+``dv/tests/ci_tests.txt`` holds the tests of ``make test`` and ``make
+coverage``, and ``dv/tests/release_tests.txt`` holds those of ``make
+release-regression``, each with its reason. A run of a whole list first
+checks both lists, and it fails, naming the test, on a folder that is in
+neither list or in both, on a listed name without a folder, on a CI test
+without a ``test.cfg`` and on a test of ``not_under_coverage.txt`` that is not
+in the CI list. A new test therefore fails the check until it is put in one
+list. ``make mutants`` fails a planted fault whose test is not in the CI
+list.
+
+``make release-regression`` runs every test of the release list in full,
+each from its ``long.cfg`` where it has one, and then prints the lines of
+the runs that measure a target (engine busy, isolation, snapshot records,
+acquisition speed, gain ports and C/N0). It is run at every release closure
+on a clean clone, after ``make pnr``, because the five gate-level tests read
+the routed netlist and fail without it. Its results go into the README with
+the release. The targets that run a few of these tests (``make throughput``,
+``make isolation`` and the others) stay as they were.
+
+The release list holds the long runs that were already outside CI (the
+96-channel runs, release 1.0's forms, the handover then narrowing pair, the
+gate-level runs and ``loop_cn0_width``) and six top-level tests that moved
+there from CI for their run time. Each of the six keeps its checks in CI
+through other tests. None of them ran under coverage or is the test of a
+planted fault, so the coverage figures and ``make mutants`` do not change.
+The CPU times are of one run each with ``python3 dv/run.py -j 2 NAMES``,
+preparation and comparison included, on a machine at a load of about 20 on
+8 cores. ``top_handover`` was stopped before its end there, and its figure
+is the run's own from the two-core run of release 1.1 (Two cores, below).
+That run took 368 s for ``top_axi_stress``, against 441 s here.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - CPU s
+     - Where its checks stay in CI
+   * - ``top_iso_small``
+     - 455
+     - Its bandwidth, order and integration commits are among those of
+       ``top_iso_modes``
+   * - ``top_handover``
+     - 341
+     - The handover in ``acq_handover`` and ``meas_handover``, the full
+       search at the top level in ``top_acq_smoke`` and ``top_acq_speed``
+   * - ``top_axi_stress``
+     - 441
+     - The 5 ms stall and the error response in ``dma_stall_5ms``,
+       ``meas_stall_5ms`` and ``dma_error``
+   * - ``top_agc_step``
+     - 221
+     - ``top_agc_step_45`` makes the same level steps with the same
+       settling checks, under 45 dB-Hz channels
+   * - ``top_rcfg_dump_cycle``
+     - 241
+     - ``top_rcfg_dump_cycle_reduced`` places commits on the write-back
+       cycle of the dump burst
+   * - ``top_width_switch_45``
+     - 208
+     - ``top_width_switch`` makes the same width switches, and
+       ``top_agc_step_45`` holds 45 dB-Hz lock through level steps
+
+Many top-level tests were moved to the reduced size or shortened in
+release 1.1, and the spans we read have little slack left. The prepare
+script of ``top_snap_restore`` refuses fewer than its 24 epochs, which run
+600 blocks past the second restore. ``top_width_switch`` ends about one
+epoch later than its own check of four epochs after the second switch
+requires, about 4% of its span, which we did not cut.
+``top_rcfg_dump_cycle_reduced`` runs five epochs with two commits per
+channel, of which the first cannot land on the write-back cycle. Tests of
+one bench and size already share one simulator build and one coverage
+build. The exception is ``top_tick_wrap``, whose tick counter starts near
+the wrap by a define, because its reset value is a parameter of the RTL.
+
+Before a test under coverage leaves the CI list, ``python3
+dv/coverage_report.py --without NAME --sole`` after a ``make coverage``
+gives the figures without that test's data and names the cover points that
+one test alone hits.
 
 Before and after
 ~~~~~~~~~~~~~~~~
@@ -1891,8 +1978,8 @@ and 65 s were spent in make and the runners outside any job.
      - coverage
      - 163
 
-The total is at the aim of 3 CPU-hours within 0.3%, with the two-bit tests
-included. A second run of the whole check, made while a full-size synthesis
+The total was within 0.3% of the 3 CPU-hours we then aimed at, with the
+two-bit tests included. A second run of the whole check, made while a full-size synthesis
 ran on two more threads of the same machine, took 16,658 CPU seconds (4.63
 hours) for the same 1,055 jobs, so CPU time on a shared machine also grows
 with the load, by more than half here. Before the top-level tests moved to the reduced size and the
@@ -2048,7 +2135,7 @@ on two cores. ``make check`` took 11,679 CPU seconds (3.24 hours), of which
      - 25
      - 19
 
-The check misses its aim of 3 CPU-hours by 8% in this run, after 3.01
+The check took 8% more than the 3 CPU-hours we then aimed at, after 3.01
 hours in the run before. Two things moved the figure. The tree now holds
 the 45 dB-Hz lock tests, the two-bit tests of engine-moving commits, width
 writes beside commits, band 1 limits, resets while a gain word crosses and
@@ -2062,3 +2149,45 @@ the top-level bench (668 s reduced and 444 s at full size), the coverage
 run of ``top_rcfg_dump_cycle_reduced`` (397 s), ``top_axi_stress`` (368 s)
 and ``top_handover`` (341 s) in the simulator, and the scheduler commit
 proof's cover task (276 s).
+
+After the lists
+~~~~~~~~~~~~~~~
+
+We have not run ``make check`` or ``.ci/run`` on the tree with the release
+regression list, so the figures below are an estimate. They start from the
+two-core run of release 1.1 above and take off the six tests that left CI,
+at their CPU times in the table of CI and release lists. The lower saving
+scales the five tests measured here by 368/441, the ratio of the two
+measurements of ``top_axi_stress``, to allow for the heavier load of our
+machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class
+     - Release 1.1, two cores (CPU s)
+     - Estimate (CPU s)
+   * - Simulator runs (``make test``)
+     - 5,288
+     - 3,380 to 3,640
+   * - Coverage (``make coverage``)
+     - 4,962
+     - 4,962
+   * - Planted faults, proofs, model tests, lint and elaboration
+     - 1,335
+     - 1,335
+   * - Make and the runners outside any job
+     - 95
+     - 95
+   * - Total
+     - 11,679 (3.24 h)
+     - 9,770 to 10,030 (2.71 to 2.79 h)
+
+Release 1.1 took 5,875 s of wall clock on two cores for its 11,679 CPU
+seconds, and an earlier tree took 1,768 s on 8 cores for 10,826. At those
+ratios the estimate comes to 82 to 84 minutes on two cores and 27 minutes on
+8 cores, which leaves 16 minutes on two cores, about 1,900 CPU seconds, for
+the tests of a third band. The longest chain of jobs on 8 cores is the
+coverage build of the reduced top-level bench and then the coverage run of
+``top_rcfg_dump_cycle_reduced``, 668 s and 397 s in the two-core run, well
+inside that.

@@ -1815,8 +1815,8 @@ planted fault, so the coverage figures and ``make mutants`` do not change.
 The CPU times are of one run each with ``python3 dv/run.py -j 2 NAMES``,
 preparation and comparison included, on a machine at a load of about 20 on
 8 cores. ``top_handover`` was stopped before its end there, and its figure
-is the run's own from the two-core run of release 1.1 (Two cores, below).
-That run took 368 s for ``top_axi_stress``, against 441 s here.
+is from the two-core run of release 1.1 (Two cores, below), which took
+368 s for ``top_axi_stress`` against 441 s here.
 
 .. list-table::
    :header-rows: 1
@@ -1855,8 +1855,9 @@ script of ``top_snap_restore`` refuses fewer than its 24 epochs, which run
 600 blocks past the second restore. ``top_width_switch`` ends about one
 epoch later than its own check of four epochs after the second switch
 requires, about 4% of its span, which we did not cut.
-``top_rcfg_dump_cycle_reduced`` runs five epochs with two commits per
-channel, of which the first cannot land on the write-back cycle. Tests of
+``top_rcfg_dump_cycle_reduced`` runs five epochs with two commits on each
+of two channels, and the first commit of a channel cannot land on the
+write-back cycle. Tests of
 one bench and size already share one simulator build and one coverage
 build. The exception is ``top_tick_wrap``, whose tick counter starts near
 the wrap by a define, because its reset value is a parameter of the RTL.

@@ -1825,7 +1825,7 @@ is from the two-core run of release 1.1 (Two cores, below), which took
      - CPU s
      - Where its checks stay in CI
    * - ``top_iso_small``
-     - 455
+     - 454
      - Its bandwidth, order and integration commits are among those of
        ``top_iso_modes``
    * - ``top_handover``

@@ -1867,6 +1867,22 @@ dv/coverage_report.py --without NAME --sole`` after a ``make coverage``
 gives the figures without that test's data and names the cover points that
 one test alone hits.
 
+The coverage build of the full-size top-level bench served only the three
+register tests at that size (``regs_header_top``, ``top_regs_smoke`` and
+``top_regs_windows``), which make register accesses and nothing else. We ran
+``make coverage JOBS=2`` on this tree, and it passed with 254 runs in 3,694 s
+of wall clock and 7,393 CPU seconds at a load of about 20. The full-size
+build took 706 CPU seconds of that and the three tests' runs 15 s. Without
+their data every unit still meets 90% of lines and branches and every cover
+point is hit, and the only change is one branch of ``lfg_meas_regs.sv``
+(line 239) that no other test takes, so meas goes from 265 to 264 of its
+274 branches (96.4%). The three tests therefore stay in CI in the simulator
+and leave coverage (``not_under_coverage.txt``). The same run names the
+tests that alone hit a cover point: ``chan_sched_commit``, ``code_gen_fill``,
+``dma_error``, ``engine_two_bit_sat``, ``gain_burst``, ``loop_bank_flip``,
+``meas_grid_1hz``, ``meas_stall_long``, ``sample_in_wrap`` and
+``top_rcfg_dump_cycle_reduced``, which must stay in CI under coverage.
+
 Before and after
 ~~~~~~~~~~~~~~~~
 
@@ -2157,10 +2173,11 @@ After the lists
 We have not run ``make check`` or ``.ci/run`` on the tree with the release
 regression list, so the figures below are an estimate. They start from the
 two-core run of release 1.1 above and take off the six tests that left CI,
-at their CPU times in the table of CI and release lists. The lower saving
-scales the five tests measured here by 368/441, the ratio of the two
-measurements of ``top_axi_stress``, to allow for the heavier load of our
-machine.
+at their CPU times in the table of CI and release lists, and the full-size
+coverage build with the three runs on it, at 444 s and 15 s. The lower
+saving of the simulator runs scales the five tests measured here by
+368/441, the ratio of the two measurements of ``top_axi_stress``, to allow
+for the heavier load of our machine.
 
 .. list-table::
    :header-rows: 1
@@ -2173,7 +2190,7 @@ machine.
      - 3,380 to 3,640
    * - Coverage (``make coverage``)
      - 4,962
-     - 4,962
+     - 4,500
    * - Planted faults, proofs, model tests, lint and elaboration
      - 1,335
      - 1,335
@@ -2182,13 +2199,17 @@ machine.
      - 95
    * - Total
      - 11,679 (3.24 h)
-     - 9,770 to 10,030 (2.71 to 2.79 h)
+     - 9,310 to 9,570 (2.59 to 2.66 h)
 
 Release 1.1 took 5,875 s of wall clock on two cores for its 11,679 CPU
 seconds, and an earlier tree took 1,768 s on 8 cores for 10,826. At those
-ratios the estimate comes to 82 to 84 minutes on two cores and 27 minutes on
-8 cores, which leaves 16 minutes on two cores, about 1,900 CPU seconds, for
-the tests of a third band. The longest chain of jobs on 8 cores is the
-coverage build of the reduced top-level bench and then the coverage run of
-``top_rcfg_dump_cycle_reduced``, 668 s and 397 s in the two-core run, well
-inside that.
+ratios the estimate comes to 78 to 80 minutes on two cores and about 26
+minutes on 8 cores, which leaves 20 minutes on two cores, about 2,400 CPU
+seconds, for the tests of a third band. The longest chain of jobs on 8
+cores is the coverage build of the reduced top-level bench and then the
+coverage run of ``top_rcfg_dump_cycle_reduced``, 668 s and 397 s in the
+two-core run, well inside that. The coverage run on this tree took 49% more
+CPU time than the same class in the two-core run (7,393 s against 4,962 s,
+the reduced top-level build 1,212 s against 668 s) on a machine at a load
+of about 20, so on a loaded runner the check will take longer than the
+estimate.

@@ -227,6 +227,9 @@ to mid-scale for a sample-domain reset.
 
 In the RTL each band has a width block (``lfg_sample_width``) beside the
 ring writer and a gain block (``lfg_sample_gain``) that spans both clocks.
+The width block subtracts the last block before the switch from the number
+of the block being filled in the cycle before that block completes, so the
+completion itself holds only the compare with 799.
 The gain block counts the 128 magnitude bits of a word in three pipeline
 stages, updates the integrator in three more (error, add, clamp), and keeps
 one send register that a later word replaces. The word and its tick cross

@@ -1,11 +1,12 @@
 // Proof harness for the width mode of one band with free writes and progress
 //
-// The solver chooses every block completion, time lost, stamp and write. The
-// harness keeps its own copy of the pending write and of the block at which
-// the last switch took force, and checks that the width in force changes only
-// at a block completion or a time lost, to the last value written, and that no
-// write is taken while fewer than 799 blocks, by number, have completed since
-// the last switch.
+// The solver chooses every block completion, time lost, stamp and write, and
+// the number of the block being filled, which a completion in the next cycle
+// carries as in the ring writer. The harness keeps its own copy of the pending
+// write and of the block at which the last switch took force, and checks that
+// the width in force changes only at a block completion or a time lost, to the
+// last value written, and that no write is taken while fewer than 799 blocks,
+// by number, have completed since the last switch.
 module lfg_sample_width_prop
   import lfg_pkg::*;
 (
@@ -13,6 +14,7 @@ module lfg_sample_width_prop
     input logic              rst_in,
     input logic              blk_done,
     input logic [BlockW-1:0] blk_num,
+    input logic [BlockW-1:0] fill_num,
     input logic              time_lost,
     input logic              blk_seen,
     input logic [BlockW-1:0] stamp_blk,
@@ -34,6 +36,8 @@ module lfg_sample_width_prop
   logic              take;
 
   logic              past_valid_q;
+  logic              last_settle_q;
+  logic [BlockW-1:0] last_fill_num_q;
   logic              past_settle_q;
   logic              past_take_q;
   logic [BlockW-1:0] past_stamp_blk_q;
@@ -59,7 +63,7 @@ module lfg_sample_width_prop
       .clk      (clk),
       .rst_n    (rst_n),
       .blk_done (blk_done),
-      .blk_num  (blk_num),
+      .fill_num (fill_num),
       .time_lost(time_lost),
       .stamp_ok (stamp_ok),
       .stamp_blk(stamp_blk),
@@ -73,9 +77,18 @@ module lfg_sample_width_prop
       .stamp    (stamp)
   );
 
-  // Block completions and time lost never meet, as in the ring writer
+  // Block completions and time lost never meet, as in the ring writer, and a
+  // completion never follows either one directly
   always_comb begin
     assume (!(blk_done && time_lost));
+    if (past_valid_q) begin
+      assume (!blk_done || (!last_settle_q && blk_num == last_fill_num_q));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    last_settle_q   <= blk_done || time_lost;
+    last_fill_num_q <= fill_num;
   end
 
   // Reference. A pending write, or one taken in the cycle of a block
@@ -145,7 +158,7 @@ module lfg_sample_width_prop
       end
 
       // Invariants that close the induction
-      assert (!ref_switched_q || u_width.switch_blk_q == ref_switch_blk_q);
+      assert (!ref_switched_q || u_width.base_q == ref_switch_blk_q - 1'b1);
       assert (u_width.stamp_q == ref_stamp_q);
       assert (!ref_spacing_q || ref_switched_q);
     end

@@ -186,7 +186,7 @@ module lfg_sample_in
         .clk      (clk),
         .rst_n    (rst_n),
         .blk_done (blk_done),
-        .blk_num  (blk_num),
+        .fill_num (ring_tick[TickW-1:SampleInBlockW]),
         .time_lost(time_lost),
         .stamp_ok (stamp_ok),
         .stamp_blk(stamp_blk_q),

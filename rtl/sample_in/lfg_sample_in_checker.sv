@@ -147,6 +147,13 @@ module lfg_sample_in_checker
   a_blk_num_next :
   assert property (blk_done && slot_seen_q && !restarted_q |-> blk_num == last_blk_q + 1'b1);
 
+  // The width blocks count from the number of the block being filled and
+  // compare at its completion
+  a_blk_fill_num :
+  assert property (blk_done |-> blk_num == $past(hold_tag[0][TickW-1:SampleInBlockW]));
+  a_blk_after_settle :
+  assert property (blk_done |-> !$past(blk_done || time_lost));
+
   // Width modes
   for (genvar band = 0; band < NumBands; band++) begin : g_width
     a_width_at_block :

@@ -5,7 +5,9 @@
 // taken in the cycle that completes a block has that block as B_eff - 1, so
 // it takes force at once. A write is refused while fewer than 799 blocks, by
 // block number, have completed since the block completion at which the last
-// switch took force.
+// switch took force. The count of blocks since the switch is formed from the
+// number of the block being filled, in the cycle before it completes, so the
+// completion itself holds one compare.
 module lfg_sample_width
   import lfg_pkg::*;
 (
@@ -14,7 +16,7 @@ module lfg_sample_width
 
     // Ring writer progress
     input logic              blk_done,
-    input logic [BlockW-1:0] blk_num,
+    input logic [BlockW-1:0] fill_num,
     input logic              time_lost,
     input logic              stamp_ok,
     input logic [BlockW-1:0] stamp_blk,
@@ -37,7 +39,8 @@ module lfg_sample_width
   logic              two_bit_q;
   logic              pending_q;
   logic              spacing_q;
-  logic [BlockW-1:0] switch_blk_q;
+  logic [BlockW-1:0] base_q;
+  logic [BlockW-1:0] since_q;
   logic [BlockW-1:0] stamp_q;
   logic              take;
   logic              settle;
@@ -57,12 +60,12 @@ module lfg_sample_width
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      written_q    <= 1'b0;
-      two_bit_q    <= 1'b0;
-      pending_q    <= 1'b0;
-      spacing_q    <= 1'b0;
-      switch_blk_q <= '0;
-      stamp_q      <= '0;
+      written_q <= 1'b0;
+      two_bit_q <= 1'b0;
+      pending_q <= 1'b0;
+      spacing_q <= 1'b0;
+      base_q    <= '0;
+      stamp_q   <= '0;
     end else begin
       if (take) begin
         written_q <= value;
@@ -81,12 +84,19 @@ module lfg_sample_width
       // restart after a sample-domain reset, and a negative count keeps the
       // rule in force. Until the first switch the rule does not apply.
       if (switch_now) begin
-        spacing_q    <= 1'b1;
-        switch_blk_q <= take ? stamp_blk : stamp_q;
+        spacing_q <= 1'b1;
+        base_q    <= take ? stamp_blk - 1'b1 : stamp_q - 1'b1;
       end else if (blk_done && spacing_q) begin
-        spacing_q <= $signed(blk_num + 1'b1 - switch_blk_q) < $signed(SpacingBlocks);
+        spacing_q <= $signed(since_q) < $signed(SpacingBlocks);
       end
     end
+  end
+
+  // Blocks since the switch, a cycle ahead
+  // The writer never completes a block in the cycle after a completion or a
+  // time lost, so base_q cannot change between this add and the compare.
+  always_ff @(posedge clk) begin
+    since_q <= fill_num - base_q;
   end
 
   assign written = written_q;

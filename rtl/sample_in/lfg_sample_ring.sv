@@ -21,6 +21,7 @@ module lfg_sample_ring
 );
 
   localparam int unsigned NumPorts = 2;
+  localparam int unsigned SlotCodes = 1 << RingSlotW;
 
   logic [NumPorts-1:0]                 req;
   logic [NumPorts-1:0]                 band;
@@ -39,6 +40,7 @@ module lfg_sample_ring
   logic [NumPorts-1:0][     WordW-1:0] rdata_q;
 
   logic [NumBands-1:0][RingBlocks-1:0] slot_two_bit_q;
+  logic [NumBands-1:0][ SlotCodes-1:0] slot_two_bit_padded;
   logic [NumPorts-1:0][ RingSlotW-1:0] read_slot_q;
   logic [NumPorts-1:0]                 slot_two_bit;
   logic [NumPorts-1:0]                 two_bit_q;
@@ -111,17 +113,15 @@ module lfg_sample_ring
   // cycle, because the address comes from the scheduler's prefetch and a
   // 160-way select behind it does not fit one cycle. No slot can be written
   // in between, since a read is granted only in a cycle without a write. The
-  // select compares every slot number, because a slot index can reach past
-  // the 160 slots.
-  always_comb begin
-    for (int port = 0; port < NumPorts; port++) begin
-      slot_two_bit[port] = 1'b0;
-      for (int slot = 0; slot < RingBlocks; slot++) begin
-        if (read_slot_q[port] == RingSlotW'(slot)) begin
-          slot_two_bit[port] = slot_two_bit_q[read_band_q[port]][slot];
-        end
-      end
-    end
+  // slots are padded with zeros to every slot code and indexed, because a
+  // slot index can reach past the 160 slots, and a compare of every slot
+  // number was built as a chain of 160 selects.
+  for (genvar ring = 0; ring < NumBands; ring++) begin : g_padded
+    assign slot_two_bit_padded[ring] = SlotCodes'(slot_two_bit_q[ring]);
+  end
+
+  for (genvar port = 0; port < NumPorts; port++) begin : g_slot_width
+    assign slot_two_bit[port] = slot_two_bit_padded[read_band_q[port]][read_slot_q[port]];
   end
 
   // Read return

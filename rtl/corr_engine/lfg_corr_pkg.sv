@@ -28,14 +28,14 @@ package lfg_corr_pkg;
   localparam int unsigned OffLate = 2;
   localparam int unsigned OffVeryLate = 3;
 
+  // Carrier wipe index and table entry
+  localparam int unsigned WipeBinW = 5;
+  localparam int unsigned WipeEntryW = 3;
+
   // Product and partial sum widths of the eight-sample adder trees. A wiped
-  // part is at most 51 in magnitude with two-bit samples (17 with one-bit),
-  // and eight of them stay within 408.
-  localparam int unsigned ProdW = 7;
-  localparam logic signed [ProdW-1:0] WipeLarge = ProdW'(12);
-  localparam logic signed [ProdW-1:0] WipeSmall = ProdW'(5);
-  localparam logic signed [ProdW-1:0] WipeLargeMag = ProdW'(36);
-  localparam logic signed [ProdW-1:0] WipeSmallMag = ProdW'(15);
+  // part is at most 204 in magnitude with two-bit samples (68 with one-bit),
+  // and eight of them stay within 1,632.
+  localparam int unsigned ProdW = 9;
   localparam int unsigned PairW = ProdW + 1;
   localparam int unsigned GroupSumW = ProdW + 3;
 
@@ -141,18 +141,10 @@ package lfg_corr_pkg;
     return {low[HalfW] ? high_carried : high_plain, low[HalfW-1:0]};
   endfunction
 
-  // Operands of k * word for k = 0 to 8, as one sum of a shifted word and a
-  // second term of word, 2 * word or -word
+  // Factors k = 0 to 8 of the chip-rate change products, one-hot
   localparam int unsigned FactorW = 4;
-  localparam int unsigned NumShifts = 4;
-  localparam int unsigned NumPlusShifts = 2;
+  localparam int unsigned NumFactors = SamplesPerCycle + 1;
   localparam int unsigned NumMixProducts = SamplesPerCycle - 1;
-
-  typedef struct packed {
-    logic [NumShifts-1:0]     shifted;
-    logic [NumPlusShifts-1:0] plus;
-    logic                     minus;
-  } multiple_sel_t;
 
   // Multiple of a word as a 32-bit low word with its carry and the sum of
   // the two operands' high parts, which still takes the carry (hi_part +
@@ -163,87 +155,76 @@ package lfg_corr_pkg;
     logic [CodeFracW-1:0] lo;
   } multiple_t;
 
-  function automatic multiple_sel_t multiple_select(input logic [FactorW-1:0] factor);
-    multiple_sel_t sel;
-    sel = '0;
-    case (factor)
-      4'd1: sel.shifted = 4'b0001;
-      4'd2: sel.shifted = 4'b0010;
-      4'd3: begin
-        sel.shifted = 4'b0010;
-        sel.plus    = 2'b01;
-      end
-      4'd4: sel.shifted = 4'b0100;
-      4'd5: begin
-        sel.shifted = 4'b0100;
-        sel.plus    = 2'b01;
-      end
-      4'd6: begin
-        sel.shifted = 4'b0100;
-        sel.plus    = 2'b10;
-      end
-      4'd7: begin
-        sel.shifted = 4'b1000;
-        sel.minus   = 1'b1;
-      end
-      4'd8: sel.shifted = 4'b1000;
-      default: sel = '0;
-    endcase
-    return sel;
-  endfunction
-
   // Factors of the chip-rate change products. Lane j of the switch group
   // sits at min(j, l) * V + max(j - l, 0) * V2 from the group base, and the
   // next group base at l * V + (8 - l) * V2. Lane 0 is always zero.
   typedef struct packed {
-    multiple_sel_t [NumMixProducts-1:0] mix_old;
-    multiple_sel_t [NumMixProducts-1:0] mix_new;
-    multiple_sel_t                      join_old;
-    multiple_sel_t                      join_new;
+    logic [NumMixProducts-1:0][NumFactors-1:0] mix_old;
+    logic [NumMixProducts-1:0][NumFactors-1:0] mix_new;
+    logic [NumFactors-1:0]                     join_old;
+    logic [NumFactors-1:0]                     join_new;
   } mix_sel_t;
 
   function automatic mix_sel_t mix_select(input logic [LaneW-1:0] switch_lane);
     mix_sel_t sel;
+    logic [FactorW-1:0] old_factor;
+    logic [FactorW-1:0] new_factor;
     for (int lane = 1; lane < SamplesPerCycle; lane++) begin
       if (LaneW'(lane) <= switch_lane) begin
-        sel.mix_old[lane-1] = multiple_select(FactorW'(lane));
-        sel.mix_new[lane-1] = '0;
+        old_factor = FactorW'(lane);
+        new_factor = '0;
       end else begin
-        sel.mix_old[lane-1] = multiple_select(FactorW'(switch_lane));
-        sel.mix_new[lane-1] = multiple_select(FactorW'(lane) - FactorW'(switch_lane));
+        old_factor = FactorW'(switch_lane);
+        new_factor = FactorW'(lane) - FactorW'(switch_lane);
       end
+      sel.mix_old[lane-1] = NumFactors'(1) << old_factor;
+      sel.mix_new[lane-1] = NumFactors'(1) << new_factor;
     end
-    sel.join_old = multiple_select(FactorW'(switch_lane));
-    sel.join_new = multiple_select(FactorW'(SamplesPerCycle) - FactorW'(switch_lane));
+    sel.join_old = NumFactors'(1) << switch_lane;
+    sel.join_new = NumFactors'(1) << (FactorW'(SamplesPerCycle) - FactorW'(switch_lane));
     return sel;
   endfunction
 
-  // The one add of a multiple, after a select of its operands
-  function automatic multiple_t multiple_add(input logic [FreqW-1:0] word,
-                                             input multiple_sel_t sel);
-    logic      [MulHiW+CodeFracW-1:0] wide;
-    logic      [MulHiW+CodeFracW-1:0] first;
-    logic      [MulHiW+CodeFracW-1:0] second;
-    multiple_t                        result;
-    wide   = (MulHiW + CodeFracW)'(word);
-    first  = '0;
-    second = '0;
-    for (int shift = 0; shift < NumShifts; shift++) begin
-      if (sel.shifted[shift]) begin
-        first = first | (wide << shift);
-      end
+  // The multiples k * word for k = 0 to 8, from the word and its 3, 5 and 7
+  // multiples with their carries. Six times the word takes its whole high
+  // part, so its carry is zero.
+  function automatic multiple_t [NumFactors-1:0] multiple_table(
+      input logic [FreqW-1:0] word, input logic [FreqW-1:0] x3, input logic [FreqW-1:0] x5,
+      input logic [FreqW-1:0] x7, input logic [2:0] carry);
+    multiple_t [NumFactors-1:0] table_out;
+    logic      [    MulHiW-2:0] hi3;
+    hi3 = (MulHiW - 1)'(word[FreqW-1]) + (MulHiW - 1)'(carry[0]);
+    table_out = '0;
+    table_out[1].lo = word;
+    table_out[2].lo = word << 1;
+    table_out[2].hi_part = MulHiW'(word[FreqW-1]);
+    table_out[3].lo = x3;
+    table_out[3].hi_part = MulHiW'(word[FreqW-1]);
+    table_out[3].carry = carry[0];
+    table_out[4].lo = word << 2;
+    table_out[4].hi_part = MulHiW'(word[FreqW-1-:2]);
+    table_out[5].lo = x5;
+    table_out[5].hi_part = MulHiW'(word[FreqW-1-:2]);
+    table_out[5].carry = carry[1];
+    table_out[6].lo = x3 << 1;
+    table_out[6].hi_part = {hi3, x3[FreqW-1]};
+    table_out[7].lo = x7;
+    table_out[7].hi_part = word[FreqW-1-:MulHiW] + {MulHiW{1'b1}};
+    table_out[7].carry = carry[2];
+    table_out[8].lo = word << 3;
+    table_out[8].hi_part = word[FreqW-1-:MulHiW];
+    return table_out;
+  endfunction
+
+  // One entry of the table, picked by a one-hot factor
+  function automatic multiple_t multiple_pick(input logic [NumFactors-1:0] factor,
+                                              input multiple_t [NumFactors-1:0] table_in);
+    multiple_t picked;
+    picked = '0;
+    for (int k = 0; k < NumFactors; k++) begin
+      picked = picked | (factor[k] ? table_in[k] : '0);
     end
-    for (int shift = 0; shift < NumPlusShifts; shift++) begin
-      if (sel.plus[shift]) begin
-        second = second | (wide << shift);
-      end
-    end
-    if (sel.minus) begin
-      second = ~wide;
-    end
-    {result.carry, result.lo} = split_add(first[CodeFracW-1:0], second[CodeFracW-1:0], sel.minus);
-    result.hi_part = first[CodeFracW+:MulHiW] + second[CodeFracW+:MulHiW];
-    return result;
+    return picked;
   endfunction
 
   // Multiples j * word for j = 0 to 7 from the word, 3 * word, 5 * word and
@@ -277,40 +258,56 @@ package lfg_corr_pkg;
     hi[7] = word[FreqW-1-:MulHiW] + {MulHiW{1'b1}} + MulHiW'(carry[2]);
   endfunction
 
+  // Table value of entry r, the cosine of bin r in the first quarter and the
+  // sine of bin 7 - r
+  function automatic logic [ProdW-1:0] wipe_size(input logic [WipeEntryW-1:0] entry,
+                                                 input logic magnitude);
+    logic [ProdW-1:0] size;
+    case (entry)
+      3'd0: size = ProdW'(48);
+      3'd1: size = ProdW'(46);
+      3'd2: size = ProdW'(43);
+      3'd3: size = ProdW'(37);
+      3'd4: size = ProdW'(31);
+      3'd5: size = ProdW'(22);
+      3'd6: size = ProdW'(14);
+      default: size = ProdW'(5);
+    endcase
+    return magnitude ? ProdW'(3 * size) : size;
+  endfunction
+
   // One term of the wipe, a table value with its sign, weighed by 3 when the
   // sample's magnitude bit is set
   function automatic logic signed [ProdW-1:0] wipe_term(
-      input logic large_entry, input logic negative, input logic magnitude);
+      input logic [WipeEntryW-1:0] entry, input logic negative, input logic magnitude);
     logic signed [ProdW-1:0] size;
-    case ({
-      large_entry, magnitude
-    })
-      2'b00:   size = WipeSmall;
-      2'b01:   size = WipeSmallMag;
-      2'b10:   size = WipeLarge;
-      default: size = WipeLargeMag;
-    endcase
+    size = $signed(wipe_size(entry, magnitude));
     return negative ? -size : size;
   endfunction
 
-  // Wiped sample for one carrier phase eighth, cos and sin of its centre
-  // times 13. The terms are constants of the index, signs and magnitudes, so
-  // the one add is the only arithmetic.
+  // Wiped sample for one of 32 carrier phases. A quarter turn maps (cos, sin)
+  // to (-sin, cos), so odd quarters swap the entries of the two terms. The
+  // terms are constants of the index, signs and magnitudes, so the one add is
+  // the only arithmetic.
   function automatic logic [1:0][ProdW-1:0] wipe(input logic sign_i, input logic sign_q,
                                                  input logic mag_i, input logic mag_q,
-                                                 input logic [WipeIdxW-1:0] index);
-    logic                    cos_large;
-    logic                    cos_negative;
-    logic                    sin_negative;
-    logic signed [ProdW-1:0] wiped_i;
-    logic signed [ProdW-1:0] wiped_q;
-    cos_large = index[1] == index[0];
-    cos_negative = index[2] != index[1];
-    sin_negative = index[2];
-    wiped_i = wipe_term(cos_large, cos_negative ^ sign_i, mag_i) +
-        wipe_term(!cos_large, sin_negative ^ sign_q, mag_q);
-    wiped_q = wipe_term(cos_large, cos_negative ^ sign_q, mag_q) -
-        wipe_term(!cos_large, sin_negative ^ sign_i, mag_i);
+                                                 input logic [WipeBinW-1:0] index);
+    logic        [           1:0] quarter;
+    logic        [WipeEntryW-1:0] cos_entry;
+    logic        [WipeEntryW-1:0] sin_entry;
+    logic                         cos_negative;
+    logic                         sin_negative;
+    logic signed [     ProdW-1:0] wiped_i;
+    logic signed [     ProdW-1:0] wiped_q;
+    quarter = index[WipeBinW-1-:2];
+    cos_entry = index[WipeEntryW-1:0] ^ {WipeEntryW{quarter[0]}};
+    sin_entry = ~cos_entry;
+    cos_negative = quarter[1] != quarter[0];
+    sin_negative = quarter[1];
+    wiped_i = wipe_term(cos_entry, cos_negative ^ sign_i, mag_i) +
+        wipe_term(sin_entry, sin_negative ^ sign_q, mag_q);
+    wiped_q = wipe_term(cos_entry, cos_negative ^ sign_q, mag_q) -
+        wipe_term(sin_entry, sin_negative ^ sign_i, mag_i);
     return {wiped_q, wiped_i};
   endfunction
 

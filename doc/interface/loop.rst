@@ -500,6 +500,48 @@ are:
    * - 3
      - Side peak suspected
 
+Pull-in and narrowing
+~~~~~~~~~~~~~~~~~~~~~
+
+A bank flip carries ``F``, ``R`` and ``C`` over unchanged, so a narrow loop
+starts from whatever the wide loop before it left there. A 10 Hz third-order
+PLL without FLL keeps phase lock through the flip only if ``F`` is within a
+few hertz of the carrier and ``R`` close to the true Doppler rate. The
+phase-lock flag shows neither, and the block reports ``F`` and ``R`` only in
+snapshot records. While an FLL assists, ``F`` wanders by several hertz. A
+third-order loop, and FLL_K2 in particular, winds ``R`` up while it closes
+the frequency error of a handover, and ``R`` then takes hundreds of
+milliseconds to come back.
+
+Software therefore pulls a channel in on one bank and narrows it by two
+guarded commits, each made once phase lock has held for a run of
+consecutive epochs at 1 ms. The lock levels are 22.5 and 33.75 degrees
+(LOCK_THR 0x18001000) throughout, and every loop integrates over 1 ms until
+the narrow one:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Loop
+     - Committed after
+   * - Pull-in
+     - Second-order PLL (50 Hz) with a first-order FLL (30 Hz, FLL_K1 only)
+     - The start
+   * - Settling
+     - The same PLL without FLL
+     - 3 epochs of phase lock
+   * - Narrow
+     - Third-order PLL (10 Hz) without FLL
+     - 20 epochs of phase lock after the settling guard passed
+
+The second order never writes ``R``, so it keeps the zero of the loop init
+until the narrow loop builds it up from there. Note that ``R`` counts per
+integration, so a later change of integration length scales the rate it
+stands for by the ratio of the lengths. From a settled loop that error is
+below the true rate itself, and on a data component software lengthens the
+integration only once the bit phase is known (lock flag bit 2).
+
 Latch records
 ~~~~~~~~~~~~~
 

@@ -154,7 +154,7 @@ acq-speed:
 	@grep -h "acquisition speed:" $(BUILD)/tests/top_acq_speed/s*/sim.log $(BUILD)/tests/top_acq_speed_seek/s*/sim.log
 	@grep -h "fill and seek: fill" $(BUILD)/tests/top_acq_speed_seek/s*/sim.log
 
-# Handover, pull-in and narrowing by a guarded commit on L1 and on an aided L5 pilot, at full
+# Handover, pull-in and narrowing by guarded commits on L1 and on an aided L5 pilot, at full
 # size and outside the test target
 handover-narrow:
 	python3 dv/run.py --long -j 2 top_handover_narrow top_handover_narrow_l5

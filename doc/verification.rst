@@ -731,15 +731,49 @@ Handover then narrowing
 ``top_handover_narrow`` and ``top_handover_narrow_l5`` (``make
 handover-narrow``, full size, outside CI) capture 4 ms, search L1/E1 in
 full or the L5/E5a pilot in a 1,024-phase window aided from the L1 result,
-hand the best peak over onto a 50 Hz third-order PLL with FLL assist, and
-once the model shows three epochs of phase lock make a guarded commit to a
-10 Hz third-order PLL without FLL, with 4 ms integration on L5 where the
-secondary code is aligned. The result records, the handover snapshot, every
-observable record and the commit's stamp, target and outcome are compared
-with the reference search and the model. ``code_gen_fill`` times each fill
-alone and beside a seek in progress against the code generator's figures,
-and ``top_acq_speed_seek`` (``make acq-speed``) runs the full search with a
-channel start's seek in progress at the code fill.
+and hand the best peak over. The channel then follows the pull-in rule of
+the loop processor's specification. It pulls in on a 50 Hz second-order PLL
+with a 30 Hz first-order FLL, drops the FLL by a guarded commit after three
+epochs of phase lock, and after 20 more narrows to a 10 Hz third-order PLL
+without FLL by a second guarded commit, with 4 ms integration on L5 where
+the secondary code is aligned. On L1 a third guarded commit lengthens the
+integration to 20 ms once bit sync has the bit phase. The prepare step
+fails before any simulation unless every guard passes in the model, phase
+lock holds at every epoch from the narrowing guard's decision on, no cycle
+slips, and the run covers at least 200 epochs at 1 kHz after that decision
+and, on L1, ten integrations of 20 ms. The result records, the handover
+snapshot, every observable record and the last commit's stamp, target and
+outcome are compared with the reference search and the model.
+
+The rule replaces an earlier scenario that pulled in on a 50 Hz
+third-order PLL with FLL_K1 from 60 Hz and FLL_K2 from 20 Hz, and narrowed
+three epochs after phase lock. In the model that loop wound ``R`` up to
+-1,310 Hz/s while it closed the 170 Hz error of the L1 handover, against a
+true Doppler rate of -0.9 Hz/s. The narrow loop took ``R`` over at the flip
+and moved ``F`` by 1.3 Hz every integration, from 1.9 Hz off the carrier at
+the flip to 24 Hz off when it lost phase lock 20 ms later. Clearing ``R`` at
+the flip, as a probe of the model alone, kept phase lock for 200 epochs,
+and setting ``F`` to the truth with ``R`` kept did not. Left on the wide
+loop without a commit, ``R`` swung on through +540 Hz/s, and the channel
+lost phase lock there too. The 32-phase wipe leaves this as it was (``R`` at
+-1,362 Hz/s at the flip and the same loss of lock in the model), so the
+wipe's ripple plays no part. A second-order pull-in with FLL assist avoids
+the wind-up, but narrowing straight from it failed as well, because ``F``
+stood 10 Hz off the carrier at the flip while the FLL ran. Hence the
+settling step.
+
+After the 20 ms commit the C/N0 window that was open at the flip holds both
+1 ms and 20 ms prompt powers. In the model its estimate reads 28.5 dB-Hz for
+the 48 dB-Hz L1 signal, so signal present clears from epoch 234 to the end
+of the run at epoch 377, while a window of 20 ms powers alone gives
+47.3 dB-Hz from the same dumps. The test therefore checks phase lock, not
+signal present, after the narrowing, and the records carry the flag as the
+model has it.
+
+``code_gen_fill`` times each fill alone and beside a seek in progress
+against the code generator's figures, and ``top_acq_speed_seek`` (``make
+acq-speed``) runs the full search with a channel start's seek in progress
+at the code fill.
 
 Gate-level runs
 ---------------

@@ -17,7 +17,7 @@ decision on, no cycle slips, and the run covers at least NARROW_EPOCHS epochs af
 TWENTY_MS_INTEGRATIONS integrations of 20 ms.
 
 The test runs at full size. In the reduced build's 1 ms snapshot the reference search of the L5 pilot window
-misses the truth."""
+misses the truth, and the L1 scenario has not been tried at the reduced size under this rule."""
 
 import argparse
 import os

@@ -762,11 +762,13 @@ the wind-up, but narrowing straight from it failed as well, because ``F``
 stood 10 Hz off the carrier at the flip while the FLL ran. Hence the
 settling step.
 
-After the 20 ms commit the C/N0 window that was open at the flip holds both
-1 ms and 20 ms prompt powers. In the model its estimate reads 28.5 dB-Hz for
-the 48 dB-Hz L1 signal, so signal present clears from epoch 234 to the end
-of the run at epoch 377, while a window of 20 ms powers alone gives
-47.3 dB-Hz from the same dumps. The test therefore checks phase lock, not
+A commit that lengthens the integration leaves the C/N0 window that was
+open at the flip holding prompt powers of both lengths. After the L1 commit
+to 20 ms the model's estimate reads 28.5 dB-Hz for the 48 dB-Hz signal, so
+signal present clears from epoch 234 to the end of the run at epoch 377,
+while a window of 20 ms powers alone gives 47.3 dB-Hz from the same dumps.
+On L5 the narrowing to 4 ms clears signal present from epoch 89 to 152,
+until the next window closes. The tests therefore check phase lock, not
 signal present, after the narrowing, and the records carry the flag as the
 model has it.
 

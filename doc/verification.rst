@@ -743,7 +743,13 @@ lock holds at every epoch from the narrowing guard's decision on, no cycle
 slips, and the run covers at least 200 epochs at 1 kHz after that decision
 and, on L1, ten integrations of 20 ms. The result records, the handover
 snapshot, every observable record and the last commit's stamp, target and
-outcome are compared with the reference search and the model.
+outcome are compared with the reference search and the model. Both passed
+in the simulator on the eight-phase wipe with no record mismatch:
+``top_handover_narrow`` over epochs 0 to 377 (290 from the narrowing
+guard's decision, and ten 20 ms integrations) in 3,988 s, and
+``top_handover_narrow_l5`` over epochs 0 to 275 (203 from the decision) in
+3,150 s. In the model alone the L1 scenario also passes its checks with
+seed 2, and both pass them with the 32-phase wipe.
 
 The rule replaces an earlier scenario that pulled in on a 50 Hz
 third-order PLL with FLL_K1 from 60 Hz and FLL_K2 from 20 Hz, and narrowed

@@ -522,13 +522,24 @@ integrations. The shift is ``c_eff = c + two_bit``, with c from CN0_CFG and
    pw  = min((a*a + b*b) >> 8, 65535)
    s2 += pw;  s4 += pw*pw;  n += 1
    when n >= 2^w:
-     m2 = s2 >> w;  m4 = s4 >> w;  X = 2*m2*m2 - m4
+     Q = s2*s2;  M = s4 << w;  X = 2*Q - M;  V = M - Q
      if X <= 0:       cn0 = 0
+     elif V <= 0:     cn0 = 65535
      else:
-       Pd = SQRT16(X);  Pn = 16*m2 - Pd
-       if Pn <= 0:    cn0 = 65535
-       else:          cn0 = clamp((((LOG2(Pd) - LOG2(Pn)) >>> 8) * 12330 >>> 12) + CN0_OFFSET, 0, 65535)
+       Pd = SQRT16(X);  S = 16*s2 + Pd
+       L  = LOG2(Pd) + LOG2(S) - LOG2(V) - 2^19
+       cn0 = clamp(((L >>> 8) * 12330 >>> 12) + CN0_OFFSET, 0, 65535)
      s2, s4, n = 0, 0, 0
+
+With the means m2 = s2 / 2^w and m4 = s4 / 2^w, X is 2^2w (2 m2^2 - m4),
+the signal power squared, and V is 2^2w (m4 - m2^2), the variance of the
+power. The noise power is ``16 m2 - 16 sqrt(2 m2^2 - m4)``, which equals
+``256 V / (2^w S)``, so L is log2 of signal over noise times 2^16. We take
+the noise from V because at 36 dB of signal-to-noise ratio per integration
+the difference ``16 m2 - Pd`` is 1/4,000 of ``Pd`` and would need a square
+root good to 10^-6. Taken from V, the noise inherits only half the relative
+error of ``SQRT16``, and the estimate stays within 0.03 dB of the exact
+moments formula on the same powers (``make test``).
 
 Before any of this, every dump compares its ``two_bit`` with ``wid``. A
 change empties the window and sets ``cn0_wait``, and while ``cn0_wait`` is
@@ -540,8 +551,8 @@ samples`_ states the rule with an example.
 The window length w comes from the bank in the dump event. A flip can
 shrink it while the old window is part full, and the next complete dump then
 closes the window with all n powers, using the new w (from window 7 down to
-1, n = 128 and m2 = s2 >> 1). Every step above is exact for such a window,
-where s2 stays below 2^23, m2 below 2^22 and X below 2^45.
+1, n = 128). Every step above is exact for such a window, where s2 stays
+below 2^23, Q and M below 2^46, and X and V lie between -2^46 and 2^47.
 
 The power saturates once ``a*a + b*b`` reaches 2^24, so software chooses c
 to keep the strongest expected prompt below 2^12. On a one-bit band a wiped

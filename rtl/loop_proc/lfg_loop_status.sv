@@ -2,8 +2,9 @@
 //
 // The phase-lock indicator is a running mean of the absolute phase error,
 // compared with two levels for hysteresis. The C/N0 estimator sums the prompt
-// power and its square over a window and converts them with a table square
-// root and two table logarithms, ready after twenty-four stages.
+// power and its square over a window, forms the signal and the variance of
+// the power exactly from the sums, and converts them with a table square
+// root and three table logarithms, ready after twenty-six stages.
 module lfg_loop_status
   import lfg_pkg::*;
   import lfg_loop_pkg::*;
@@ -28,18 +29,20 @@ module lfg_loop_status
 );
 
   localparam int unsigned Stages = BackLatency;
-  localparam int unsigned Estimate = 23;
+  localparam int unsigned Estimate = 25;
   localparam int unsigned GuardStage = Stages - 1 - GuardLead;
   localparam int unsigned LowW = 20;
-  localparam int unsigned LogW = 22;
-  localparam int unsigned M2W = S2W - 1;
-  localparam int unsigned M4W = S4W - 1;
+  localparam int unsigned LogW = 23;
   localparam int unsigned SplitW = 16;
-  localparam int unsigned M2HighW = M2W - SplitW;
-  localparam int unsigned MomentW = 2 * M2W + 2;
+  localparam int unsigned HighW = S2W - SplitW;
+  localparam int unsigned SquareW = 2 * S2W;
+  localparam int unsigned FourthW = S4W + 7;
+  localparam int unsigned MomentW = SquareW + 2;
+  localparam int unsigned VarianceW = MomentW - 1;
   localparam int unsigned LowWordW = 32;
   localparam int unsigned HighWordW = MomentW - LowWordW;
   localparam int unsigned PowerW = MomentW / 2 + 4;
+  localparam int unsigned TotalW = PowerW + 1;
   localparam logic signed [15:0] DbPerOctave = 16'sd12330;
   localparam logic [SpCountW-1:0] SpFull = '1;
 
@@ -51,7 +54,7 @@ module lfg_loop_status
   } sqrt_norm_t;
 
   typedef struct packed {
-    logic [4:0] octave;
+    logic [5:0] octave;
     logic [5:0] index;
     logic [8:0] frac;
   } log_norm_t;
@@ -71,8 +74,8 @@ module lfg_loop_status
     status_t stat;
   } track_t;
 
-  function automatic log_norm_t log_normalize(input logic [PowerW-1:0] value,
-                                              input logic [6:0] length);
+  function automatic log_norm_t log_normalize(input logic [63:0] value, input logic [6:0] length,
+                                              input logic [6:0] extra);
     logic [14:0] mantissa;
     log_norm_t result;
     // The leading one is implied
@@ -81,20 +84,21 @@ module lfg_loop_status
     end else begin
       mantissa = 15'(value << (7'd16 - length));
     end
-    result.octave = 5'(length - 7'd1);
+    result.octave = 6'(length - 7'd1 + extra);
     result.index  = mantissa[14:9];
     result.frac   = mantissa[8:0];
     return result;
   endfunction
 
-  track_t             track_q         [Stages];
+  track_t                   track_q         [Stages];
 
   // Fields read far down the pipeline
-  cn0_cfg_t           cn0_cfg_late;
-  logic               window_end_late;
-  logic               moment_pos_late;
-  logic               noise_pos_late;
-  logic     [M2W-1:0] m2_late;
+  cn0_cfg_t                 cn0_cfg_late;
+  logic                     window_end_late;
+  logic                     moment_pos_late;
+  logic                     noise_pos_late;
+  logic     [      S2W-1:0] sum2_late;
+  logic     [VarianceW-1:0] variance_late;
 
   // Stage 0: absolute error and power square
   typedef struct packed {
@@ -189,16 +193,16 @@ module lfg_loop_status
     s1_q.pli_step <= PliW'(pli_diff >>> s0_q.lock_shift);
   end
 
-  // Stage 2: indicator, upper moment sum, window means. A bank flip that
+  // Stage 2: indicator, upper moment sum, window sum. A bank flip that
   // shrinks the window can close it with up to 128 powers summed, so the
-  // moments are kept at full width from the window shift on.
+  // moments are kept at full width from here on.
   typedef struct packed {
     logic           side_hit;
     logic           side_enable;
     logic [2:0]     window;
     logic [15:0]    lock_on;
     logic [15:0]    lock_off;
-    logic [M2W-1:0] m2;
+    logic [S2W-1:0] sum2;
   } stage2_t;
 
   stage2_t s2_q;
@@ -221,7 +225,7 @@ module lfg_loop_status
     s2_q.window <= s1_q.window;
     s2_q.lock_on <= s1_q.lock_on;
     s2_q.lock_off <= s1_q.lock_off;
-    s2_q.m2 <= M2W'(track_q[1].stat.s2 >> s1_q.window);
+    s2_q.sum2 <= track_q[1].stat.s2;
     window_end_q <= (track_q[1].stat.n >= (WinCountW'(1) << s1_q.window));
   end
 
@@ -235,21 +239,22 @@ module lfg_loop_status
   );
 
   lfg_loop_delay #(
-      .WIDTH(M2W),
-      .DEPTH(11)
-  ) u_m2_delay (
+      .WIDTH(S2W),
+      .DEPTH(12)
+  ) u_sum2_delay (
       .clk(clk),
-      .d  (s2_q.m2),
-      .q  (m2_late)
+      .d  (s2_q.sum2),
+      .q  (sum2_late)
   );
 
-  // Stage 3: lock flags, slips, side peak, second moment squared as three
-  // partial products, the square of the low half from two byte products
+  // Stage 3: lock flags, slips, side peak, scaled fourth moment, the square
+  // of the power sum as three partial products, the low half from two byte
+  // products
   typedef struct packed {
-    logic [M4W-1:0]       m4;
-    logic [1:0][23:0]     low_part;
-    logic [M2W-1:0]       middle;
-    logic [2*M2HighW-1:0] high_sq;
+    logic [FourthW-1:0] fourth;
+    logic [1:0][23:0]   low_part;
+    logic [S2W-1:0]     middle;
+    logic [2*HighW-1:0] high_sq;
   } stage3_t;
 
   stage3_t s3_q;
@@ -259,7 +264,7 @@ module lfg_loop_status
     logic [SpCountW-1:0] sp_cnt;
     logic                side;
     logic [  SplitW-1:0] low;
-    logic [ M2HighW-1:0] high;
+    logic [   HighW-1:0] high;
 
     if (track_q[2].stat.plock) begin
       plock = !(track_q[2].stat.pli > s2_q.lock_off);
@@ -292,20 +297,20 @@ module lfg_loop_status
       track_q[3].stat.side <= side;
     end
 
-    s3_q.m4 <= M4W'(track_q[2].stat.s4 >> s2_q.window);
-    low  = s2_q.m2[SplitW-1:0];
-    high = s2_q.m2[M2W-1:SplitW];
+    s3_q.fourth <= FourthW'(track_q[2].stat.s4) << s2_q.window;
+    low  = s2_q.sum2[SplitW-1:0];
+    high = s2_q.sum2[S2W-1:SplitW];
     s3_q.low_part[0] <= 24'(low * low[7:0]);
     s3_q.low_part[1] <= 24'(low * low[15:8]);
     s3_q.middle <= high * low;
     s3_q.high_sq <= high * high;
   end
 
-  // Stage 4: twice the second moment squared, as two terms
+  // Stage 4: square of the power sum as two terms
   typedef struct packed {
-    logic [M4W-1:0]     m4;
-    logic [MomentW-1:0] square_term;
-    logic [MomentW-1:0] middle_term;
+    logic [FourthW-1:0] fourth;
+    logic [SquareW-1:0] square_term;
+    logic [SquareW-1:0] middle_term;
   } stage4_t;
 
   stage4_t s4_q;
@@ -314,69 +319,94 @@ module lfg_loop_status
     logic [2*SplitW-1:0] low_sq;
     track_q[4] <= track_q[3];
     low_sq = 32'(s3_q.low_part[0]) + {s3_q.low_part[1], 8'd0};
-    s4_q.m4 <= s3_q.m4;
-    s4_q.square_term <= MomentW'({s3_q.high_sq, low_sq, 1'b0});
-    s4_q.middle_term <= MomentW'(s3_q.middle) << (SplitW + 2);
+    s4_q.fourth <= s3_q.fourth;
+    s4_q.square_term <= {s3_q.high_sq, low_sq};
+    s4_q.middle_term <= SquareW'(s3_q.middle) << (SplitW + 1);
   end
 
-  // Stage 5: signal moment, low word with its carry
+  // Stages 5 and 6: square of the power sum, low word with its carry, then
+  // the high word
   typedef struct packed {
-    logic [M4W-1:0]       m4;
-    logic [HighWordW-1:0] square_high;
-    logic [HighWordW-1:0] middle_high;
-    logic [LowWordW:0]    pair_low;
+    logic [FourthW-1:0]        fourth;
+    logic [SquareW-1:LowWordW] square_high;
+    logic [SquareW-1:LowWordW] middle_high;
+    logic [LowWordW:0]         pair_low;
   } stage5_t;
 
-  stage5_t s5_q;
-
-  always_ff @(posedge clk) begin
-    track_q[5] <= track_q[4];
-    s5_q.m4 <= s4_q.m4;
-    s5_q.square_high <= s4_q.square_term[MomentW-1:LowWordW];
-    s5_q.middle_high <= s4_q.middle_term[MomentW-1:LowWordW];
-    s5_q.pair_low <= (LowWordW + 1)'(s4_q.square_term[LowWordW-1:0]) +
-        (LowWordW + 1)'(s4_q.middle_term[LowWordW-1:0]);
-  end
-
-  // Stage 6: fourth moment taken off the low word
   typedef struct packed {
-    logic [M4W-1:LowWordW]      m4_high;
-    logic [HighWordW-1:0]       square_high;
-    logic [HighWordW-1:0]       middle_high;
-    logic signed [LowWordW+1:0] moment_low;
+    logic [FourthW-1:0] fourth;
+    logic [SquareW-1:0] square;
   } stage6_t;
 
+  stage5_t s5_q;
   stage6_t s6_q;
 
   always_ff @(posedge clk) begin
+    track_q[5] <= track_q[4];
+    s5_q.fourth <= s4_q.fourth;
+    s5_q.square_high <= s4_q.square_term[SquareW-1:LowWordW];
+    s5_q.middle_high <= s4_q.middle_term[SquareW-1:LowWordW];
+    s5_q.pair_low <= (LowWordW + 1)'(s4_q.square_term[LowWordW-1:0]) +
+        (LowWordW + 1)'(s4_q.middle_term[LowWordW-1:0]);
+
     track_q[6] <= track_q[5];
-    s6_q.m4_high <= s5_q.m4[M4W-1:LowWordW];
-    s6_q.square_high <= s5_q.square_high;
-    s6_q.middle_high <= s5_q.middle_high;
-    s6_q.moment_low <= $signed({1'b0, s5_q.pair_low}) - $signed({2'b0, s5_q.m4[LowWordW-1:0]});
+    s6_q.fourth <= s5_q.fourth;
+    s6_q.square <= {
+      s5_q.square_high + s5_q.middle_high + (SquareW - LowWordW)'(s5_q.pair_low[LowWordW]),
+      s5_q.pair_low[LowWordW-1:0]
+    };
   end
 
-  // Stage 7: high part of the signal moment
+  // Stages 7 and 8: X = 2 Q - M and V = M - Q, low words with their borrows,
+  // then the high words
+  typedef struct packed {
+    logic [MomentW-1:LowWordW] twice_high;
+    logic [MomentW-1:LowWordW] square_high;
+    logic [MomentW-1:LowWordW] fourth_high;
+    logic signed [LowWordW:0]  signal_low;
+    logic signed [LowWordW:0]  noise_low;
+  } stage7_t;
+
+  stage7_t s7_q;
   logic signed [MomentW-1:0] moment_q;
+  logic signed [MomentW-1:0] variance_q;
 
   always_ff @(posedge clk) begin
-    logic [HighWordW-1:0] upper;
+    logic [MomentW-1:0] twice;
+    logic [MomentW-1:0] square;
+    logic [MomentW-1:0] fourth;
+    twice  = MomentW'(s6_q.square) << 1;
+    square = MomentW'(s6_q.square);
+    fourth = MomentW'(s6_q.fourth);
+
     track_q[7] <= track_q[6];
-    upper = s6_q.square_high + s6_q.middle_high - HighWordW'(s6_q.m4_high) +
-        HighWordW'($signed(s6_q.moment_low[LowWordW+1:LowWordW]));
-    moment_q <= {upper, s6_q.moment_low[LowWordW-1:0]};
+    s7_q.twice_high <= twice[MomentW-1:LowWordW];
+    s7_q.square_high <= square[MomentW-1:LowWordW];
+    s7_q.fourth_high <= fourth[MomentW-1:LowWordW];
+    s7_q.signal_low <= $signed({1'b0, twice[LowWordW-1:0]}) - $signed({1'b0, fourth[LowWordW-1:0]});
+    s7_q.noise_low <= $signed({1'b0, fourth[LowWordW-1:0]}) - $signed({1'b0, square[LowWordW-1:0]});
+
+    track_q[8] <= track_q[7];
+    moment_q <= {
+      s7_q.twice_high - s7_q.fourth_high - HighWordW'(s7_q.signal_low[LowWordW]),
+      s7_q.signal_low[LowWordW-1:0]
+    };
+    variance_q <= {
+      s7_q.fourth_high - s7_q.square_high - HighWordW'(s7_q.noise_low[LowWordW]),
+      s7_q.noise_low[LowWordW-1:0]
+    };
   end
 
-  // Stage 8: square root normalization
-  logic       moment_pos_q;
+  // Stage 9: square root normalization
+  logic [1:0] moment_sign_q;
   sqrt_norm_t sqrt_norm_q;
 
   always_ff @(posedge clk) begin
     logic [ 6:0] length;
     logic [ 6:0] even;
     logic [15:0] mantissa;
-    track_q[8]   <= track_q[7];
-    moment_pos_q <= (moment_q > 0);
+    track_q[9] <= track_q[8];
+    moment_sign_q <= {moment_q > 0, variance_q > 0};
     length = bit_length(64'(moment_q[MomentW-2:0]));
     // Pairs of bits keep the square root exact in the exponent
     if (length >= 7'd16) begin
@@ -395,170 +425,175 @@ module lfg_loop_status
   end
 
   lfg_loop_delay #(
-      .WIDTH(1),
-      .DEPTH(Estimate - 9)
-  ) u_moment_pos_delay (
+      .WIDTH(2),
+      .DEPTH(Estimate - 10)
+  ) u_moment_sign_delay (
       .clk(clk),
-      .d  (moment_pos_q),
-      .q  (moment_pos_late)
+      .d  (moment_sign_q),
+      .q  ({moment_pos_late, noise_pos_late})
   );
 
-  // Stage 9: square root table
+  lfg_loop_delay #(
+      .WIDTH(VarianceW),
+      .DEPTH(7)
+  ) u_variance_delay (
+      .clk(clk),
+      .d  (VarianceW'(variance_q)),
+      .q  (variance_late)
+  );
+
+  // Stage 10: square root table
   typedef struct packed {
     logic [6:1]         shift_left;
     logic [6:1]         shift_right;
     logic [9:0]         frac;
     logic [16:0]        base;
     logic signed [17:0] step;
-  } stage9_t;
+  } stage10_t;
 
-  stage9_t s9_q;
+  stage10_t s10_q;
 
   always_ff @(posedge clk) begin
-    track_q[9] <= track_q[8];
-    s9_q.shift_left <= sqrt_norm_q.shift_left[6:1];
-    s9_q.shift_right <= sqrt_norm_q.shift_right[6:1];
-    s9_q.frac <= sqrt_norm_q.frac;
-    s9_q.base <= sqrt_point({1'b0, sqrt_norm_q.index});
-    s9_q.step <= $signed(
+    track_q[10] <= track_q[9];
+    s10_q.shift_left <= sqrt_norm_q.shift_left[6:1];
+    s10_q.shift_right <= sqrt_norm_q.shift_right[6:1];
+    s10_q.frac <= sqrt_norm_q.frac;
+    s10_q.base <= sqrt_point({1'b0, sqrt_norm_q.index});
+    s10_q.step <= $signed(
         {1'b0, sqrt_point(7'(sqrt_norm_q.index) + 7'd1)}
     ) - $signed(
         {1'b0, sqrt_point({1'b0, sqrt_norm_q.index})}
     );
   end
 
-  // Stages 10 to 12: interpolation, partial products, their sum, the value
+  // Stages 11 to 13: interpolation, partial products, their sum, the value
   typedef struct packed {
     logic [6:1]       shift_left;
     logic [6:1]       shift_right;
     logic [16:0]      base;
     logic [1:0][23:0] part;
-  } stage10_t;
+  } stage11_t;
 
   typedef struct packed {
     logic [6:1]         shift_left;
     logic [6:1]         shift_right;
     logic [16:0]        base;
     logic signed [31:0] interpolated;
-  } stage11_t;
+  } stage12_t;
 
   typedef struct packed {
     logic [6:1]  shift_left;
     logic [6:1]  shift_right;
     logic [17:0] value;
-  } stage12_t;
+  } stage13_t;
 
-  stage10_t s10_q;
   stage11_t s11_q;
   stage12_t s12_q;
+  stage13_t s13_q;
 
   always_ff @(posedge clk) begin
-    track_q[10] <= track_q[9];
-    s10_q.shift_left <= s9_q.shift_left;
-    s10_q.shift_right <= s9_q.shift_right;
-    s10_q.base <= s9_q.base;
-    s10_q.part[0] <= 24'(s9_q.step * $signed({1'b0, s9_q.frac[4:0]}));
-    s10_q.part[1] <= 24'(s9_q.step * $signed({1'b0, s9_q.frac[9:5]}));
-
     track_q[11] <= track_q[10];
     s11_q.shift_left <= s10_q.shift_left;
     s11_q.shift_right <= s10_q.shift_right;
     s11_q.base <= s10_q.base;
-    s11_q.interpolated <= 32'($signed(s10_q.part[0])) + (32'($signed(s10_q.part[1])) <<< 5);
+    s11_q.part[0] <= 24'(s10_q.step * $signed({1'b0, s10_q.frac[4:0]}));
+    s11_q.part[1] <= 24'(s10_q.step * $signed({1'b0, s10_q.frac[9:5]}));
 
     track_q[12] <= track_q[11];
     s12_q.shift_left <= s11_q.shift_left;
     s12_q.shift_right <= s11_q.shift_right;
-    s12_q.value <= 18'(s11_q.base) + 18'(s11_q.interpolated >>> 10);
+    s12_q.base <= s11_q.base;
+    s12_q.interpolated <= 32'($signed(s11_q.part[0])) + (32'($signed(s11_q.part[1])) <<< 5);
+
+    track_q[13] <= track_q[12];
+    s13_q.shift_left <= s12_q.shift_left;
+    s13_q.shift_right <= s12_q.shift_right;
+    s13_q.value <= 18'(s12_q.base) + 18'(s12_q.interpolated >>> 10);
   end
 
-  // Stage 13: scale to 16 sqrt(X)
+  // Stage 14: scale to 16 sqrt(X)
   logic [PowerW-1:0] signal_q;
 
   always_ff @(posedge clk) begin
     logic signed [7:0] exponent;
-    track_q[13] <= track_q[12];
-    exponent = $signed({1'b0, s12_q.shift_right}) - $signed({1'b0, s12_q.shift_left}) - 8'sd4;
+    track_q[14] <= track_q[13];
+    exponent = $signed({1'b0, s13_q.shift_right}) - $signed({1'b0, s13_q.shift_left}) - 8'sd4;
     if (exponent >= 0) begin
-      signal_q <= PowerW'(s12_q.value << exponent);
+      signal_q <= PowerW'(s13_q.value << exponent);
     end else begin
-      signal_q <= PowerW'(s12_q.value >> (-exponent));
+      signal_q <= PowerW'(s13_q.value >> (-exponent));
     end
   end
 
-  // Stage 14: noise moment
-  typedef struct packed {
-    logic [PowerW-1:0]      signal;
-    logic signed [PowerW:0] noise;
-  } stage14_t;
-
-  stage14_t s14_q;
-
-  always_ff @(posedge clk) begin
-    track_q[14]  <= track_q[13];
-    s14_q.signal <= signal_q;
-    s14_q.noise  <= $signed({1'b0, PowerW'({m2_late, 4'b0})}) - $signed({1'b0, signal_q});
-  end
-
-  // Stage 15: logarithm lengths
+  // Stage 15: signal plus total power, 16 s2 + Pd
   typedef struct packed {
     logic [PowerW-1:0] signal;
-    logic [PowerW-1:0] noise;
-    logic [6:0]        signal_length;
-    logic [6:0]        noise_length;
+    logic [TotalW-1:0] total;
   } stage15_t;
 
   stage15_t s15_q;
-  logic     noise_pos_q;
 
   always_ff @(posedge clk) begin
-    track_q[15] <= track_q[14];
-    noise_pos_q <= (s14_q.noise > 0);
-    s15_q.signal <= s14_q.signal;
-    s15_q.noise <= s14_q.noise[PowerW-1:0];
-    s15_q.signal_length <= bit_length(64'(s14_q.signal));
-    s15_q.noise_length <= bit_length(64'(s14_q.noise[PowerW-1:0]));
+    track_q[15]  <= track_q[14];
+    s15_q.signal <= signal_q;
+    s15_q.total  <= TotalW'({sum2_late, 4'b0}) + TotalW'(signal_q);
   end
 
-  lfg_loop_delay #(
-      .WIDTH(1),
-      .DEPTH(Estimate - 16)
-  ) u_noise_pos_delay (
-      .clk(clk),
-      .d  (noise_pos_q),
-      .q  (noise_pos_late)
-  );
+  // Stage 16: logarithm lengths
+  typedef struct packed {
+    logic [PowerW-1:0]    signal;
+    logic [TotalW-1:0]    total;
+    logic [VarianceW-1:0] variance;
+    logic [6:0]           signal_length;
+    logic [6:0]           total_length;
+    logic [6:0]           variance_length;
+  } stage16_t;
 
-  // Stage 16: logarithm normalization
+  stage16_t s16_q;
+
+  always_ff @(posedge clk) begin
+    track_q[16] <= track_q[15];
+    s16_q.signal <= s15_q.signal;
+    s16_q.total <= s15_q.total;
+    s16_q.variance <= variance_late;
+    s16_q.signal_length <= bit_length(64'(s15_q.signal));
+    s16_q.total_length <= bit_length(64'(s15_q.total));
+    s16_q.variance_length <= bit_length(64'(variance_late));
+  end
+
+  // Stage 17: logarithm normalization. The variance lane takes 2^19 off the
+  // sum as eight more octaves, because the noise is 256 V / (16 s2 + Pd).
   typedef struct packed {
     log_norm_t signal;
-    log_norm_t noise;
-  } log_pair_t;
+    log_norm_t total;
+    log_norm_t variance;
+  } log_triple_t;
 
-  log_pair_t s16_q;
+  log_triple_t s17_q;
 
   always_ff @(posedge clk) begin
-    track_q[16]  <= track_q[15];
-    s16_q.signal <= log_normalize(s15_q.signal, s15_q.signal_length);
-    s16_q.noise  <= log_normalize(s15_q.noise, s15_q.noise_length);
+    track_q[17] <= track_q[16];
+    s17_q.signal <= log_normalize(64'(s16_q.signal), s16_q.signal_length, 7'd0);
+    s17_q.total <= log_normalize(64'(s16_q.total), s16_q.total_length, 7'd0);
+    s17_q.variance <= log_normalize(64'(s16_q.variance), s16_q.variance_length, 7'd8);
   end
 
-  // Stages 17 to 20: logarithm tables, partial products, their sums, values
+  // Stages 18 to 21: logarithm tables, partial products, their sums, values
   typedef struct packed {
-    logic [4:0]         octave;
+    logic [5:0]         octave;
     logic [8:0]         frac;
     logic [16:0]        base;
     logic signed [17:0] step;
   } log_table_t;
 
   typedef struct packed {
-    logic [4:0]       octave;
+    logic [5:0]       octave;
     logic [16:0]      base;
     logic [1:0][22:0] part;
   } log_part_t;
 
   typedef struct packed {
-    logic [4:0]         octave;
+    logic [5:0]         octave;
     logic [16:0]        base;
     logic signed [31:0] interpolated;
   } log_product_t;
@@ -594,39 +629,46 @@ module lfg_loop_status
     return {1'b0, value.octave, 16'd0} + LogW'(value.base) + LogW'(value.interpolated >>> 9);
   endfunction
 
-  log_table_t   [1:0]           s17_q;
-  log_part_t    [1:0]           s18_q;
-  log_product_t [1:0]           s19_q;
-  logic         [1:0][LogW-1:0] s20_q;
+  log_table_t   [2:0]           s18_q;
+  log_part_t    [2:0]           s19_q;
+  log_product_t [2:0]           s20_q;
+  logic         [2:0][LogW-1:0] s21_q;
 
   always_ff @(posedge clk) begin
-    track_q[17] <= track_q[16];
-    s17_q[0] <= log_table(s16_q.signal);
-    s17_q[1] <= log_table(s16_q.noise);
-
     track_q[18] <= track_q[17];
+    s18_q[0] <= log_table(s17_q.signal);
+    s18_q[1] <= log_table(s17_q.total);
+    s18_q[2] <= log_table(s17_q.variance);
+
     track_q[19] <= track_q[18];
     track_q[20] <= track_q[19];
-    for (int k = 0; k < 2; k++) begin
-      s18_q[k] <= log_parts(s17_q[k]);
-      s19_q[k] <= log_product(s18_q[k]);
-      s20_q[k] <= log_value(s19_q[k]);
+    track_q[21] <= track_q[20];
+    for (int k = 0; k < 3; k++) begin
+      s19_q[k] <= log_parts(s18_q[k]);
+      s20_q[k] <= log_product(s19_q[k]);
+      s21_q[k] <= log_value(s20_q[k]);
     end
   end
 
-  // Stages 21 and 22: difference in octaves, then in dB
-  logic signed [15:0] delta_q;
-  logic signed [31:0] db_product_q;
+  // Stages 22 to 24: ratio in octaves, then in dB
+  logic        [  LogW:0] log_sum_q;
+  logic        [LogW-1:0] log_noise_q;
+  logic signed [    15:0] delta_q;
+  logic signed [    31:0] db_product_q;
 
   always_ff @(posedge clk) begin
-    track_q[21] <= track_q[20];
-    delta_q <= 16'(($signed({1'b0, s20_q[0]}) - $signed({1'b0, s20_q[1]})) >>> 8);
-
     track_q[22] <= track_q[21];
+    log_sum_q <= (LogW + 1)'(s21_q[0]) + (LogW + 1)'(s21_q[1]);
+    log_noise_q <= s21_q[2];
+
+    track_q[23] <= track_q[22];
+    delta_q <= 16'(($signed({1'b0, log_sum_q}) - $signed({2'b0, log_noise_q})) >>> 8);
+
+    track_q[24] <= track_q[23];
     db_product_q <= delta_q * DbPerOctave;
   end
 
-  // Stage 23: estimate, signal-present flag, window restart
+  // Stage 25: estimate, signal-present flag, window restart
   always_ff @(posedge clk) begin
     logic signed [31:0] estimate;
     logic [Cn0W-1:0]    cn0;
@@ -643,17 +685,17 @@ module lfg_loop_status
       cn0 = estimate[Cn0W-1:0];
     end
 
-    track_q[23] <= track_q[22];
-    if (track_q[22].cn0_step && window_end_late) begin
-      track_q[23].stat.cn0 <= cn0;
-      if (track_q[22].stat.present) begin
-        track_q[23].stat.present <= !(cn0 < cn0_cfg_late.off);
+    track_q[Estimate] <= track_q[Estimate-1];
+    if (track_q[Estimate-1].cn0_step && window_end_late) begin
+      track_q[Estimate].stat.cn0 <= cn0;
+      if (track_q[Estimate-1].stat.present) begin
+        track_q[Estimate].stat.present <= !(cn0 < cn0_cfg_late.off);
       end else begin
-        track_q[23].stat.present <= (cn0 >= cn0_cfg_late.on);
+        track_q[Estimate].stat.present <= (cn0 >= cn0_cfg_late.on);
       end
-      track_q[23].stat.s2 <= '0;
-      track_q[23].stat.s4 <= '0;
-      track_q[23].stat.n  <= '0;
+      track_q[Estimate].stat.s2 <= '0;
+      track_q[Estimate].stat.s4 <= '0;
+      track_q[Estimate].stat.n  <= '0;
     end
   end
 

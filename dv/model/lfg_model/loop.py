@@ -603,28 +603,29 @@ class LoopProcessor:
         window = config.cn0_window
         if state.n < 1 << window:
             return
-        m2 = state.s2 >> window
-        m4 = state.s4 >> window
-        x = 2 * m2 * m2 - m4
+        square = state.s2 * state.s2
+        fourth = state.s4 << window
+        x = 2 * square - fourth
+        v = fourth - square
         if x <= 0:
             estimate = 0
             self.hits["C/N0 no signal"] += 1
+        elif v <= 0:
+            estimate = 65535
+            self.hits["C/N0 no noise"] += 1
         else:
+            # 16 m2 - Pd is a small difference of large terms, so the noise comes from the exact variance v
             signal = sqrt16(x)
-            noise = 16 * m2 - signal
-            if noise <= 0:
-                estimate = 65535
-                self.hits["C/N0 no noise"] += 1
+            total = 16 * state.s2 + signal
+            ratio = ((log2_16(signal) + log2_16(total) - log2_16(v) - (8 << 16)) >> 8) * 12330 >> 12
+            raw = ratio + signed(config.cn0_offset, 16)
+            if raw < 0:
+                self.hits["C/N0 clamped at 0"] += 1
+            elif raw > 65535:
+                self.hits["C/N0 clamped at max"] += 1
             else:
-                ratio = ((log2_16(signal) - log2_16(noise)) >> 8) * 12330 >> 12
-                raw = ratio + signed(config.cn0_offset, 16)
-                if raw < 0:
-                    self.hits["C/N0 clamped at 0"] += 1
-                elif raw > 65535:
-                    self.hits["C/N0 clamped at max"] += 1
-                else:
-                    self.hits["C/N0 estimate"] += 1
-                estimate = clamp(raw, 0, 65535)
+                self.hits["C/N0 estimate"] += 1
+            estimate = clamp(raw, 0, 65535)
         state.cn0 = estimate
         if estimate >= config.cn0_on:
             if not state.signal_present:

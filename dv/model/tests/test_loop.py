@@ -262,6 +262,29 @@ def test_cn0_estimate_follows_snr():
     assert abs(loop.states[0].cn0 / 256 - 43.0) < 1.0
 
 
+@pytest.mark.parametrize("amplitude, noise, window", [(1900, 21, 4), (2660, 25, 4), (300, 30, 7), (60, 20, 2)])
+def test_cn0_arithmetic_matches_float_moments(amplitude, noise, window):
+    """At 36 dB per integration the noise term is 1/4,000 of the signal, so the estimate rests on exact moments."""
+    rng = np.random.default_rng(amplitude)
+    loop = LoopProcessor(1)
+    config = LoopConfig(cn0_window=window, cn0_offset=0, cn0_on=0, cn0_off=0)
+    errors = []
+    for trial in range(40):
+        state = loop.states[0]
+        powers = []
+        for k in range(1 << window):
+            a = round(amplitude + noise * rng.standard_normal())
+            b = round(noise * rng.standard_normal())
+            powers.append((a * a + b * b) >> 8)
+            loop.cn0_update(state, config, [0, 0, 0, 0, a, b, 0, 0, 0, 0])
+        m2 = np.mean(powers)
+        m4 = np.mean(np.square(powers, dtype=np.float64))
+        signal = math.sqrt(2 * m2 * m2 - m4)
+        errors.append(state.cn0 / 256 - 10 * math.log10(signal / (m2 - signal)))
+    assert max(abs(error) for error in errors) < 0.03
+    assert abs(np.mean(errors)) < 0.015
+
+
 # Chip-rate change at the switch dump
 def switch_dump(chan, period, sums, rate, bank=0):
     return DumpEvent(chan, bank, period, False, tuple(v & 0xFFFFFF for v in sums), switch=True, rate=rate)

@@ -364,7 +364,7 @@ module lfg_loop_status
     logic [MomentW-1:LowWordW] square_high;
     logic [MomentW-1:LowWordW] fourth_high;
     logic signed [LowWordW:0]  signal_low;
-    logic signed [LowWordW:0]  noise_low;
+    logic signed [LowWordW:0]  variance_low;
   } stage7_t;
 
   stage7_t s7_q;
@@ -384,7 +384,11 @@ module lfg_loop_status
     s7_q.square_high <= square[MomentW-1:LowWordW];
     s7_q.fourth_high <= fourth[MomentW-1:LowWordW];
     s7_q.signal_low <= $signed({1'b0, twice[LowWordW-1:0]}) - $signed({1'b0, fourth[LowWordW-1:0]});
-    s7_q.noise_low <= $signed({1'b0, fourth[LowWordW-1:0]}) - $signed({1'b0, square[LowWordW-1:0]});
+    s7_q.variance_low <= $signed(
+        {1'b0, fourth[LowWordW-1:0]}
+    ) - $signed(
+        {1'b0, square[LowWordW-1:0]}
+    );
 
     track_q[8] <= track_q[7];
     moment_q <= {
@@ -392,8 +396,8 @@ module lfg_loop_status
       s7_q.signal_low[LowWordW-1:0]
     };
     variance_q <= {
-      s7_q.fourth_high - s7_q.square_high - HighWordW'(s7_q.noise_low[LowWordW]),
-      s7_q.noise_low[LowWordW-1:0]
+      s7_q.fourth_high - s7_q.square_high - HighWordW'(s7_q.variance_low[LowWordW]),
+      s7_q.variance_low[LowWordW-1:0]
     };
   end
 

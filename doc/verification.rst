@@ -674,10 +674,10 @@ test is unchanged. The times are simulator runs on a loaded machine.
      - The C/N0 of one signal in each width against the float model's
        figure for that width, replayed bit for bit on the loop processor,
        at 1 ms for 45 dB-Hz and 55 dB-Hz with 20 Hz of Doppler and 55 dB-Hz
-       with 1 kHz, and at 20 ms for 55 dB-Hz with 2 Hz. The 20 ms case
-       fails (known failure, see below)
+       with 1 kHz, and at 20 ms for 55 dB-Hz with 2 Hz
 
-The C/N0 runs of ``make accuracy`` with the 32-phase wipe gave the
+The C/N0 runs of ``make accuracy`` with the 32-phase wipe and the
+estimator that takes the noise from the variance of the power gave the
 differences below from the float model's figure (seed 1, one-bit and
 two-bit, against a limit of 0.5 dB). Every case ran without a slip, and
 the loop processor matched the model on every event.
@@ -692,43 +692,80 @@ the loop processor matched the model on every event.
      - Result
    * - 45 dB-Hz, 20 Hz, 1 ms
      - 125
-     - +0.33 dB
-     - +0.33 dB
+     - +0.35 dB
+     - +0.36 dB
      - Pass
    * - 55 dB-Hz, 20 Hz, 1 ms
      - 125
-     - +0.18 dB
-     - +0.18 dB
+     - +0.27 dB
+     - +0.25 dB
      - Pass
    * - 55 dB-Hz, 1 kHz, 1 ms
      - 125
-     - +0.27 dB
-     - +0.41 dB
+     - +0.37 dB
+     - +0.49 dB
      - Pass
    * - 55 dB-Hz, 2 Hz, 20 ms
      - 25
-     - -0.99 dB
-     - -2.15 dB
-     - Fail
+     - -0.21 dB
+     - -0.28 dB
+     - Pass
 
 The eight-phase table read 0.89 and 1.18 dB low at 20 Hz, from its gain
-ripple, and the 32-phase table removes that. The 20 ms case has two other
-causes, of which we found one. There the signal-to-noise ratio of one
-integration is 36 to 38 dB, so the noise term ``16 m2 - Pd`` of the
-estimator is about 1/4,000 of ``Pd``, and the estimate depends on the last
-bits of ``Pd``. ``SQRT16`` interpolates with a relative error of up to about
-1.2 x 10^-4 (low), and ``m2`` and ``m4`` are truncated. With the float
-model's sums, which have no wipe ripple, through the bit-exact loop model
-with the same loop settings (60 estimates a width), the estimate is -0.25 dB
-(one-bit) and -1.54 dB (two-bit) from the float model's figure, and +0.06 and
-+0.07 dB when ``SQRT16`` is replaced by an exact square root. The error
-moves with the position of X between two table points, so it changes with
-the signal level and the shift c. Through the engine arithmetic with an
-exact square root, the one-bit case still reads -0.85 dB (15 estimates,
-standard error about 0.3 dB). The table's ripple of 0.19% accounts for
-about 0.12 dB of that, so a loss of about 0.7 dB in the engine path at
-20 ms and 2 Hz is not yet explained. These probes were run by hand with the
-scripts' own classes and are not part of any test.
+ripple, and the 32-phase table removes that. The moments estimator over a
+window of 16 integrations reads about 0.58 dB high on its own (a float
+simulation of Gaussian prompts gives +0.58 dB at both 23 and 36 dB per
+integration, with a deviation of 1.65 dB per estimate), which accounts for
+most of the positive differences at 1 ms. The two-bit case at 1 kHz lies
+0.01 dB inside the limit, so another seed can fail it.
+
+At 20 ms the signal-to-noise ratio of one integration is 36 to 38 dB, so the
+noise power is about 1/4,000 of the signal power. The earlier estimator took
+the noise as the difference ``16 m2 - Pd`` of truncated means and a table
+square root, and read 0.99 dB (one-bit) and 2.15 dB (two-bit) low here. The
+present one takes it from the exact variance of the power sums, and the
+model test checks it against the float moments formula on the same powers.
+
+The rest of the 20 ms loss is a property of the test signal. Its code has
+sharp chip edges and exactly 40 samples per chip, so every edge of the code
+sits at the same place between two samples, and the prompt of the sampled
+code drops by 2 x 520 / (40 x 1,023) = 2.5% when the local chip edge
+passes the next sample instant. The DLL discriminator is flat while the
+local edge stays between two sample instants, so the loop wanders onto that
+step now and then. At 2 Hz of Doppler the code moves against the samples by
+one sample in about 19 s, so the step stays in place for the whole run. The
+float model's correlation is a continuous triangle and has no such step, and
+a front end's filter would round the edges over a few samples. The script
+``dv/tests/loop_cn0_width/code_steps.py`` follows each integration's prompt
+against the sample grid (``--epochs 3000``, and ``--two-bit --epochs 5000``),
+leaving out the first 50 integrations:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Width
+     - Integrations
+     - Past the step
+     - Step
+     - Amplitude deviation, one side / all
+     - Estimate with the step levelled
+   * - One-bit (3,000 epochs)
+     - 99
+     - 20%
+     - 2.01%
+     - 1.05% / 1.32%
+     - +2.27 dB (6 windows)
+   * - Two-bit (5,000 epochs)
+     - 199
+     - 11%
+     - 2.00%
+     - 0.99% / 1.17%
+     - +1.12 dB (12 windows)
+
+On one side of the step the amplitude deviates by the thermal 1.1% of a
+36 dB integration, so the step is the whole excess. Over the test's 25
+estimates the window's +0.58 dB and a loss of about 0.8 dB from the step
+nearly cancel, and the case passes with that cancellation in its margin.
 
 Many top-level tests of release 1.0 were moved to the reduced build or
 shortened after the release to cut the cost of CI, so they are no longer

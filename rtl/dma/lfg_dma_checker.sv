@@ -79,9 +79,19 @@ module lfg_dma_checker
   a_closed_after_reset :
   assert property (p_closed_after_reset);
 
-  // Response channel open from the first edge out of reset
+  // Response channel open from the first edge out of reset. The rule waits for a
+  // reset seen low, since a two-state run may start with the reset high and the
+  // register low. The initial value is for simulation only.
+  logic reset_seen_q = 1'b0;
+
+  always_ff @(posedge clk) begin
+    if (rst_n === 1'b0) begin
+      reset_seen_q <= 1'b1;
+    end
+  end
+
   a_bready_after_reset :
-  assert property (@(posedge clk) $past(rst_n) === 1'b1 |-> bready);
+  assert property (@(posedge clk) reset_seen_q && $past(rst_n) === 1'b1 |-> bready);
 
   // Reset forgets every unit and raises no pulse for them
   a_rings_cleared :

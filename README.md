@@ -39,22 +39,26 @@ These work and are tested (see `doc/verification.rst`):
   receiver time that wraps without effect.
 - One-bit or two-bit samples per band, switched by a width mode whose writes
   are stamped with a block like commits. The engines weight a sample by 3
-  when its magnitude bit is set, with 7-bit products, 10-bit group sums and
+  when its magnitude bit is set, with 9-bit products, 12-bit group sums and
   24-bit accumulators that saturate, and each channel's C/N0 window restarts
-  after a width switch. One-bit records are those of release 1.0.
+  after a width switch. A one-bit band's records do not depend on the
+  magnitude inputs.
 - A gain loop per band that counts the set magnitude bits over windows of
   2^N words and drives an 8-bit gain word output, in manual, automatic or
   frozen mode. Each word reaches its port at exactly the tick that the core
   stamped on it, so records depend only on ticks and register writes.
-- Two correlator engines at eight samples per cycle, five taps with spacing
-  from 0.05 to 0.5 chip, BPSK 1.023, BOC(1,1) and BPSK 10.23, dumps at each
-  channel's own code period, split exactly at the dump sample.
+- Two correlator engines at eight samples per cycle, a carrier wipe with 32
+  phases and a dither of one bin, five taps with spacing from 0.05 to 0.5
+  chip, BPSK 1.023, BOC(1,1) and BPSK 10.23, dumps at each channel's own code
+  period, split exactly at the dump sample.
 - Codes from two programmable LFSRs (Fibonacci or Galois, degree up to 14,
   with reset lengths) or from a 256 Kbit code RAM, secondary codes up to 100
   bits.
 - A loop processor with a 16-iteration CORDIC (Costas or PLL), FLL assist,
-  PLL of order one to three, carrier-aided DLL, lock indicators, slip count,
-  moments C/N0 and bit sync.
+  PLL of order one to three, carrier-aided DLL, lock indicators with reset
+  levels that hold lock on the weakest supported signal, slip count, a moments
+  C/N0 estimate formed from the exact variance of the prompt power, and bit
+  sync.
 - Epochs at 1 Hz to 1 kHz with every channel latched on one tick, eight epoch
   slots, whole epochs written to memory or dropped and counted.
 - Starting or restoring a channel from a state image that software writes or
@@ -68,7 +72,9 @@ These work and are tested (see `doc/verification.rst`):
   commits that watch phase lock and roll back in hardware. A guard snapshot
   can also go to the snapshot ring, and one that fails aborts its commit.
 - A DMA with three rings, bursts of up to 16 beats and eight outstanding,
-  that publishes only whole units and stops cleanly on an error response.
+  that publishes only whole units, stops cleanly on an error response and
+  abandons its bursts cleanly on a core reset, with the memory side reset
+  alongside.
 - PPS input stamping and a scheduled PPS output with a signed offset.
 - Acquisition: a two-band snapshot, carrier wipe, decimation, a 1,024-lane
   correlator array with noncoherent accumulation and the top three peaks,
@@ -91,16 +97,21 @@ It runs the proofs, coverage, the simulator runs, the planted faults, lint
 and elaboration side by side under one make jobserver with one slot per core
 (`CHECK_JOBS`, by default what `nproc` gives), and fails if any of them
 fails. It ends with the CPU time of the whole check, by class and of the ten
-largest jobs (`doc/verification.rst`, CPU time of CI). On a clean clone of
-release 1.1 on two cores (`taskset -c 0,1`) `.ci/run` passed in 97.9
-minutes (5,875 s) and 11,679 CPU seconds (3.24 hours), with 297 simulator
-runs, 193 model tests, 70 planted faults, 15 proof tasks and 254 coverage
-runs. An earlier tree took 29.5 minutes and 3.01 CPU-hours on 8 cores.
+largest jobs (`doc/verification.rst`, CPU time of CI). Every test folder is
+in exactly one of two lists: `dv/tests/ci_tests.txt`, run by the check, and
+`dv/tests/release_tests.txt`, run in full by `make release-regression` at a
+release closure. A test in neither list, or in both, fails the check. On a
+clean clone of release 1.1 on two cores (`taskset -c 0,1`) `.ci/run` passed
+in 97.9 minutes (5,875 s) and 11,679 CPU seconds (3.24 hours). With six long
+top-level tests moved to the release list and the full-size coverage build
+dropped, the check is estimated from per-job figures, not measured, at 2.6
+to 2.7 CPU-hours, 78 to 80 minutes on two cores and about 26 minutes on 8.
 
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the full and reduced builds |
-| `make test` | Every self-checking test under `dv/tests` in the simulator, and the model's own tests |
+| `make test` | Every self-checking test of `dv/tests/ci_tests.txt` in the simulator, and the model's own tests |
+| `make release-regression` | Every test of `dv/tests/release_tests.txt` in full, with the figures of the runs that measure a target, at each release closure on a clean clone after `make pnr` (outside CI) |
 | `make elab` | Synthesis reads the whole design and checks for latches, loops, undriven and multiply driven nets |
 | `make formal` | SymbiYosys proofs in `dv/formal`, one job per task, the longest first |
 | `make mutants` | Each planted fault of `dv/mutants/mutants.tsv` (deliberate test bugs) applied to a copy of the tree and run against its test; `python3 dv/mutants/run.py --find-cheaper ID` tries a row against cheaper tests |
@@ -108,8 +119,8 @@ runs. An earlier tree took 29.5 minutes and 3.01 CPU-hours on 8 cores.
 | `make throughput` | The 96-channel, 20 ms throughput runs, on one-bit samples and in two-bit mode with the gain loops automatic (outside CI) |
 | `make throughput-fast` | The same with every channel at 10.23 Mchip/s (outside CI) |
 | `make ordering-full` | The ordering scenario at 96 channels (outside CI) |
-| `make accuracy` | The carrier-phase accuracy runs, the loop processor's (also part of `make test`) and the one through the engine arithmetic on one-bit and on two-bit samples on seeds 1, 2 and 3, then the C/N0 of one signal in both widths against the float model (`loop_cn0_width`) |
-| `make agc` | The gain loop's +6 dB and -6 dB steps at the default settings, with the settling time and final magnitude fraction of each band, alone and with 45 dB-Hz channels holding phase lock (`top_agc_step`, `top_agc_step_45`, both also part of `make test`) |
+| `make accuracy` | The carrier-phase accuracy runs, the loop processor's (also part of `make test`) and the one through the engine arithmetic on one-bit and on two-bit samples on seeds 1, 2 and 3, then the C/N0 of one signal in both widths against the float model (`loop_cn0_width`, and `loop_cn0_width_20ms` with 20 ms integrations) |
+| `make agc` | The gain loop's +6 dB and -6 dB steps at the default settings, with the settling time and final magnitude fraction of each band, alone and with 45 dB-Hz channels holding phase lock (`top_agc_step_45` also part of `make test`, `top_agc_step` in the release regression) |
 | `make acq-speed` | The full 1,023-chip search at the top level, alone and with a channel start's code seek in progress at the code fill (the second outside `make test`) |
 | `make isolation` | Isolation under change at 96 channels, on one-bit samples and in two-bit mode with the gain loops automatic (outside CI) |
 | `make first-release-forms` | Release 1.0's form of six top-level tests that were later moved to the reduced size or shortened, at full size with both bands one-bit (outside CI) |
@@ -223,36 +234,78 @@ attempts, the C/N0 comparison misses at 55 dB-Hz with 20 Hz of Doppler, and
 the full build has not been laid out. These and the release's other misses
 are in the known issues.
 
+## Since release 1.1
+
+`main` carries the work planned for release 1.2. It is not tagged yet,
+because the release's closure runs (`make pnr` with equivalence, `make
+gate`, `make release-regression` and the full-load runs) have not been made
+on this RTL. Every record changed with the new wipe table, so the figures of
+those runs in the table below are still release 1.1's, and each such row
+says so.
+
+- The engines wipe the carrier with 32 phases instead of eight, from a
+  table of integer pairs near 48 times the cosine and sine of each bin's
+  centre, with a dither of one bin. The gain of the wipe now ripples by
+  0.19% rms against the carrier phase instead of 2.4%, which was what made
+  the C/N0 estimate read low on strong signals. Products are 9 bits and
+  group sums 12 bits, and the specification states where the 24-bit sums
+  can saturate and rechecks every width of the loop processor at the new
+  scale.
+- The C/N0 estimate takes the noise from the exact variance of the prompt
+  power, so a 55 dB-Hz signal at 20 ms integrations reads within the 0.5 dB
+  limit on both widths.
+- The reset lock levels are 1/32 cycle on and 1/16 cycle off. The
+  specification states the weakest signal supported at each integration
+  time and derives the levels with their false-loss rate, and 45 dB-Hz
+  channels at 1 ms hold lock at the reset levels through gain steps, width
+  switches and a guarded commit (`top_agc_step_45`, `top_width_switch_45`,
+  `top_rcfg_guard_45`).
+- The specification gives the rule by which software pulls a handed-over
+  channel in and narrows its loops. The slip seen after narrowing in release
+  1.1 came from the third-order pull-in winding up its frequency-rate
+  integrator, which the narrow loop inherited.
+- The specification says what the DMA does on a core reset in every state of
+  a burst and what the memory side's reset must do. `top_reset_axi` resets
+  the core on an offered address, an accepted address, part-sent beats and
+  an outstanding response, with an AXI checker in every top-level run.
+- The width mode's block count, the rings' slot-width select, the engines'
+  code-word multiples and ready, and the DMA's admission check were
+  re-pipelined for 450 MHz.
+- The generator's start image includes the quarter cycle of a pilot
+  component, and CI runs from an explicit test list, with the longest
+  top-level runs in a release regression list.
+
 ## Measured results
 
 Each figure was measured by the make target named beside it, on the full
 build unless the row says otherwise. Every test of `make test` passes on
-`main`.
+`main`. Rows that name release 1.1 were measured on that release and have
+not been repeated on the 32-phase wipe.
 
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
-| Engine busy, 96 channels (48 per engine, bands mixed, 1 ms, 1 kHz epochs) | 70% or less, no overrun over 20 ms | 55% on each engine, maximum lag 1 block, no overrun, all 22 epochs of every channel equal to the model | `make throughput` |
-| Same, every channel at 10.23 Mchip/s (data and pilot) | 70% or less, no overrun over 20 ms | 55% on each engine, maximum lag 1 block, no overrun, all 22 epochs of every channel bit-identical to the model | `make throughput-fast` |
-| Engine busy, 96 channels as above, both bands in two-bit mode, gain loops automatic through input steps of 6 dB | 70% or less, no overrun over 20 ms | 55% on each engine (5,074,944 of 9,302,006 cycles), maximum lag 1 block, no overrun, all 22 epochs of every channel equal to the model, and the 111 gain word changes at the ports equal to the model's in word and tick | `make throughput` |
-| Latch on a dump sample and on the next sample, 96 channels | Records bit-identical to the model | All 6 epochs identical, every record, and the dumps of every channel equal to its code periods at 572 latches | `make ordering-full` |
+| Engine busy, 96 channels (48 per engine, bands mixed, 1 ms, 1 kHz epochs) | 70% or less, no overrun over 20 ms | Release 1.1: 55% on each engine, maximum lag 1 block, no overrun, all 22 epochs of every channel equal to the model | `make throughput` |
+| Same, every channel at 10.23 Mchip/s (data and pilot) | 70% or less, no overrun over 20 ms | Release 1.1: 55% on each engine, maximum lag 1 block, no overrun, all 22 epochs of every channel bit-identical to the model | `make throughput-fast` |
+| Engine busy, 96 channels as above, both bands in two-bit mode, gain loops automatic through input steps of 6 dB | 70% or less, no overrun over 20 ms | Release 1.1: 55% on each engine (5,074,944 of 9,302,006 cycles), maximum lag 1 block, no overrun, all 22 epochs of every channel equal to the model, and the 111 gain word changes at the ports equal to the model's in word and tick | `make throughput` |
+| Latch on a dump sample and on the next sample, 96 channels | Records bit-identical to the model | Release 1.1: all 6 epochs identical, every record, and the dumps of every channel equal to its code periods at 572 latches | `make ordering-full` |
 | Isolation under change, both bands two-bit with the gain loops running | Other channels bit-identical, no slip, gain words independent of load | `top_iso_two_bit`: a bandwidth commit on one of five channels, 32 records of the other four identical to the run without it. `top_agc_load`: gain words and ticks identical with 2 and with 16 channels and equal to the model's | `make test` |
 | Full search of a 1,023-chip code, 2,046 half-chip phases by 21 bins, 1 ms x 4 | 520,000 cycles or fewer | 449,212 cycles at the top level from the search command to the result interrupt, code fill included, and 449,123 cycles in the acquisition unit's own test (`acq_search`); the 4 ms capture before it lasts 4 ms of receiver time by its nature and is not counted. With a channel start's code seek in progress when the search's code fill begins, 449,213 cycles, the fill taking 219 cycles as it does alone (`top_acq_speed_seek`) | `make test`, `make acq-speed` |
-| Handover, pull-in on a 50 Hz FLL-assisted PLL, then a guarded commit to a 10 Hz third-order PLL without FLL | Guard passes, change at the predicted dump, no slip, records equal to the model | L1/E1: guard of four 1 ms integrations passed, 32 epochs equal to the model (635 s). Aided L5/E5a pilot at 4 ms: guard of two integrations passed, 40 epochs equal to the model (679 s). Both at full size; see the known issues on the L1 channel after the checked span | `make handover-narrow` |
-| Gain loop, +6 dB and -6 dB input steps at the default settings, both bands two-bit | Magnitude fraction within 2 points of its target within 10 ms, and channels at 45 dB-Hz keep phase lock through the step with no slip | Settled 2.40 ms after each step on each band, final fractions 33.12% to 33.42% against 33.33% (`top_agc_step`). With three 1 ms channels at 45 dB-Hz (L1 C/A data, L5 data and pilot) settled 2.40 ms after each step, final fractions 33.23% to 33.44%, phase lock held with no slip through both steps, lock levels of 1/16 and 3/32 cycle (`top_agc_step_45`) | `make agc` |
+| Handover, pull-in, then guarded commits to a 10 Hz third-order PLL without FLL | Guards pass, change at the predicted dump, no slip, records equal to the model | Following the specification's pull-in rule (a 50 Hz second-order PLL with a first-order FLL, the FLL dropped after 3 epochs of phase lock, the narrow loop after 20 more). L1/E1: 378 epochs equal to the model, 290 of them after the narrowing guard, then a commit to 20 ms integrations once the bit phase was known and ten 20 ms integrations, no slip, lock held (3,988 s). Aided L5/E5a pilot at 4 ms: 276 epochs, 203 after the guard, no slip (3,150 s). Both at full size, measured with the eight-phase wipe; on the 32-phase model both scenarios hold lock with no slip, but the simulator runs were not repeated | `make handover-narrow` |
+| Gain loop, +6 dB and -6 dB input steps at the default settings, both bands two-bit | Magnitude fraction within 2 points of its target within 10 ms, and channels at 45 dB-Hz keep phase lock through the step with no slip | Settled 2.40 ms after each step on each band, final fractions 33.12% to 33.42% against 33.33% (`top_agc_step`). With three 1 ms channels at 45 dB-Hz (L1 C/A data, L5 data and pilot) settled 2.40 ms after each step, final fractions 33.23% to 33.44%, phase lock held with no slip through both steps at the reset lock levels (`top_agc_step_45`) | `make agc` |
 | Carrier-phase RMS error, 45 dB-Hz, 10 Hz PLL, 1 ms, 2,000 epochs | 1.3 times the thermal jitter with one-bit loss (0.00467 cycles) | 0.00328 and 0.00354 cycles (0.91 and 0.99 times the jitter), seeds 1 and 2, after 3,000 epochs of pull-in | `make accuracy`, `make test` |
-| Same, through the engine arithmetic on one-bit samples, latched phase against the true phase, Doppler held at 0, 2, 20, 60, 120 Hz and 1 kHz | 1.3 times the jitter | Worst of the six Doppler cases 1.14, 1.13 and 1.20 times the jitter for seeds 1, 2 and 3, no slip, after 1,000 epochs of pull-in (every figure in `doc/verification.rst`) | `make accuracy` |
-| Same, through the engine arithmetic on two-bit samples, the magnitude bit set on a third of the samples | 1.3 times the jitter with two-bit loss (0.00395 cycles) | Worst of the six Doppler cases 1.16, 1.29 and 1.17 times the jitter for seeds 1, 2 and 3, no slip | `make accuracy` |
-| C/N0 of one signal, two-bit against one-bit | Each width within 0.5 dB of the float model's figure for it | 45 dB-Hz: -0.19 dB one-bit and -0.20 dB two-bit. 55 dB-Hz at 1 kHz: -0.08 and +0.04 dB. 55 dB-Hz at 20 Hz: -0.89 and -1.18 dB, missed (known issues) | `make accuracy` (`loop_cn0_width`) |
-| Isolation under change | Other channels bit-identical, no slip | `top_iso_small` (6 channels, 3 changing) and `top_iso_modes` (11 channels, 8 changing): every record of the other channels identical, the changed channels equal to the model. At 96 channels with 9 changing, 845 records of the 87 other channels identical | `make test`, `make isolation` |
-| Isolation under change, both bands in two-bit mode, gain loops automatic | Other channels bit-identical, no slip | At 96 channels with 9 changing and input steps of +6 dB on L1 and -6 dB on L5 among the commits, 845 records of the 87 other channels identical and the changed channels equal to the model. The 46 gain word changes at the ports are the same in both runs and equal to the model's in word and tick | `make isolation` |
-| Core clock 450 MHz, full size, slow corner | Timing met | Missed by the layout estimate by 13 ps with the two-bit RTL in the best of two runs (67 ps in the other), where release 1.0 met it with 29 ps to spare. The ideal-clock report shows -281.2 and -298.3 ps, at the engines' setup-stage paths listed in `syn/README.rst`, the DMA's admission check and the width mode's switch-spacing compare (known issues) | `make synth` |
-| Same, reduced build | Timing met | Missed by the layout estimate by 2 ps with the two-bit RTL (met with 29 ps to spare on release 1.0); -249.1 ps in the ideal-clock report, at the engines' setup-stage paths and the DMA's admission check. The first synthesis of the two-bit RTL missed by 1,008 ps at the ring's slot-width select, which is now a cycle later | `make synth-reduced` |
-| Size | | Full build with the two-bit RTL 946,776 cells and 204,011 registers, 232,420 um2 with macros (release 1.0: 901,963 cells). Reduced build with the two-bit RTL 583,016 cells and 136,843 registers (release 1.0: 535,374 cells). By unit in `syn/README.rst` | `make synth`, `make synth-reduced`, `make synth-units` |
+| Same, through the engine arithmetic on one-bit samples, latched phase against the true phase, Doppler held at 0, 2, 20, 60, 120 Hz and 1 kHz | 1.3 times the jitter | With the 32-phase wipe, worst of the six Doppler cases 1.04, 1.06 and 1.19 times the jitter for seeds 1, 2 and 3, no slip, after 1,000 epochs of pull-in (every figure in `doc/verification.rst`). Mean phase error at 0 Hz of Doppler 0.00048 cycle or less | `make accuracy` |
+| Same, through the engine arithmetic on two-bit samples, the magnitude bit set on a third of the samples | 1.3 times the jitter with two-bit loss (0.00395 cycles) | With the 32-phase wipe, worst of the six Doppler cases 1.02, 1.22 and 1.21 times the jitter for seeds 1, 2 and 3, no slip. Mean phase error at 0 Hz of Doppler 0.00033 cycle or less | `make accuracy` |
+| C/N0 of one signal, two-bit against one-bit | Each width within 0.5 dB of the float model's figure for it | With the 32-phase wipe and the variance form of the estimator, seed 1: 45 dB-Hz at 20 Hz, +0.35 dB one-bit and +0.36 dB two-bit. 55 dB-Hz at 20 Hz, +0.27 and +0.25 dB. 55 dB-Hz at 1 kHz, +0.37 and +0.49 dB. 55 dB-Hz at 2 Hz with 20 ms integrations, -0.21 and -0.28 dB. All within the limit, with thin margins (known issues) | `make accuracy` (`loop_cn0_width`, `loop_cn0_width_20ms`) |
+| Isolation under change | Other channels bit-identical, no slip | `top_iso_modes` (11 channels, 8 changing) in `make test` and `top_iso_small` (6 channels, 3 changing) in the release regression: every record of the other channels identical, the changed channels equal to the model. Release 1.1: at 96 channels with 9 changing, 845 records of the 87 other channels identical | `make test`, `make release-regression`, `make isolation` |
+| Isolation under change, both bands in two-bit mode, gain loops automatic | Other channels bit-identical, no slip | Release 1.1: at 96 channels with 9 changing and input steps of +6 dB on L1 and -6 dB on L5 among the commits, 845 records of the 87 other channels identical and the changed channels equal to the model. The 46 gain word changes at the ports are the same in both runs and equal to the model's in word and tick | `make isolation` |
+| Core clock 450 MHz, full size, slow corner | Timing met | Met by the layout estimate with 3 ps to spare (954,870 cells), on a tree without the DMA's admission adders and the C/N0 estimator's new stages; -213.2 ps in the ideal-clock report, at the acquisition handover's ratio products. Short of the 25 ps margin aimed for after two attempts (known issues) | `make synth` |
+| Same, reduced build | Timing met | Met by the layout estimate with 54 ps to spare (586,203 cells), on the same tree; -157.7 ps in the ideal-clock report | `make synth-reduced` |
+| Size | | Full build 954,870 cells and 205,365 registers, reduced build 586,203 cells and 137,617 registers, on the tree of the first timing attempt (release 1.1: 946,776 and 583,016 cells). By unit in `syn/README.rst` | `make synth`, `make synth-reduced`, `make synth-units` |
 | Layout, reduced build, 450 MHz | Every net routed, no DRC violation, no negative setup slack at WC or hold slack at BC | Release 1.1 netlist assembled from units synthesized alone (579,118 cells, 137,959 registers): routed with 0 DRC violations, setup +51.2 ps at WC (no negative slack), hold +7.6 ps at BC, 662,969 cells with fill and taps, 103 macros, core 356,502 um2 at 41.6%, clock tree skew 23.4 ps on `clk`, GDS merged. One call of `make pnr` on a clean clone, 2,331 s on six cores (release 1.0: +165.2 ps and +8.0 ps) | `make pnr` |
 | Layout, full build | Run once, outside CI | Stopped after 90 minutes in the clock tree step (floorplan, placement and its repair done), no routed figures, see the known issues | `make pnr-full` |
 | Equivalence, routed reduced netlist against the RTL | Proved, unit by unit where needed | Proved as a chain in the same call of `make pnr`: each of the twelve unit instances of the assembled netlist against its RTL with its own synthesis stages (1 s for the register block to 42 s for the loop processor), the glue with the units as boxes, and the routed netlist against the assembled one with 137,140 registers paired, 232 s of checks in all. Table in `syn/README.rst` | `make pnr` (`make equivalence`) |
 | Gate level, routed reduced netlist from unknown values | One top-level test passes, every control output known after reset | Routed release 1.1 netlist, assembled from units: `top_gate_regs` (identity, reset values, PSLVERR on unmapped addresses, every control output known after reset), `top_gate_windows` (every word of the windows above the last built channel), `top_gate_one_channel` (one channel from the sample port to an epoch record over AXI, against the model, 1,350 s), `top_gate_commit` (a loop bandwidth commit on one tracking channel, the record after it against the model, 1,357 s) and `top_gate_two_bit` (one channel on two-bit bands with both gain loops running and input steps, its record and both gain ports' words and ticks against the model, 1,387 s) pass | `make gate` |
-| Snapshots in a 5 ms AXI stall, 96 channels at 1 kHz | No overrun, drops counted, observable ring whole | Nine requests, seven records written, two dropped and counted as the model predicts, no overrun, every epoch whole | `make snap-stall` |
+| Snapshots in a 5 ms AXI stall, 96 channels at 1 kHz | No overrun, drops counted, observable ring whole | Release 1.1: nine requests, seven records written, two dropped and counted as the model predicts, no overrun, every epoch whole | `make snap-stall` |
 | Coverage, every unit | 90% of lines and of branches, every cover point hit | Lines 95.1% (loop processor) to 100%, branches 93.4% (loop processor) to 100%, in every unit, over 254 runs in CI (`.ci/run` on release 1.1); all 74 cover points hit, the new ones of the width switch in each direction, saturation at both limits, the largest product, a late gain word, a replaced send, a halt that keeps its commit and the gain loop's modes and limits at a window end among them. 42 top-level traffic tests are not run under coverage (known issues) | `make coverage` |
 | Planted faults | Each killed by its test, at most two waived | 70 rows across every unit: 68 killed by their tests, 2 waived with their reasons (m36, m51). The latest draw added eight rows on the lines of the two-bit samples, the gain loop and the halt rule (m77 to m84), drawn and committed before any run; two of them survived their first test and were set to tests seen to kill them. Six rows moved to cheaper tests seen to kill them | `make mutants` |
 | Proofs | Complete where possible, a bounded proof states its depth | Complete by k-induction: the ring writer with its word tick and restart outputs (k = 12), the width mode against a cycle-level mirror of its rules (k = 4), the scheduler service bound (k = 6) and commit state with the halt rule (k = 8), the epoch latch with halts (k = 2) and its record stream (k = 2), the engine half of "no dump mixes configurations" on the engine's selection logic with its arithmetic cut out, chip-rate changes, spacing and BOC included (k = 2, taps and replicas at k = 1 on its invariants), and the engine's setup constants from each bank's own fields (k = 2). Bounded: the sample FIFO at any clock ratio (32 steps), DMA records neither lost nor duplicated with three rings (38 cycles), the engine's prompt walk over the first three groups of a burst (11 steps). Every proof passes at its depth | `make formal` |
@@ -282,12 +335,12 @@ Failing checks and misses:
   the estimate are small, the ideal-clock report moves by up to 260 ps from
   run to run, and the full build's layout did not finish (below).
 - Units synthesized alone for layout (`make synth-pnr`, each with its
-  border budgets) miss their own estimate in four runs on release 1.1: the
-  code generator by 121 ps, the loop processor by 40 ps and each engine by
-  25 ps. The assembled netlist meets every layout target all the same,
-  because the budgets at the borders are a split of the period and not the
-  paths' real delays. `make synth-unit` now takes the same budgets and has
-  not been run again since.
+  border budgets) miss their own estimate on the first timing attempt's
+  tree: the code generator by 121 ps and the loop processor by 40 ps, at
+  port paths under their border budgets, as on release 1.1. The engines now
+  meet with 60 ps to spare. The assembled netlist of release 1.1 met every
+  layout target all the same, because the budgets at the borders are a
+  split of the period and not the paths' real delays.
 - Layout: the reduced build's hold margin at BC is thin (+7.6 ps after
   route on release 1.1, +8.0 ps on release 1.0, `make pnr`), and its setup
   margin at WC fell from +165.2 ps to +51.2 ps with the two-bit units.
@@ -323,15 +376,13 @@ Failing checks and misses:
   functions, so 49 lines of the loop processor's register functions count
   as missed although they run, and the default arms of 16 state machines
   that no state reaches count as missed too.
-- CI cost: `make check` misses its aim of 3 CPU-hours after two attempts.
-  The best figure is 10,826 CPU seconds (3.01 hours) on 8 cores, before
-  the last two-bit tests. On release 1.1 on two cores it took 11,679 CPU
-  seconds (3.24 hours) and 97.9 minutes of wall clock, inside the 110
-  minutes allowed there. About 600 CPU seconds of that are new tests, and
-  unchanged work (the proofs, the model tests) took 46 to 50% more CPU time
-  on the machine that day, so CPU time moves with the machine by more than
-  the margin. Coverage is 43% of the check and the simulator runs 45%
-  (`doc/verification.rst`, CPU time of CI).
+- CI cost: the check's time on this tree is an estimate from per-job CPU
+  figures (2.6 to 2.7 CPU-hours, 78 to 80 minutes on two cores, about 26 on
+  8), not a measurement on a quiet machine. On release 1.1 it took 97.9
+  minutes on two cores. At the top level, the 96-channel AXI stall and error
+  response (`top_axi_stress`) and the full-size handover through tracking
+  (`top_handover`) now run only in `make release-regression`, which has not
+  been run on this tree.
 - Proofs: the sample FIFO proof (32 steps, PDR did not converge in 18
   minutes), the DMA no-loss proof with three rings (38 cycles) and the
   engine's prompt walk (11 steps) stay bounded. The engine half of "no dump
@@ -350,54 +401,54 @@ Failing checks and misses:
   before the target (`chan_sched_commit_bit_start_ahead`, a known failure on
   that release). Fixed in release 1.1, whose RTL has been through `make
   pnr`.
-- Synthesis with the two-bit RTL misses 450 MHz by the layout estimate after
-  two attempts. The full build (`make synth`) missed by 13 ps in the first
-  run (946,776 cells) and by 67 ps in the second (954,153 cells, after the
-  fix below, on two threads), where release 1.0 met it by 29 ps. The reduced
-  build (`make synth-reduced`) first missed by 1,008 ps at the rings'
-  slot-width select, which took the scheduler's read address through a
-  160-way select in one cycle. That select now happens in the cycle after
-  the grant, and the reduced build misses by 2 ps. Every remaining worst
-  path was there before the two-bit work: the engines' code-word multiple
-  (`s1_code_x7_q`, one 32-bit add behind a register with many loads), the
-  engines' setup-stage selects and the DMA's admission check, with up to
-  -298.3 ps in the ideal-clock report. New in that report is the width
-  mode's switch-spacing compare (-182.6 ps in the first full run), a 39-bit
-  three-operand compare in one stage. The misses lie within the run-to-run
-  spread of the estimate, but none was fixed in the RTL. The routed reduced
-  build meets the clock at WC with 51.2 ps to spare (`make pnr`), and the
-  full build has not been laid out on release 1.1.
-- The engine synthesized alone with the two-bit arithmetic (`make
-  synth-unit UNIT=corr_engine`) grows from 51,591 to 59,629 cells and misses
-  its own estimate by 47 ps (43 ps before), at the port path from `rst_n`
-  to `desc_ready`.
-- 45 dB-Hz lock through a gain step or a width switch is shown with lock
-  levels of 1/16 and 3/32 cycle (`top_agc_step_45`, `top_width_switch_45`).
-  At the reset lock levels (LOCK_THR on 0.020 and off 0.040 cycle) a
-  45 dB-Hz channel at 1 ms on one-bit samples does not hold the lock flag,
-  because noise alone gives a mean phase error of about that size, and the
-  specification does not say which levels suit 45 dB-Hz. The older
-  `top_agc_step` and `top_width_switch` check lock on their 48 dB-Hz channel
-  only, for this reason.
-- C/N0 of two-bit against one-bit (`loop_cn0_width`, `make accuracy`): at
-  55 dB-Hz and 20 Hz of Doppler the estimate reads 0.89 dB (one-bit) and
-  1.18 dB (two-bit) below the float model, against a limit of 0.5 dB. At low
-  Doppler the wipe table's phase steps make the prompt amplitude ripple by
-  about 2% rms between integrations, and the moments estimator counts the
-  ripple as noise. The 45 dB-Hz cases and 55 dB-Hz at 1 kHz pass. Listed as
-  a known failure.
-- The two-bit accuracy case passes with a thin margin: seed 2 at 20 Hz is
-  1.29 times the jitter against 1.3 (`make accuracy`).
+- Synthesis at 450 MHz misses the 25 ps margin aimed for after two
+  attempts. The first (the width mode's block count formed a cycle ahead,
+  the rings' slot width indexed, the engines' code-word multiples picked
+  after their adds and their ready from a register) meets the layout
+  estimate with 3 ps to spare at full size (`make synth`, 954,870 cells) and
+  54 ps reduced (`make synth-reduced`, 586,203 cells). Those runs were made
+  before the DMA's admission adders and the C/N0 estimator's new stages
+  joined `main`, and the full build has not been synthesized since. The
+  second attempt split the engines' multiple adds over two stages and formed
+  the commit arming's secondary value by an add. It gave -18 ps at full size
+  and +13 ps reduced, with the latest paths moved to the engine front's
+  latch cycle count and the scheduler's distance update, and was not kept.
+  The ideal-clock report's worst path at full size is the acquisition
+  handover's ratio products (-213.2 ps, one ratio bit driving 32 loads).
+  The routed reduced build of release 1.1 met the clock at WC with 51.2 ps
+  to spare (`make pnr`), and this RTL has not been laid out.
+- The engine synthesized alone (`make synth-unit UNIT=corr_engine`) meets
+  its estimate with 60 ps to spare (61,963 cells), but its ideal-clock report
+  shows -117.5 ps, from the fan-out of the setup's code-word register.
+- Lock levels: at the reset levels the false-loss rate per integration is
+  below 3e-10 up to 5 ms, but 1.7e-7 (data) and 5.8e-7 (pilot) at 20 ms on
+  the weakest signal the specification states for 20 ms (32 dB-Hz), about
+  one false loss in 32 and 10 hours, and lock sets in only about 80% of
+  integrations there. The pilot figure at 20 ms is not in the specification.
+  The weakest signals stated for 10 and 20 ms are probably about 1 dB too
+  weak. The pull-in rule of the specification uses levels of 1/16 and 3/32
+  cycle rather than the reset levels.
+- C/N0 against the float model passes with thin margins: 55 dB-Hz at 1 kHz
+  reads +0.49 dB on two-bit samples against the 0.5 dB limit, and the
+  16-integration moments window reads about +0.58 dB high on its own. At
+  20 ms and 2 Hz the test signal's chips end on sample instants, so the
+  prompt drops by a 2.5% step whenever the code loop wanders past one, which
+  costs about 0.8 dB that the float model leaves out; the two effects nearly
+  cancel in `loop_cn0_width_20ms` (-0.21 and -0.28 dB).
+- Record prompts saturate at 24 bits on a two-bit band above about 54.6
+  dB-Hz with 20 ms integrations (about 60.6 dB-Hz at 10 ms). The loops use
+  their own wider sums and are not affected.
+- The carrier-phase accuracy cases with the 32-phase wipe pass with a worst
+  case of 1.22 times the jitter (two-bit, seed 2, 20 Hz) against 1.3 (`make
+  accuracy`).
 
 Weaknesses found by review or by running the model:
 
-- The generator's start image for a channel (`nco_start`) leaves out the
-  quarter cycle of a quadrature (pilot) component, so pilot channels that
-  tests start from it begin 0.25 cycle off and do not reach phase lock
-  within those tests' spans. Their records still match the model, which
-  starts from the same image. The 45 dB-Hz tests add the quarter cycle
-  themselves, and the other tests that start pilots from this image (about
-  17) are unchanged.
+- Most top-level tests that start pilot channels from the generator's start
+  image do not check the pilots' phase lock. The image now includes the
+  pilot's quarter cycle, but at the reset lock smoothing a pilot needs about
+  25 integrations to reach lock-on, longer than many spans. The tests that
+  check it are listed in `doc/verification.rst`.
 - Several two-bit requests that meet are placed by block or by sample
   count at the top level, not on an exact cycle, because the bench places
   APB writes one at a time and cannot see the ring writer: `top_width_meet`
@@ -408,8 +459,10 @@ Weaknesses found by review or by running the model:
   worked out to be in the handshake. A WIDTH write in the cycle a block
   completes and gain writes at exact offsets are placed only in the unit
   benches (`sample_in_width_switch`, `gain_auto`, `gain_random`).
-- No top-level reset meets AXI traffic: every reset test, release 1.0's
-  `top_resets` included, resets between records.
+- `top_reset_axi` places each core reset on one burst of a single channel's
+  epoch. A reset with several bursts outstanding is not tested at the top
+  level, and an offer in the first cycle after a reset only at the DMA's
+  bench (`dma_reset`).
 - Many release 1.0 top-level tests were moved to the reduced size or
   shortened for the cost of CI. Six of them also run in their release 1.0
   form (`make first-release-forms`), and the others have not been run in
@@ -446,31 +499,36 @@ Weaknesses found by review or by running the model:
   own issue, so its "one cycle before" case is an overrun while the burst
   before the switching one waits in the prefetch slot. The top-level test
   of a stop against the switching burst places the stop with a block wait
-  and a register write, not on an exact cycle. The refusal of a start stamp
-  while a halted channel's rollback is with the sequencer is not tested.
+  and a register write, not on an exact cycle.
 - `top_rcfg_dump_cycle_reduced` places the first of its commits 5 cycles
   from the dump write-back while the bench learns the latency; the other
   three land on it.
 - A lost dump shows up in the top-level bench as missing records, not as a
   wrong dump count, because the dump-count check runs at the next latch and
   a channel that lost a dump delivers none.
-- Handover then narrowing (`make handover-narrow`, full size, outside CI):
-  in the model the L1 channel loses phase lock and slips one cycle about
-  11 ms after its 4 ms guard passes, with the carrier word still wandering
-  about 18 Hz around the truth on the 50 Hz loop. The test's checked span
-  ends two epochs after the guard decision, so it passes, and a guard
-  window longer than about 17 ms would have rolled the commit back. The
-  cause is not known. A longer L1 integration after narrowing is not
-  tested, because bit sync had not found the bit phase by then. The
-  handover-narrowing search does not work at the reduced size (the 1 ms
-  snapshot's L5 window search misses the truth), so both tests run at full
-  size.
+- A commit that lengthens the integration leaves the open C/N0 window mixing
+  powers of both lengths, so the estimate reads about 20 dB low and signal
+  present clears for up to one window (L1 after the commit to 20 ms, epochs
+  234 to 377 of `top_handover_narrow`; L5 after narrowing to 4 ms, epochs 89
+  to 152). The records match the model. A flip that changes the
+  integration length could restart the window as a width switch does.
+- The handover-then-narrowing tests were run in the simulator with the
+  eight-phase wipe; with the 32-phase model both scenarios hold lock with no
+  slip, but the simulator runs were not repeated. The L5 window search
+  misses the truth at the reduced 1 ms snapshot, so both run at full size,
+  and L1 has not been tried at the reduced size.
 - `top_handover` holds its lock check at the last of its 30 epochs with a
   small margin (L1 locked from epoch 27). The guarded-commit tests restore
   their channel into phase lock from an image instead of pulling in, so
   only `top_handover` pulls in at the top level.
-- At 0 Hz of Doppler the dithered wipe leaves a static carrier-phase error of
-  up to 0.0025 cycles, by calculation.
+- At 0 Hz of Doppler the 32-phase dithered wipe leaves a static
+  carrier-phase error of up to 0.0031 cycle by calculation, which depends on
+  the carrier phase. The measured mean errors at 0 Hz are 0.00048 cycle or
+  less (`make accuracy`).
+- An engine's `desc_ready` comes from a register, so it can still be high in
+  the first cycle of a core reset. The scheduler is reset on the same edge
+  and offers nothing then, and the engine checker asserts the ready low from
+  the second cycle of a reset.
 - The full-load runs (`make throughput`, `make throughput-fast`,
   `make ordering-full`, `make isolation`, `make snap-stall`,
   `make acq-speed`) take from 4 to 33 minutes each on a loaded machine and

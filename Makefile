@@ -32,7 +32,7 @@ endif
 VERILATOR_LINT := verilator --lint-only -Wall --timing $(WAIVERS)
 SLANG_LINT     := slang --quiet
 
-.PHONY: all check lint test throughput isolation accuracy acq-speed snap-stall first-release-forms elab synth synth-reduced coverage formal mutants pnr pnr-full layout layout-report equivalence synth-pnr gate format clean
+.PHONY: all check lint test release-regression throughput isolation accuracy acq-speed snap-stall first-release-forms elab synth synth-reduced coverage formal mutants pnr pnr-full layout layout-report equivalence synth-pnr gate format clean
 all: lint test elab
 
 # Every check of CI. The proofs, coverage, simulator runs and planted faults
@@ -111,7 +111,7 @@ agc:
 # Carrier-phase accuracy of the loop processor, also part of the test target, then
 # through the engine arithmetic on three seeds in one-bit and in two-bit samples,
 # each against the 1.3 limit with its own quantization loss, then the C/N0 of both
-# widths on one signal against the float model
+# widths on one signal against the float model, at 1 ms and at 20 ms
 ACCURACY_SEEDS := 1 2 3
 
 accuracy:
@@ -126,8 +126,8 @@ accuracy:
 	  cat $(BUILD)/accuracy/two_bit_seed$$seed.log; \
 	done; \
 	grep -h "worst" $(BUILD)/accuracy/seed*.log $(BUILD)/accuracy/two_bit_seed*.log; \
-	python3 dv/run.py --long loop_cn0_width || status=1; \
-	grep -h "^C/N0" $(BUILD)/tests/loop_cn0_width/s*/sim.log || status=1; \
+	python3 dv/run.py -j 2 --long loop_cn0_width loop_cn0_width_20ms || status=1; \
+	grep -h "^C/N0" $(BUILD)/tests/loop_cn0_width/s*/sim.log $(BUILD)/tests/loop_cn0_width_20ms/s*/sim.log || status=1; \
 	exit $$status
 
 .PHONY: throughput-fast ordering-full synth-unit handover-narrow
@@ -154,7 +154,7 @@ acq-speed:
 	@grep -h "acquisition speed:" $(BUILD)/tests/top_acq_speed/s*/sim.log $(BUILD)/tests/top_acq_speed_seek/s*/sim.log
 	@grep -h "fill and seek: fill" $(BUILD)/tests/top_acq_speed_seek/s*/sim.log
 
-# Handover, pull-in and narrowing by a guarded commit on L1 and on an aided L5 pilot, at full
+# Handover, pull-in and narrowing by guarded commits on L1 and on an aided L5 pilot, at full
 # size and outside the test target
 handover-narrow:
 	python3 dv/run.py --long -j 2 top_handover_narrow top_handover_narrow_l5
@@ -163,6 +163,20 @@ handover-narrow:
 first-release-forms:
 	python3 dv/run.py --long -j 2 top_one_channel_r10 top_multi_r10 top_resets_r10 top_iso_small_r10 \
 	  top_snap_restore_r10 top_rcfg_guard_rollback_r10
+
+# Every test of dv/tests/release_tests.txt in full, at each release closure on a clean
+# clone after make pnr, whose routed netlist the gate-level tests read. Then the
+# figures of the runs that measure a target.
+RELEASE_FIGURES := engine busy:|isolation:|snapshot records:|acquisition speed:|fill and seek: fill|gain ports:|^C/N0
+
+release-regression:
+	@status=0; \
+	$(MAKE) gate-list || status=1; \
+	python3 dv/run.py --release -j $(JOBS) || status=1; \
+	for test in $$(grep -v '^#' dv/tests/release_tests.txt | cut -f1); do \
+	  grep -HE "$(RELEASE_FIGURES)" $(BUILD)/tests/$$test/s*/sim.log $(BUILD)/tests/$$test/s*/run.log 2> /dev/null || true; \
+	done; \
+	exit $$status
 
 elab:
 	$(MAKE) -s -f tools/tools.mk tool-elab ELAB_TOP=$(TOP) ELAB_LIST=$(FULL_LIST)
@@ -369,7 +383,12 @@ GATE_CELLS    = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*
                 $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 GATE_TESTS   ?= top_gate_regs top_gate_windows top_gate_one_channel top_gate_commit top_gate_two_bit
 
-gate:
+gate: gate-list
+	python3 dv/run.py --long -j 2 $(GATE_TESTS)
+
+# The gate-level bench's file list around the routed netlist
+.PHONY: gate-list
+gate-list:
 	@test -f $(GATE_NETLIST) || { echo "gate: no netlist at $(GATE_NETLIST)"; exit 1; }
 	@mkdir -p $(GATE_DIR)
 	sed 's/^module $(TOP) *(/module $(TOP)_netlist (/' $(GATE_NETLIST) > $(GATE_DIR)/$(TOP)_netlist.v
@@ -383,7 +402,6 @@ gate:
 	  echo "dv/tb/lfg_tb_gate_top.sv"; \
 	  grep '^dv/tb/' dv/tb/top_tb.f; \
 	} > $(GATE_DIR)/top_tb_gate.f
-	python3 dv/run.py --long -j 2 $(GATE_TESTS)
 
 format:
 	verible-verilog-format --inplace $$(find rtl dv -name '*.sv')

@@ -12,10 +12,11 @@ Expected values come from the model, from the NumPy floating-point loop
 model, or from an independent reference written in a unit's testbench. Every
 test prints ``TEST PASSED`` or ``TEST FAILED`` and fails the simulator's exit
 code on any mismatch or assertion. ``make test`` runs the model's own pytest
-suite and every folder under ``dv/tests`` on its fixed seeds, with the bound
-checkers of every unit active. Tests listed in
-``dv/tests/known_failures.txt`` still run and are reported, but do not fail
-the target.
+suite and every test of the CI list (``dv/tests/ci_tests.txt``) on its fixed
+seeds, with the bound checkers of every unit active. The longest top-level
+runs are in the release regression list instead (CPU time of CI, below).
+Tests listed in ``dv/tests/known_failures.txt`` still run and are reported,
+but do not fail the target.
 
 Simulation tests
 ----------------
@@ -29,14 +30,15 @@ Simulation tests
    * - Top level
      - ``top_one_channel``, ``top_multi``, ``top_ordering``,
        ``top_tick_wrap``, ``top_axi_stress``, ``top_resets``,
-       ``top_regs_smoke``, ``top_regs_windows``, ``top_regs_windows_reduced``,
+       ``top_reset_axi``, ``top_regs_smoke``, ``top_regs_windows``, ``top_regs_windows_reduced``,
        ``regs_header_top``
      - Samples from the NumPy generator through the whole block to AXI
        records, compared with the model; dumps early, mid and late in a
        block; a latch on a dump sample; a start long after reset; receiver
        time wrapping at 2^48; a 5 ms AXI stall and an error response in
        mid-epoch; each reset alone in mid-traffic with an access in the first
-       cycle after it; every register address of the built units; every
+       cycle after it; core resets placed on the AXI events of a burst;
+       every register address of the built units; every
        word of the channel windows above the last built channel
    * - Reconfiguration
      - ``top_iso_small``, ``top_iso_modes``, ``top_rcfg_commit_reduced``,
@@ -213,8 +215,8 @@ before the closed loops the script checks it dump by dump against the engine
 model's bursts. The run takes about three minutes. ``make accuracy`` runs
 it on seeds 1, 2 and 3 and fails when any Doppler of any seed goes above 1.3
 times the jitter or slips. The table gives the RMS phase error as a multiple of
-the thermal-noise jitter from the runs we made of the script at each seed,
-with no slip in any of them.
+the thermal-noise jitter from the runs of ``make accuracy`` with the 32-phase
+wipe at each seed, with no slip in any of them.
 
 .. list-table::
    :header-rows: 1
@@ -228,28 +230,28 @@ with no slip in any of them.
      - 1 kHz
      - Result
    * - 1
-     - 1.14
-     - 1.08
-     - 0.95
-     - 1.06
-     - 1.12
-     - 1.06
+     - 0.91
+     - 0.99
+     - 0.88
+     - 0.93
+     - 1.04
+     - 1.01
      - Pass
    * - 2
-     - 1.02
-     - 1.03
-     - 1.13
-     - 0.99
+     - 0.96
+     - 0.92
+     - 1.06
+     - 0.96
+     - 1.04
      - 1.05
-     - 1.13
      - Pass
    * - 3
-     - 1.20
-     - 1.20
-     - 1.07
-     - 0.84
+     - 0.96
+     - 1.19
+     - 1.01
+     - 0.86
      - 0.92
-     - 0.97
+     - 0.92
      - Pass
 
 Reconfiguration
@@ -651,18 +653,120 @@ test is unchanged. The times are simulator runs on a loaded machine.
    * - ``engine_two_bit``, ``engine_two_bit_edge``,
        ``engine_two_bit_switch``, ``engine_two_bit_sat``
      - The engine's model tests on two-bit samples with widths switching
-       every five blocks, products of 51, and a two-bit input matched to
+       every five blocks, parts of 204, and a two-bit input matched to
        the replica over a 10 ms period whose prompt sums sit at both limits
+   * - ``engine_one_bit_sat``
+     - The matched input of ``engine_two_bit_sat`` on one-bit samples, whose
+       parts of 68 reach both limits about 123,000 samples into the period
+   * - ``engine_long_period``
+     - A 55 dB-Hz signal on a 10,230-chip code at 1.023 Mchip/s, tracked at
+       its truth over a whole 10 ms period by one channel in each width,
+       against the model. The prepare step also checks each period's prompt
+       against the float model's mean, within five noise deviations, and
+       that no sum reaches a limit. On seed 1 the prompts are 1,968,991
+       (one-bit, float model 1,951,333) and 4,371,151 (two-bit, float model
+       4,405,377)
    * - ``loop_cn0_restart``
      - The specification's example of a switch in period 101, a switch at
        each period of a 20-period integration with the moments read
        through the image, and image word 29 around a switch back to one-bit
        and a restore of a two-bit image
-   * - ``loop_cn0_width`` (``make accuracy``)
-     - The C/N0 of one signal at 45 and 55 dB-Hz in each width against the
-       float model's figure for that width, replayed bit for bit on the loop
-       processor. It fails at 55 dB-Hz with 20 Hz of Doppler (known
-       failure)
+   * - ``loop_cn0_width``, ``loop_cn0_width_20ms`` (``make accuracy``)
+     - The C/N0 of one signal in each width against the float model's
+       figure for that width, replayed bit for bit on the loop processor,
+       at 1 ms for 45 dB-Hz and 55 dB-Hz with 20 Hz of Doppler and 55 dB-Hz
+       with 1 kHz, and at 20 ms for 55 dB-Hz with 2 Hz
+
+The C/N0 runs of ``make accuracy`` with the 32-phase wipe and the
+estimator that takes the noise from the variance of the power gave the
+differences below from the float model's figure (seed 1, one-bit and
+two-bit, against a limit of 0.5 dB). Every case ran without a slip, and
+the loop processor matched the model on every event.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Estimates
+     - One-bit
+     - Two-bit
+     - Result
+   * - 45 dB-Hz, 20 Hz, 1 ms
+     - 125
+     - +0.35 dB
+     - +0.36 dB
+     - Pass
+   * - 55 dB-Hz, 20 Hz, 1 ms
+     - 125
+     - +0.27 dB
+     - +0.25 dB
+     - Pass
+   * - 55 dB-Hz, 1 kHz, 1 ms
+     - 125
+     - +0.37 dB
+     - +0.49 dB
+     - Pass
+   * - 55 dB-Hz, 2 Hz, 20 ms
+     - 25
+     - -0.21 dB
+     - -0.28 dB
+     - Pass
+
+The eight-phase table read 0.89 and 1.18 dB low at 20 Hz, from its gain
+ripple, and the 32-phase table removes that. The moments estimator over a
+window of 16 integrations reads about 0.58 dB high on its own (a float
+simulation of Gaussian prompts gives +0.58 dB at both 23 and 36 dB per
+integration, with a deviation of 1.65 dB per estimate), which accounts for
+most of the positive differences at 1 ms. The two-bit case at 1 kHz lies
+0.01 dB inside the limit, so another seed can fail it.
+
+At 20 ms the signal-to-noise ratio of one integration is 36 to 38 dB, so the
+noise power is about 1/4,000 of the signal power. The earlier estimator took
+the noise as the difference ``16 m2 - Pd`` of truncated means and a table
+square root, and read 0.99 dB (one-bit) and 2.15 dB (two-bit) low here. The
+present one takes it from the exact variance of the power sums, and the
+model test checks it against the float moments formula on the same powers.
+
+The rest of the 20 ms loss is a property of the test signal. Its code has
+sharp chip edges and exactly 40 samples per chip, so every edge of the code
+sits at the same place between two samples, and the prompt of the sampled
+code drops by 2 x 520 / (40 x 1,023) = 2.5% when the local chip edge
+passes the next sample instant. The DLL discriminator is flat while the
+local edge stays between two sample instants, so the loop wanders onto that
+step now and then. At 2 Hz of Doppler the code moves against the samples by
+one sample in about 19 s, so the step stays in place for the whole run. The
+float model's correlation is a continuous triangle and has no such step, and
+a front end's filter would round the edges over a few samples. The script
+``dv/tests/loop_cn0_width/code_steps.py`` follows each integration's prompt
+against the sample grid (``--epochs 3000``, and ``--two-bit --epochs 5000``),
+leaving out the first 50 integrations:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Width
+     - Integrations
+     - Past the step
+     - Step
+     - Amplitude deviation, one side / all
+     - Estimate with the step levelled
+   * - One-bit (3,000 epochs)
+     - 99
+     - 20%
+     - 2.01%
+     - 1.05% / 1.32%
+     - +2.27 dB (6 windows)
+   * - Two-bit (5,000 epochs)
+     - 199
+     - 11%
+     - 2.00%
+     - 0.99% / 1.17%
+     - +1.12 dB (12 windows)
+
+On one side of the step the amplitude deviates by the thermal 1.1% of a
+36 dB integration, so the step is the whole excess. Over the test's 25
+estimates the window's +0.58 dB and a loss of about 0.8 dB from the step
+nearly cancel, and the case passes with that cancellation in its margin.
 
 Many top-level tests of release 1.0 were moved to the reduced build or
 shortened after the release to cut the cost of CI, so they are no longer
@@ -692,29 +796,74 @@ two-bit loss, for Doppler held at 0, 2, 20, 60, 120 Hz and 1 kHz:
      - 120 Hz
      - 1 kHz
    * - 1
-     - 1.16
-     - 1.07
+     - 1.01
+     - 0.99
+     - 1.02
+     - 0.96
+     - 0.99
+     - 1.01
+   * - 2
+     - 0.84
+     - 0.85
+     - 1.22
+     - 0.88
+     - 1.14
+     - 1.11
+   * - 3
+     - 0.96
+     - 1.21
+     - 0.87
+     - 0.84
      - 1.01
      - 1.03
-     - 1.05
-     - 1.05
-   * - 2
-     - 0.86
-     - 1.00
-     - 1.29
-     - 0.91
-     - 1.15
-     - 1.20
-   * - 3
-     - 1.17
-     - 1.15
-     - 0.90
-     - 0.86
-     - 1.03
-     - 1.09
 
-``make accuracy`` was run as its steps, not as one call, because one seed
-took 23 to 30 minutes on the loaded machine.
+``make accuracy`` was run as its steps: the target itself ran
+``loop_accuracy``, and then the six runs of ``engine_loop.py``,
+``loop_cn0_width`` and ``loop_cn0_width_20ms`` ran side by side with the
+target's commands, because one run took 40 to 70 minutes on the loaded
+machine.
+
+At 0 Hz of Doppler the carrier stands still against the table, and the mean
+of the latched phase error is the static error of the dithered wipe. The
+runs above gave +0.00020, -0.00045 and +0.00048 cycles on one-bit and
+-0.00033, -0.00030 and +0.00022 cycles on two-bit samples (seeds 1 to 3),
+of the size of the noise in a mean over 2,000 epochs of a 10 Hz loop, against
+the calculated bound of 0.0031 cycle for the 32-phase table.
+
+Core resets under AXI traffic
+-----------------------------
+
+Every top-level run has a checker on the AXI write channels
+(``lfg_tb_axi_check``). It models the port's synchronized reset from
+``rst_n`` with two flops of its own, as the specification places it, and
+checks that:
+
+* ``awvalid``, ``wvalid`` and ``bready`` are low while the master is in
+  reset, ``bready`` is high out of reset, and neither valid rises on the
+  first edge out of reset;
+* each valid is held with its payload until its ready, except where that
+  side is reset;
+* no W beat goes beyond its burst's length and ``wlast`` marks the last,
+  also for beats sent ahead of their address;
+* no response comes without a burst whose beats are all sent, counted from
+  the last reset;
+* the memory drives ``awready``, ``wready`` and ``bvalid`` low in reset.
+
+At the first edge of each reset it records which of the specification's
+burst states the bus was in. ``top_reset_axi`` runs one channel at 1 kHz
+and resets the core four times, each time on an event of the next epoch's
+burst, seen on the bench's AXI signals: the address accepted, a beat other
+than the last taken, the last beat taken while the memory holds the
+response for 64 cycles, and the address offered while the memory takes no
+address. The reset is driven in the time step of that edge, and the bench
+fails unless the checker recorded that state at the reset. A write of
+ring 0 BASE_LO goes out in the first cycle after each reset. It must be
+answered without an error and read back, and every other ring register,
+the interrupt status registers, the channel and the epoch grid must read
+their reset values with every interrupt output low. The ring and the
+channel are then set up again, and the records after each restart are
+compared with the model (one epoch after each of the first three resets,
+two after the last).
 
 Halts against the switching burst
 ---------------------------------
@@ -731,7 +880,12 @@ an engine so that an overrun meets the burst before the switching one, or
 the switching burst itself, in the prefetch slot. ``chan_sched_halt_rollback``
 stops a channel while its rollback is queued and while it is served, and
 ``chan_sched_halt_guard_snap`` while its guard snapshot is queued, taken, or
-queued behind four software snapshots. ``top_rcfg_halt_switch_reduced``
+queued behind four software snapshots. ``chan_sched_halt_rollback_start``
+halts a channel in each of those two rollback states and then asks for its
+start stamp. The stamp must be refused two cycles after the request, and the
+channel's STATUS, stamp, lag, active bank, membership and bursts must stay as
+they were, with no flip and no halt report. The rollback then ends with its
+usual outcome, and a start after it is accepted and the channel tracks. ``top_rcfg_halt_switch_reduced``
 stops a channel just after its switching burst at the top level, snapshots
 it and starts a channel from that snapshot, with every record and the
 snapshot record against the model. Both the bench test and the top-level
@@ -743,15 +897,57 @@ Handover then narrowing
 ``top_handover_narrow`` and ``top_handover_narrow_l5`` (``make
 handover-narrow``, full size, outside CI) capture 4 ms, search L1/E1 in
 full or the L5/E5a pilot in a 1,024-phase window aided from the L1 result,
-hand the best peak over onto a 50 Hz third-order PLL with FLL assist, and
-once the model shows three epochs of phase lock make a guarded commit to a
-10 Hz third-order PLL without FLL, with 4 ms integration on L5 where the
-secondary code is aligned. The result records, the handover snapshot, every
-observable record and the commit's stamp, target and outcome are compared
-with the reference search and the model. ``code_gen_fill`` times each fill
-alone and beside a seek in progress against the code generator's figures,
-and ``top_acq_speed_seek`` (``make acq-speed``) runs the full search with a
-channel start's seek in progress at the code fill.
+and hand the best peak over. The channel then follows the pull-in rule of
+the loop processor's specification. It pulls in on a 50 Hz second-order PLL
+with a 30 Hz first-order FLL, drops the FLL by a guarded commit after three
+epochs of phase lock, and after 20 more narrows to a 10 Hz third-order PLL
+without FLL by a second guarded commit, with 4 ms integration on L5 where
+the secondary code is aligned. On L1 a third guarded commit lengthens the
+integration to 20 ms once bit sync has the bit phase. The prepare step
+fails before any simulation unless every guard passes in the model, phase
+lock holds at every epoch from the narrowing guard's decision on, no cycle
+slips, and the run covers at least 200 epochs at 1 kHz after that decision
+and, on L1, ten integrations of 20 ms. The result records, the handover
+snapshot, every observable record and the last commit's stamp, target and
+outcome are compared with the reference search and the model. Both passed
+in the simulator on the eight-phase wipe with no record mismatch:
+``top_handover_narrow`` over epochs 0 to 377 (290 from the narrowing
+guard's decision, and ten 20 ms integrations) in 3,988 s, and
+``top_handover_narrow_l5`` over epochs 0 to 275 (203 from the decision) in
+3,150 s. In the model alone the L1 scenario also passes its checks with
+seed 2, and both pass them with the 32-phase wipe.
+
+The rule replaces an earlier scenario that pulled in on a 50 Hz
+third-order PLL with FLL_K1 from 60 Hz and FLL_K2 from 20 Hz, and narrowed
+three epochs after phase lock. In the model that loop wound ``R`` up to
+-1,310 Hz/s while it closed the 170 Hz error of the L1 handover, against a
+true Doppler rate of -0.9 Hz/s. The narrow loop took ``R`` over at the flip
+and moved ``F`` by 1.3 Hz every integration, from 1.9 Hz off the carrier at
+the flip to 24 Hz off when it lost phase lock 20 ms later. Clearing ``R`` at
+the flip, as a probe of the model alone, kept phase lock for 200 epochs,
+and setting ``F`` to the truth with ``R`` kept did not. Left on the wide
+loop without a commit, ``R`` swung on through +540 Hz/s, and the channel
+lost phase lock there too. The 32-phase wipe leaves this as it was (``R`` at
+-1,362 Hz/s at the flip and the same loss of lock in the model), so the
+wipe's ripple plays no part. A second-order pull-in with FLL assist avoids
+the wind-up, but narrowing straight from it failed as well, because ``F``
+stood 10 Hz off the carrier at the flip while the FLL ran. Hence the
+settling step.
+
+A commit that lengthens the integration leaves the C/N0 window that was
+open at the flip holding prompt powers of both lengths. After the L1 commit
+to 20 ms the model's estimate reads 28.5 dB-Hz for the 48 dB-Hz signal, so
+signal present clears from epoch 234 to the end of the run at epoch 377,
+while a window of 20 ms powers alone gives 47.3 dB-Hz from the same dumps.
+On L5 the narrowing to 4 ms clears signal present from epoch 89 to 152,
+until the next window closes. The tests therefore check phase lock, not
+signal present, after the narrowing, and the records carry the flag as the
+model has it.
+
+``code_gen_fill`` times each fill alone and beside a seek in progress
+against the code generator's figures, and ``top_acq_speed_seek`` (``make
+acq-speed``) runs the full search with a channel start's seek in progress
+at the code fill.
 
 Gate-level runs
 ---------------
@@ -1788,8 +1984,111 @@ between runs. Most of them were taken on a machine at a load of 30 to 50 on
 8 cores.
 
 The requirements aim at half an hour for CI on 8 cores, and CI has 120
-minutes on a runner that may have only two cores. Both call for ``make
-check`` to take no more than about 3 CPU-hours.
+minutes on a runner that may have only two cores. We hold ``.ci/run`` to 35
+minutes on 8 cores and 100 minutes on two (``taskset -c 0,1``) on a clean
+clone, with room left for the tests of a third band. Two cores run the check
+at about two CPU seconds per second, so 100 minutes allow about 3.3
+CPU-hours.
+
+CI and release lists
+~~~~~~~~~~~~~~~~~~~~
+
+Every test folder under ``dv/tests`` is in exactly one of two lists.
+``dv/tests/ci_tests.txt`` holds the tests of ``make test`` and ``make
+coverage``, and ``dv/tests/release_tests.txt`` holds those of ``make
+release-regression``, each with its reason. A run of a whole list first
+checks both lists, and it fails, naming the test, on a folder that is in
+neither list or in both, on a listed name without a folder, on a CI test
+without a ``test.cfg`` and on a test of ``not_under_coverage.txt`` that is not
+in the CI list. A new test therefore fails the check until it is put in one
+list. ``make mutants`` fails a planted fault whose test is not in the CI
+list.
+
+``make release-regression`` runs every test of the release list in full,
+each from its ``long.cfg`` where it has one, and then prints the lines of
+the runs that measure a target (engine busy, isolation, snapshot records,
+acquisition speed, gain ports and C/N0). It is run at every release closure
+on a clean clone, after ``make pnr``, because the five gate-level tests read
+the routed netlist and fail without it. Its results go into the README with
+the release. The targets that run a few of these tests (``make throughput``,
+``make isolation`` and the others) stay as they were.
+
+The release list holds the long runs that were already outside CI (the
+96-channel runs, release 1.0's forms, the handover then narrowing pair, the
+gate-level runs and ``loop_cn0_width``) and six top-level tests that moved
+there from CI for their run time. Each of the six keeps its checks in CI
+through other tests. None of them ran under coverage or is the test of a
+planted fault, so the coverage figures and ``make mutants`` do not change.
+The CPU times are of one run each with ``python3 dv/run.py -j 2 NAMES``,
+preparation and comparison included, on a machine at a load of about 20 on
+8 cores. ``top_handover`` was stopped before its end there, and its figure
+is from the two-core run of release 1.1 (Two cores, below), which took
+368 s for ``top_axi_stress`` against 441 s here.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - CPU s
+     - Where its checks stay in CI
+   * - ``top_iso_small``
+     - 454
+     - Its bandwidth, order and integration commits are among those of
+       ``top_iso_modes``
+   * - ``top_handover``
+     - 341
+     - The handover in ``acq_handover`` and ``meas_handover``, the full
+       search at the top level in ``top_acq_smoke`` and ``top_acq_speed``
+   * - ``top_axi_stress``
+     - 441
+     - The 5 ms stall and the error response in ``dma_stall_5ms``,
+       ``meas_stall_5ms`` and ``dma_error``
+   * - ``top_agc_step``
+     - 221
+     - ``top_agc_step_45`` makes the same level steps with the same
+       settling checks, under 45 dB-Hz channels
+   * - ``top_rcfg_dump_cycle``
+     - 241
+     - ``top_rcfg_dump_cycle_reduced`` places commits on the write-back
+       cycle of the dump burst
+   * - ``top_width_switch_45``
+     - 208
+     - ``top_width_switch`` makes the same width switches, and
+       ``top_agc_step_45`` holds 45 dB-Hz lock through level steps
+
+Many top-level tests were moved to the reduced size or shortened in
+release 1.1, and the spans we read have little slack left. The prepare
+script of ``top_snap_restore`` refuses fewer than its 24 epochs, which run
+600 blocks past the second restore. ``top_width_switch`` ends about one
+epoch later than its own check of four epochs after the second switch
+requires, about 4% of its span, which we did not cut.
+``top_rcfg_dump_cycle_reduced`` runs five epochs with two commits on each
+of two channels, and the first commit of a channel cannot land on the
+write-back cycle. Tests of
+one bench and size already share one simulator build and one coverage
+build. The exception is ``top_tick_wrap``, whose tick counter starts near
+the wrap by a define, because its reset value is a parameter of the RTL.
+
+Before a test under coverage leaves the CI list, ``python3
+dv/coverage_report.py --without NAME --sole`` after a ``make coverage``
+gives the figures without that test's data and names the cover points that
+one test alone hits.
+
+The coverage build of the full-size top-level bench served only the three
+register tests at that size (``regs_header_top``, ``top_regs_smoke`` and
+``top_regs_windows``), which make register accesses and nothing else. We ran
+``make coverage JOBS=2`` on this tree, and it passed with 254 runs in 3,694 s
+of wall clock and 7,393 CPU seconds at a load of about 20. The full-size
+build took 706 CPU seconds of that and the three tests' runs 15 s. Without
+their data every unit still meets 90% of lines and branches and every cover
+point is hit, and the only change is one branch of ``lfg_meas_regs.sv``
+(line 239) that no other test takes, so meas goes from 265 to 264 of its
+274 branches (96.4%). The three tests therefore stay in CI in the simulator
+and leave coverage (``not_under_coverage.txt``). The same run names the
+tests that alone hit a cover point: ``chan_sched_commit``, ``code_gen_fill``,
+``dma_error``, ``engine_two_bit_sat``, ``gain_burst``, ``loop_bank_flip``,
+``meas_grid_1hz``, ``meas_stall_long``, ``sample_in_wrap`` and
+``top_rcfg_dump_cycle_reduced``, which must stay in CI under coverage.
 
 Before and after
 ~~~~~~~~~~~~~~~~
@@ -1903,8 +2202,8 @@ and 65 s were spent in make and the runners outside any job.
      - coverage
      - 163
 
-The total is at the aim of 3 CPU-hours within 0.3%, with the two-bit tests
-included. A second run of the whole check, made while a full-size synthesis
+The total was within 0.3% of the 3 CPU-hours we then aimed at, with the
+two-bit tests included. A second run of the whole check, made while a full-size synthesis
 ran on two more threads of the same machine, took 16,658 CPU seconds (4.63
 hours) for the same 1,055 jobs, so CPU time on a shared machine also grows
 with the load, by more than half here. Before the top-level tests moved to the reduced size and the
@@ -2060,7 +2359,7 @@ on two cores. ``make check`` took 11,679 CPU seconds (3.24 hours), of which
      - 25
      - 19
 
-The check misses its aim of 3 CPU-hours by 8% in this run, after 3.01
+The check took 8% more than the 3 CPU-hours we then aimed at, after 3.01
 hours in the run before. Two things moved the figure. The tree now holds
 the 45 dB-Hz lock tests, the two-bit tests of engine-moving commits, width
 writes beside commits, band 1 limits, resets while a gain word crosses and
@@ -2074,3 +2373,50 @@ the top-level bench (668 s reduced and 444 s at full size), the coverage
 run of ``top_rcfg_dump_cycle_reduced`` (397 s), ``top_axi_stress`` (368 s)
 and ``top_handover`` (341 s) in the simulator, and the scheduler commit
 proof's cover task (276 s).
+
+After the lists
+~~~~~~~~~~~~~~~
+
+We have not run ``make check`` or ``.ci/run`` on the tree with the release
+regression list, so the figures below are an estimate. They start from the
+two-core run of release 1.1 above and take off the six tests that left CI,
+at their CPU times in the table of CI and release lists, and the full-size
+coverage build with the three runs on it, at 444 s and 15 s. The lower
+saving of the simulator runs scales the five tests measured here by
+368/441, the ratio of the two measurements of ``top_axi_stress``, to allow
+for the heavier load of our machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class
+     - Release 1.1, two cores (CPU s)
+     - Estimate (CPU s)
+   * - Simulator runs (``make test``)
+     - 5,288
+     - 3,380 to 3,640
+   * - Coverage (``make coverage``)
+     - 4,962
+     - 4,500
+   * - Planted faults, proofs, model tests, lint and elaboration
+     - 1,335
+     - 1,335
+   * - Make and the runners outside any job
+     - 95
+     - 95
+   * - Total
+     - 11,679 (3.24 h)
+     - 9,310 to 9,570 (2.59 to 2.66 h)
+
+Release 1.1 took 5,875 s of wall clock on two cores for its 11,679 CPU
+seconds, and an earlier tree took 1,768 s on 8 cores for 10,826. At those
+ratios the estimate comes to 78 to 80 minutes on two cores and about 26
+minutes on 8 cores, which leaves 20 minutes on two cores, about 2,400 CPU
+seconds, for the tests of a third band. The longest chain of jobs on 8
+cores is the coverage build of the reduced top-level bench and then the
+coverage run of ``top_rcfg_dump_cycle_reduced``, 668 s and 397 s in the
+two-core run, well inside that. The coverage run on this tree took 49% more
+CPU time than the same class in the two-core run (7,393 s against 4,962 s,
+the reduced top-level build 1,212 s against 668 s) on a machine at a load
+of about 20, so on a loaded runner the check will take longer than the
+estimate.

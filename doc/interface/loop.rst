@@ -203,7 +203,7 @@ Offsets 0xc0-0xdf answer PSLVERR.
    * - 0xac
      - LOCK_THR
      - RW
-     - 0x0a3d051f
+     - 0x10000800
      - Bits 15:0 lock-on level, bits 31:16 lock-off level (must not be below
        the lock-on level)
    * - 0xb0
@@ -430,6 +430,88 @@ when ``pli`` is at or below the lock-on level and clears when it is above the
 lock-off level. Each clearing of phase lock adds one to ``slips`` and pulses
 ``lock_lost_valid`` with the channel in the retire cycle.
 
+The reset levels of LOCK_THR (lock-on 1/32 cycle, lock-off 1/16 cycle) and
+LOCK_CFG (LK = 3) hold lock on the weakest signal the block supports. That
+signal has the coherent SNR per integration of a 45 dB-Hz signal at 1 ms on
+one-bit samples, the case of the carrier-phase accuracy target, so it gets
+3 dB weaker with every doubling of the integration time. The loop bandwidth
+must stay at or below B_n T = 0.05, so that the loop's own jitter adds
+little to the discriminator noise.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Integration
+     - Weakest signal
+     - Widest PLL bandwidth
+     - ``pli`` mean and deviation, data / pilot (cycle)
+   * - 1 ms
+     - 45 dB-Hz
+     - 10 Hz
+     - 0.0206 / 0.0208, 0.0040 / 0.0040
+   * - 2 ms
+     - 42 dB-Hz
+     - 10 Hz
+     - 0.0209 / 0.0207, 0.0042 / 0.0041
+   * - 4 ms
+     - 39 dB-Hz
+     - 10 Hz
+     - 0.0214 / 0.0215, 0.0044 / 0.0044
+   * - 5 ms
+     - 38 dB-Hz
+     - 10 Hz
+     - 0.0222 / 0.0222, 0.0043 / 0.0045
+   * - 10 ms
+     - 35 dB-Hz
+     - 5 Hz
+     - 0.0233 / 0.0240, 0.0041 / 0.0047
+   * - 20 ms
+     - 32 dB-Hz
+     - 2.5 Hz
+     - 0.0266 / 0.0269, 0.0057 / 0.0056
+
+The last column comes from the float model closing a third-order PLL with
+a 10 Hz FLL around this loop processor, seed 1, over 3,800 integrations
+after pull-in (2,800 at 10 and 20 ms, ``python3 dv/model/lock_levels.py``). We derive the levels from the 1 ms case. After the
+one-bit loss of 2/pi, C/N0 T is 20.1, the phase noise of the discriminator is
+1/sqrt(2 x 20.1) = 0.158 rad or 0.0251 cycle, and ``|e_p|`` has a mean of
+0.0200 cycle and a deviation of 0.0151 cycle. With LK = 3 the indicator is a
+mean over about 15 integrations, so it settles at 0.0204 cycle with a
+deviation of 0.0040 cycle, as the float model shows. The release 1.1 levels
+(0.020 and 0.040 cycle) put the lock-on level at that mean and the lock-off
+level five deviations above it, and the indicator rose above 0.040 cycle in
+about one integration in 60,000, once a minute at 1 ms.
+
+The lock-on level of 1/32 cycle lies 2.7 deviations above the mean, so the
+indicator is at or below it in 99.2% of integrations and the flag sets as
+soon as the pull-in is over. After a loop init (``pli`` = 1/4 cycle) that
+takes about 25 integrations at LK = 3. The lock-off level of 1/16 cycle is
+what a channel that has lost lock passes on its way to 1/8 cycle (Costas) or
+1/4 cycle (pilot), in about four integrations on the data component and two
+on the pilot. A guard window should therefore be at least a few
+integrations longer than that.
+
+The false-loss rate is the probability per integration that a locked
+indicator rises above the lock-off level on noise alone. We compute it from
+the indicator's stationary distribution, a Markov chain over its value with
+the exact phase distribution of a noisy prompt
+(``dv/model/lfg_model/locklevels.py``, checked by ``make test``). At the
+weakest signal and 1 ms it is below 1e-13 on the data component and 2e-11 on
+the pilot, which is one false loss in 1.6 years of tracking per pilot
+channel. The pilot's figure is set by a single integration whose phase
+lands near half a cycle, with a probability of the order of e^-20, which
+lifts the indicator by 1/16 cycle alone. The Costas discriminator folds such
+a phase into a quarter cycle. A smaller LK raises the rate at 1 ms to 1e-7
+(LK = 2) and 2.4e-4 (LK = 1), so the shorter smoothing suits only stronger
+signals or short runs.
+
+The longer integrations are less comfortable, because the loop's jitter and
+the code error raise the float model's mean. Taken with the SNR that gives
+that mean, the rate stays below 3e-10 per integration up to 5 ms, and is
+4e-10 (data) and 1.3e-8 (pilot) at 10 ms and 1.7e-7 on data at 20 ms, one
+false loss in about 32 hours at 32 dB-Hz. The 20 ms data row also reaches
+the lock-on level in only 82% of integrations.
+
 The C/N0 estimate uses the moments of the prompt power over 2^w complete
 integrations. The shift is ``c_eff = c + two_bit``, with c from CN0_CFG and
 ``two_bit`` from the dump event, so a two-bit dump takes one more bit:
@@ -440,13 +522,24 @@ integrations. The shift is ``c_eff = c + two_bit``, with c from CN0_CFG and
    pw  = min((a*a + b*b) >> 8, 65535)
    s2 += pw;  s4 += pw*pw;  n += 1
    when n >= 2^w:
-     m2 = s2 >> w;  m4 = s4 >> w;  X = 2*m2*m2 - m4
+     Q = s2*s2;  M = s4 << w;  X = 2*Q - M;  V = M - Q
      if X <= 0:       cn0 = 0
+     elif V <= 0:     cn0 = 65535
      else:
-       Pd = SQRT16(X);  Pn = 16*m2 - Pd
-       if Pn <= 0:    cn0 = 65535
-       else:          cn0 = clamp((((LOG2(Pd) - LOG2(Pn)) >>> 8) * 12330 >>> 12) + CN0_OFFSET, 0, 65535)
+       Pd = SQRT16(X);  S = 16*s2 + Pd
+       L  = LOG2(Pd) + LOG2(S) - LOG2(V) - 2^19
+       cn0 = clamp(((L >>> 8) * 12330 >>> 12) + CN0_OFFSET, 0, 65535)
      s2, s4, n = 0, 0, 0
+
+With the means m2 = s2 / 2^w and m4 = s4 / 2^w, X is 2^2w (2 m2^2 - m4),
+the signal power squared, and V is 2^2w (m4 - m2^2), the variance of the
+power. The noise power is ``16 m2 - 16 sqrt(2 m2^2 - m4)``, which equals
+``256 V / (2^w S)``, so L is log2 of signal over noise times 2^16. We take
+the noise from V because at 36 dB of signal-to-noise ratio per integration
+the difference ``16 m2 - Pd`` is 1/4,000 of ``Pd`` and would need a square
+root good to 10^-6. Taken from V, the noise inherits only half the relative
+error of ``SQRT16``, and the estimate stays within 0.03 dB of the exact
+moments formula on the same powers (``make test``).
 
 Before any of this, every dump compares its ``two_bit`` with ``wid``. A
 change empties the window and sets ``cn0_wait``, and while ``cn0_wait`` is
@@ -458,16 +551,20 @@ samples`_ states the rule with an example.
 The window length w comes from the bank in the dump event. A flip can
 shrink it while the old window is part full, and the next complete dump then
 closes the window with all n powers, using the new w (from window 7 down to
-1, n = 128 and m2 = s2 >> 1). Every step above is exact for such a window,
-where s2 stays below 2^23, m2 below 2^22 and X below 2^45.
+1, n = 128). Every step above is exact for such a window, where s2 stays
+below 2^23, Q and M below 2^46, and X and V lie between -2^46 and 2^47.
 
 The power saturates once ``a*a + b*b`` reaches 2^24, so software chooses c
-to keep the strongest expected prompt below 2^12. A wiped sample adds about
-1.2 to the prompt of a 55 dB-Hz signal (13 times its one-bit amplitude), so
-a 1 ms prompt reaches about 2^15.6 and needs c = 4, and every doubling of
-the integration time adds one. The extra bit of ``c_eff`` covers the larger
-prompt of a two-bit band, so the same c serves both widths. The testbenches
-follow that rule.
+to keep the strongest expected prompt below 2^12. On a one-bit band a wiped
+sample adds about 4.8 to the prompt of a 55 dB-Hz signal (the wipe's signal
+gain of 48.07 times the signal's one-bit amplitude), so a 1 ms prompt
+reaches about 2^17.6 and needs c = 6, and every doubling of the integration
+time adds one. For an integration of T ms, c = 6 + ceil(log2 T), for
+example 11 at 20 ms. The extra bit of ``c_eff`` covers the larger prompt of
+a two-bit band, so the same c serves both widths. The noise of a weak signal
+then still spans about 150 steps of ``a`` at 1 ms and 21 at 20 ms, so the
+truncation of ``pw`` costs nothing measurable. The testbenches follow that
+rule.
 
 ``SQRT16(X)`` is 16 sqrt(X) from a table with linear interpolation. Let k =
 len(X) - 1 and j = floor((k - 14) / 2); ``y = X >> 2j`` (or ``X << -2j``) lies in
@@ -499,6 +596,48 @@ are:
      - Bit phase known (bit sync found, or a software or secondary-code source)
    * - 3
      - Side peak suspected
+
+Pull-in and narrowing
+~~~~~~~~~~~~~~~~~~~~~
+
+A bank flip carries ``F``, ``R`` and ``C`` over unchanged, so a narrow loop
+starts from whatever the wide loop before it left there. A 10 Hz third-order
+PLL without FLL keeps phase lock through the flip only if ``F`` is within a
+few hertz of the carrier and ``R`` close to the true Doppler rate. The
+phase-lock flag shows neither, and the block reports ``F`` and ``R`` only in
+snapshot records. While an FLL assists, ``F`` wanders by several hertz. A
+third-order loop, and FLL_K2 in particular, winds ``R`` up while it closes
+the frequency error of a handover, and ``R`` then takes hundreds of
+milliseconds to come back.
+
+Software therefore pulls a channel in on one bank and narrows it by two
+guarded commits, each made once phase lock has held for a run of
+consecutive epochs at 1 ms. The lock levels are 22.5 and 33.75 degrees
+(LOCK_THR 0x18001000) throughout, and every loop integrates over 1 ms until
+the narrow one:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Loop
+     - Committed after
+   * - Pull-in
+     - Second-order PLL (50 Hz) with a first-order FLL (30 Hz, FLL_K1 only)
+     - The start
+   * - Settling
+     - The same PLL without FLL
+     - 3 epochs of phase lock
+   * - Narrow
+     - Third-order PLL (10 Hz) without FLL
+     - 20 epochs of phase lock after the settling guard passed
+
+The second order never writes ``R``, so it keeps the zero of the loop init
+until the narrow loop builds it up from there. Note that ``R`` counts per
+integration, so a later change of integration length scales the rate it
+stands for by the ratio of the lengths. From a settled loop that error is
+below the true rate itself, and on a data component software lengthens the
+integration only once the bit phase is known (lock flag bit 2).
 
 Latch records
 ~~~~~~~~~~~~~

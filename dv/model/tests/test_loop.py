@@ -122,7 +122,7 @@ def test_config_rules():
     assert LoopConfig(lock_on=10, lock_off=9).check() == ["lock-off below lock-on"]
     assert LoopConfig(cn0_window=0).check() == ["C/N0 window"]
     assert dict(LoopConfig().registers())[0x80] == 0x0502
-    assert dict(LoopConfig().registers())[0xAC] == 0x0A3D051F
+    assert dict(LoopConfig().registers())[0xAC] == 0x10000800
 
 
 def test_loops_track_generated_signal():
@@ -157,7 +157,7 @@ def test_loops_track_generated_signal():
         order=2, component=COMPONENT_PILOT, int_code=0, bit_code=0, pll_k1=gain_register(1.414 * pll_w * U),
         pll_k2=gain_register(pll_w ** 2 * period * U), 
         dll_k1=gain_register(1.414 * dll_w * gain * U * 2), dll_k2=gain_register(dll_w ** 2 * period * gain * U * 2),
-        aid=gain_register(2 ** 8 * 10.23 / 1575.42), lock_shift=3, cn0_shift=2, cn0_offset=40 * 256,
+        aid=gain_register(2 ** 8 * 10.23 / 1575.42), lock_shift=3, cn0_shift=4, cn0_offset=40 * 256,
         cn0_window=7)
     loop.init(0, car_fw, code_fw)
     for block in range(blocks):
@@ -260,6 +260,29 @@ def test_cn0_estimate_follows_snr():
         i, q = amplitude + noise * rng.standard_normal(), noise * rng.standard_normal()
         loop.dump(dump(0, period, [0, 0, 0, 0, round(i), round(q), 0, 0, 0, 0]))
     assert abs(loop.states[0].cn0 / 256 - 43.0) < 1.0
+
+
+@pytest.mark.parametrize("amplitude, noise, window", [(1900, 21, 4), (2660, 25, 4), (300, 30, 7), (60, 20, 2)])
+def test_cn0_arithmetic_matches_float_moments(amplitude, noise, window):
+    """At 36 dB per integration the noise term is 1/4,000 of the signal, so the estimate rests on exact moments."""
+    rng = np.random.default_rng(amplitude)
+    loop = LoopProcessor(1)
+    config = LoopConfig(cn0_window=window, cn0_offset=0, cn0_on=0, cn0_off=0)
+    errors = []
+    for trial in range(40):
+        state = loop.states[0]
+        powers = []
+        for k in range(1 << window):
+            a = round(amplitude + noise * rng.standard_normal())
+            b = round(noise * rng.standard_normal())
+            powers.append((a * a + b * b) >> 8)
+            loop.cn0_update(state, config, [0, 0, 0, 0, a, b, 0, 0, 0, 0])
+        m2 = np.mean(powers)
+        m4 = np.mean(np.square(powers, dtype=np.float64))
+        signal = math.sqrt(2 * m2 * m2 - m4)
+        errors.append(state.cn0 / 256 - 10 * math.log10(signal / (m2 - signal)))
+    assert max(abs(error) for error in errors) < 0.03
+    assert abs(np.mean(errors)) < 0.015
 
 
 # Chip-rate change at the switch dump

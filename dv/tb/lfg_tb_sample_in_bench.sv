@@ -898,7 +898,9 @@ module lfg_tb_sample_in_bench
         expect_count("switches", switches, 2);
       end
       "width": begin
-        // Nothing completed since the core reset
+        // Reset values, then nothing completed since the core reset
+        width_status(0);
+        width_status(1);
         width_write(0, 1'b1, 1'b1);
         width_write(1, 1'b1, 1'b1);
         width_access(1'b1, 0, OffWidthStatus, 32'h1);

@@ -934,6 +934,87 @@ module lfg_tb_dma;
     reader_paused = 1'b0;
   endtask
 
+  // Wait for the observable ring's answer to the offer now being made
+  task automatic wait_obs_answer(input int unsigned limit);
+    int unsigned waited;
+    waited = 0;
+    while (!rec_obs.unit_valid) begin
+      @(posedge clk);
+      if (++waited > limit) begin
+        fail("observable unit not offered");
+        return;
+      end
+    end
+    while (offering[RING_OBS] || rec_obs.unit_valid) begin
+      @(posedge clk);
+      if (++waited > limit) begin
+        fail("observable unit not answered");
+        return;
+      end
+    end
+  endtask
+
+  // An observable answer held back by eight waiting units keeps the read
+  // pointer of its second cycle, and a read pointer written during the hold
+  // is seen by the next offer only
+  task automatic run_held_answer();
+    int unsigned queued;
+    int unsigned big;
+    int unsigned drops_before;
+    int unsigned accepted_before;
+    reader_paused = 1'b1;
+    ring_setup(RING_OBS, ring_base(RING_OBS), 16 * 64, 0);
+
+    // Units taken while the memory accepts nothing, until an answer is held
+    u_mem.stall(100_000);
+    queued = 0;
+    forever begin
+      src_push(RING_OBS, 1);
+      repeat (40) @(posedge clk);
+      if (offering[RING_OBS] || rec_obs.unit_valid || queued > 16) break;
+      queued++;
+    end
+    u_mem.stall(0);
+    if (queued < QueueUnits || queued > 16) begin
+      fail($sformatf("observable answer held after %0d waiting units", queued));
+    end
+    wait_obs_answer(20_000);
+    drain(200_000);
+
+    // 40 published beats, then the waiting units, then an offer that fits
+    // only without those 40 beats
+    repeat (4) src_push(RING_OBS, 10);
+    while (!src_idle(RING_OBS) || pub_count[RING_OBS] != 4) @(posedge clk);
+    u_mem.stall(100_000);
+    repeat (queued) src_push(RING_OBS, 1);
+    big = 64 - 40 - queued;
+    src_push(RING_OBS, big);
+    while (!(rec_obs.unit_valid && rec_obs.unit_beats == big)) @(posedge clk);
+    drops_before = offer_drops[RING_OBS];
+    accepted_before = accepted[RING_OBS];
+    repeat (40) @(posedge clk);
+    if (!offering[RING_OBS]) begin
+      fail("observable offer not held");
+    end
+    consume(RING_OBS);
+    repeat (40) @(posedge clk);
+    u_mem.stall(0);
+    wait_obs_answer(20_000);
+    if (offer_drops[RING_OBS] != drops_before + 1 || accepted[RING_OBS] != accepted_before) begin
+      fail($sformatf(
+           "held unit of %0d beats accepted with the read pointer written after its offer", big));
+    end
+
+    // The next offer sees the new read pointer
+    src_push(RING_OBS, big);
+    wait_obs_answer(20_000);
+    if (accepted[RING_OBS] != accepted_before + 1) begin
+      fail($sformatf("unit of %0d beats dropped after the read pointer moved", big));
+    end
+    reader_paused = 1'b0;
+    drain(200_000);
+  endtask
+
   task automatic run_stall(input longint unsigned stall_cycles, input int unsigned epochs,
                            input longint unsigned size, input bit expect_drops);
     ring_setup(0, ring_base(0), size, 0);
@@ -1208,6 +1289,7 @@ module lfg_tb_dma;
         run_random(200, 1'b1, 1'b1);
       end
       "threshold": run_threshold();
+      "held_answer": run_held_answer();
       "stall": run_stall(2_250_000, 9, 16 * 65536, 1'b0);
       "stall_long": run_stall(3_600_000, 12, 16 * 875, 1'b1);
       "reset": run_reset();

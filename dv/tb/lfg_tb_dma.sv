@@ -1135,7 +1135,9 @@ module lfg_tb_dma;
     endcase
 
     // Beats of the head burst that the memory has not taken, and every unit
-    // published and not yet read
+    // published and not yet read. The memory can take beats until the edge
+    // before the reset, so they are read in the reset's own cycle.
+    @(negedge clk);
     for (int beat = u_mem.head_beats_taken(); beat < u_mem.head_beats(); beat++) begin
       longint unsigned addr;
       addr = u_mem.head_address() + beat * BeatBytes;
@@ -1147,9 +1149,6 @@ module lfg_tb_dma;
         kept.push_back('{ring, expected[ring][index], ref_base[ring], ref_size[ring]});
       end
     end
-    bursts_at_reset = u_mem.bursts_seen();
-
-    @(negedge clk);
     rst_n = 1'b0;
     reg_lock = new(1);
     reader_lock = new(1);
@@ -1173,7 +1172,9 @@ module lfg_tb_dma;
       pushed_base[ring] = src_pushed(ring);
     end
 
+    // An address offered before the reset can still be taken on its first edge
     repeat (2) @(posedge clk);
+    bursts_at_reset = u_mem.bursts_seen();
     repeat (10) begin
       @(posedge clk);
       if (awvalid || wvalid || bready || rec_obs.unit_ready || rec_snap.unit_ready ||

@@ -181,10 +181,8 @@ module lfg_corr_front
 
   always_ff @(posedge clk) begin
     if (start) begin
-      car_phase_q  <= slots[start_tag].car_phase;
-      car_carry_q  <= 1'b0;
-      code_frac_q  <= slots[start_tag].code_frac;
-      code_carry_q <= 1'b0;
+      car_phase_q <= slots[start_tag].car_phase;
+      code_frac_q <= slots[start_tag].code_frac;
     end else if (s1_valid) begin
       {car_carry_q, car_phase_q} <= {1'b0, car_phase_q} + {1'b0, car_fw1 << 3};
       {code_carry_q, code_frac_q} <= {1'b0, code_frac_q} + {1'b0, code_step_q};

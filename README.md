@@ -275,6 +275,12 @@ says so.
   component, and CI runs from an explicit test list, with the longest
   top-level runs in a release regression list.
 
+The third band (E5b), the next of the requirements' later features, is
+specified (`doc/interface/third_band.rst`), reviewed (`doc/design_review.rst`,
+Third band) and carried through the transaction model and the sample
+generator, but its RTL and top-level tests are not built yet, and the block
+has two bands.
+
 ## Measured results
 
 Each figure was measured by the make target named beside it, on the full
@@ -298,16 +304,16 @@ not been repeated on the 32-phase wipe.
 | C/N0 of one signal, two-bit against one-bit | Each width within 0.5 dB of the float model's figure for it | With the 32-phase wipe and the variance form of the estimator, seed 1: 45 dB-Hz at 20 Hz, +0.35 dB one-bit and +0.36 dB two-bit. 55 dB-Hz at 20 Hz, +0.27 and +0.25 dB. 55 dB-Hz at 1 kHz, +0.37 and +0.49 dB. 55 dB-Hz at 2 Hz with 20 ms integrations, -0.21 and -0.28 dB. All within the limit, with thin margins (known issues) | `make accuracy` (`loop_cn0_width`, `loop_cn0_width_20ms`) |
 | Isolation under change | Other channels bit-identical, no slip | `top_iso_modes` (11 channels, 8 changing) in `make test` and `top_iso_small` (6 channels, 3 changing) in the release regression: every record of the other channels identical, the changed channels equal to the model. Release 1.1: at 96 channels with 9 changing, 845 records of the 87 other channels identical | `make test`, `make release-regression`, `make isolation` |
 | Isolation under change, both bands in two-bit mode, gain loops automatic | Other channels bit-identical, no slip | Release 1.1: at 96 channels with 9 changing and input steps of +6 dB on L1 and -6 dB on L5 among the commits, 845 records of the 87 other channels identical and the changed channels equal to the model. The 46 gain word changes at the ports are the same in both runs and equal to the model's in word and tick | `make isolation` |
-| Core clock 450 MHz, full size, slow corner | Timing met | Met by the layout estimate with 3 ps to spare (954,870 cells), on a tree without the DMA's admission adders and the C/N0 estimator's new stages; -213.2 ps in the ideal-clock report, at the acquisition handover's ratio products. Short of the 25 ps margin aimed for after two attempts (known issues) | `make synth` |
-| Same, reduced build | Timing met | Met by the layout estimate with 54 ps to spare (586,203 cells), on the same tree; -157.7 ps in the ideal-clock report | `make synth-reduced` |
-| Size | | Full build 954,870 cells and 205,365 registers, reduced build 586,203 cells and 137,617 registers, on the tree of the first timing attempt (release 1.1: 946,776 and 583,016 cells). By unit in `syn/README.rst` | `make synth`, `make synth-reduced`, `make synth-units` |
+| Core clock 450 MHz, full size, slow corner | Timing met | Met by the layout estimate with 21 ps to spare (957,590 cells, 206,036 registers); -136.7 ps in the ideal-clock report, the latest path at the engine setup's code-word multiple. Short of the 25 ps margin aimed for after two attempts (known issues) | `make synth` |
+| Same, reduced build | Timing met | Met by the layout estimate with 54 ps to spare (586,203 cells), on a tree without the DMA's admission adders and the C/N0 estimator's new stages; -157.7 ps in the ideal-clock report | `make synth-reduced` |
+| Size | | Full build 957,590 cells and 206,036 registers; reduced build 586,203 cells and 137,617 registers on a slightly earlier tree (release 1.1: 946,776 and 583,016 cells). By unit in `syn/README.rst` | `make synth`, `make synth-reduced`, `make synth-units` |
 | Layout, reduced build, 450 MHz | Every net routed, no DRC violation, no negative setup slack at WC or hold slack at BC | Release 1.1 netlist assembled from units synthesized alone (579,118 cells, 137,959 registers): routed with 0 DRC violations, setup +51.2 ps at WC (no negative slack), hold +7.6 ps at BC, 662,969 cells with fill and taps, 103 macros, core 356,502 um2 at 41.6%, clock tree skew 23.4 ps on `clk`, GDS merged. One call of `make pnr` on a clean clone, 2,331 s on six cores (release 1.0: +165.2 ps and +8.0 ps) | `make pnr` |
 | Layout, full build | Run once, outside CI | Stopped after 90 minutes in the clock tree step (floorplan, placement and its repair done), no routed figures, see the known issues | `make pnr-full` |
 | Equivalence, routed reduced netlist against the RTL | Proved, unit by unit where needed | Proved as a chain in the same call of `make pnr`: each of the twelve unit instances of the assembled netlist against its RTL with its own synthesis stages (1 s for the register block to 42 s for the loop processor), the glue with the units as boxes, and the routed netlist against the assembled one with 137,140 registers paired, 232 s of checks in all. Table in `syn/README.rst` | `make pnr` (`make equivalence`) |
 | Gate level, routed reduced netlist from unknown values | One top-level test passes, every control output known after reset | Routed release 1.1 netlist, assembled from units: `top_gate_regs` (identity, reset values, PSLVERR on unmapped addresses, every control output known after reset), `top_gate_windows` (every word of the windows above the last built channel), `top_gate_one_channel` (one channel from the sample port to an epoch record over AXI, against the model, 1,350 s), `top_gate_commit` (a loop bandwidth commit on one tracking channel, the record after it against the model, 1,357 s) and `top_gate_two_bit` (one channel on two-bit bands with both gain loops running and input steps, its record and both gain ports' words and ticks against the model, 1,387 s) pass | `make gate` |
 | Snapshots in a 5 ms AXI stall, 96 channels at 1 kHz | No overrun, drops counted, observable ring whole | Release 1.1: nine requests, seven records written, two dropped and counted as the model predicts, no overrun, every epoch whole | `make snap-stall` |
-| Coverage, every unit | 90% of lines and of branches, every cover point hit | Lines 95.1% (loop processor) to 100%, branches 93.4% (loop processor) to 100%, in every unit, over 254 runs in CI (`.ci/run` on release 1.1); all 74 cover points hit, the new ones of the width switch in each direction, saturation at both limits, the largest product, a late gain word, a replaced send, a halt that keeps its commit and the gain loop's modes and limits at a window end among them. 42 top-level traffic tests are not run under coverage (known issues) | `make coverage` |
-| Planted faults | Each killed by its test, at most two waived | 70 rows across every unit: 68 killed by their tests, 2 waived with their reasons (m36, m51). The latest draw added eight rows on the lines of the two-bit samples, the gain loop and the halt rule (m77 to m84), drawn and committed before any run; two of them survived their first test and were set to tests seen to kill them. Six rows moved to cheaper tests seen to kill them | `make mutants` |
+| Coverage, every unit | 90% of lines and of branches, every cover point hit | Release 1.1: lines 95.1% (loop processor) to 100%, branches 93.4% (loop processor) to 100%, in every unit, over 254 runs in CI (`.ci/run` on release 1.1); all 74 cover points hit, the new ones of the width switch in each direction, saturation at both limits, the largest product, a late gain word, a replaced send, a halt that keeps its commit and the gain loop's modes and limits at a window end among them. 42 top-level traffic tests are not run under coverage (known issues). On this tree the three full-size register tests no longer run under coverage, and the coverage figures have not been measured again | `make coverage` |
+| Planted faults | Each killed by its test, at most two waived | 79 rows across every unit: 77 killed by their tests, 2 waived with their reasons (m36, m51). Twelve rows were drawn since release 1.1, each committed before any run: nine over the changed lines of the wipe, the DMA admission, the width mode and the C/N0 estimator (m86 to m92, m94, m95), and three in place of rows whose lines went (m85, m93, m96). Four survived their first test: m86 and m91 are killed by new checks (the width status read before the first block, a DMA answer held while the read pointer moves) and m93 by the bit-exact loop run, while the line of m85 was a dead write, which was removed, so m85 left the table with its line | `make mutants` |
 | Proofs | Complete where possible, a bounded proof states its depth | Complete by k-induction: the ring writer with its word tick and restart outputs (k = 12), the width mode against a cycle-level mirror of its rules (k = 4), the scheduler service bound (k = 6) and commit state with the halt rule (k = 8), the epoch latch with halts (k = 2) and its record stream (k = 2), the engine half of "no dump mixes configurations" on the engine's selection logic with its arithmetic cut out, chip-rate changes, spacing and BOC included (k = 2, taps and replicas at k = 1 on its invariants), and the engine's setup constants from each bank's own fields (k = 2). Bounded: the sample FIFO at any clock ratio (32 steps), DMA records neither lost nor duplicated with three rings (38 cycles), the engine's prompt walk over the first three groups of a burst (11 steps). Every proof passes at its depth | `make formal` |
 
 Bit-exact agreement with the transaction model is checked end to end in the
@@ -406,9 +412,10 @@ Failing checks and misses:
   the rings' slot width indexed, the engines' code-word multiples picked
   after their adds and their ready from a register) meets the layout
   estimate with 3 ps to spare at full size (`make synth`, 954,870 cells) and
-  54 ps reduced (`make synth-reduced`, 586,203 cells). Those runs were made
-  before the DMA's admission adders and the C/N0 estimator's new stages
-  joined `main`, and the full build has not been synthesized since. The
+  54 ps reduced (`make synth-reduced`, 586,203 cells). With the DMA's
+  admission adders and the C/N0 estimator's new stages the full build meets
+  it with 21 ps to spare (957,590 cells), and the reduced build has not been
+  synthesized again. The
   second attempt split the engines' multiple adds over two stages and formed
   the commit arming's secondary value by an add. It gave -18 ps at full size
   and +13 ps reduced, with the latest paths moved to the engine front's

@@ -4,6 +4,7 @@ import argparse
 import os
 import subprocess
 import sys
+from dataclasses import replace
 from pathlib import Path
 
 REPO = Path(os.environ.get("LFG_REPO", Path(__file__).resolve().parents[2]))
@@ -12,6 +13,7 @@ sys.path.insert(0, str(REPO / "dv" / "gen"))
 
 from lfg_model import codes, records, regs  # noqa: E402
 from lfg_model.meas import EpochGrid  # noqa: E402
+from lfg_model.loop import COMPONENT_PILOT  # noqa: E402
 from lfg_model.top import (Chain, ChannelPlan, MODE_NAMES, Script, load_samples, loop_config,  # noqa: E402
                            save_units, truth_image, truth_ram)
 from lfg_model.ring import TICK_MASK, tick_before  # noqa: E402
@@ -64,6 +66,46 @@ def plan_channel(truth, name, chan, engine, block, component=0, spacing=16384, i
     image = truth_image(item, component, max(0, 512 * block - source_lead), lfg_samples.nco_start)
     return ChannelPlan(chan=chan, band=item["band"], engine=engine, mode=MODE_NAMES[item["mode"]],
                        spacing=spacing, code=config, loop=loop, image=image, block=block)
+
+
+def lock_smoothing(plan, lock_shift):
+    return replace(plan, loop=replace(plan.loop, lock_shift=lock_shift))
+
+
+def lock_marks(run, grid):
+    """(epoch, tick, phase lock, slips) of every record of a channel in the model."""
+    return [(epoch, grid.tick(epoch), obs["lock"] & 1, obs["slips"]) for epoch, obs in sorted(run.observables.items())]
+
+
+def lock_to_end(marks):
+    """Why the records do not show phase lock from some epoch to the last with no slip, or None when they do."""
+    first = next((number for number, mark in enumerate(marks) if mark[2]), None)
+    if first is None:
+        return "no phase lock"
+    bad = [mark for mark in marks[first:] if not mark[2] or mark[3] != marks[first][3]]
+    if bad:
+        return f"lock {bad[0][2]} and {bad[0][3]} slips at epoch {bad[0][0]}"
+    return None
+
+
+def check_pilot_lock(chain, grid, chans=None):
+    """Stops the scenario unless the model's records of every pilot channel (or of chans) show phase lock from
+    some epoch to the last with no slip. The testbench compares the design's lock fields to these records."""
+    if chans is None:
+        chans = [chan for chan, run in chain.runs.items() if run.plan.loop.component == COMPONENT_PILOT]
+    if not chans or any(chan not in chain.runs for chan in chans):
+        raise SystemExit(f"scenario error: pilot channels {chans} are not all in the model's runs")
+    runs = {chan: chain.runs[chan] for chan in chans}
+    failures = []
+    for chan, run in sorted(runs.items()):
+        marks = lock_marks(run, grid)
+        print(f"model: pilot channel {chan} lock " + "".join(str(mark[2]) for mark in marks)
+              + f", slips {marks[-1][3] if marks else None}")
+        reason = lock_to_end(marks) if marks else "no records"
+        if reason:
+            failures.append(f"channel {chan}: {reason}")
+    if failures:
+        raise SystemExit("the model shows no held phase lock on the pilots: " + "; ".join(failures))
 
 
 def build(out, words, truth, grid, plans, epochs, ring_size=OBS_RING_SIZE, extra=None, first_block=0):

@@ -11,8 +11,8 @@ from pathlib import Path
 
 import numpy as np
 
-from top_scenario import (CYCLES_PER_TICK, OBS_RING_BASE, OBS_RING_SIZE, REPO, Chain, Script, lfg_samples,
-                          load_samples, regs, save_units, truth_ram)
+from top_scenario import (CYCLES_PER_TICK, OBS_RING_BASE, OBS_RING_SIZE, REPO, Chain, Script, lfg_samples,  # noqa: F401
+                          load_samples, lock_marks, lock_smoothing, regs, save_units, truth_ram)
 from lfg_model.frontend import LEVEL_SCALE, load_levels, load_threshold_table, threshold_table
 from lfg_model.gain import GAIN_CFG_RESET, MODE_AUTO, RESET_WORD, GainConfig, GainLoop, Write, run_closed_loop
 from lfg_model.rcfg import CMD_COMMIT
@@ -68,15 +68,6 @@ def make_level_samples_at(out, seed, milliseconds, cn0, steps=()):
     words, truth = load_samples(out)
     levels = [load_levels(out / f"band{band}_levels.hex") for band in range(2)]
     return words, truth, levels, load_threshold_table(out / "gain_threshold.hex")
-
-
-def lock_smoothing(plan, lock_shift):
-    return replace(plan, loop=replace(plan.loop, lock_shift=lock_shift))
-
-
-def lock_marks(run, grid):
-    """(epoch, tick, phase lock, slips) of every record of a channel in the model."""
-    return [(epoch, grid.tick(epoch), obs["lock"] & 1, obs["slips"]) for epoch, obs in sorted(run.observables.items())]
 
 
 def lock_held(marks, before_tick, until_tick):

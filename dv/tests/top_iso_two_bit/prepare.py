@@ -1,21 +1,26 @@
 #!/usr/bin/env python3
 """Isolation in two-bit mode with both gain loops automatic: a loop bandwidth commit on one of five channels,
-run with and without the commit. Each run's records and gain port words against the model."""
+run with and without the commit. Each run's records and gain port words against the model, and in each the
+model's records must show the L5 pilot in phase lock from some epoch to the last with no slip."""
 
 import sys
 from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parent.parent))
 
-from top_scenario import EpochGrid, arguments, plan_channel  # noqa: E402
+from top_scenario import EpochGrid, arguments, check_pilot_lock, plan_channel  # noqa: E402
 from rcfg_scenario import CommitPlan, bank_of, loop_gains  # noqa: E402
-from two_bit_scenario import AUTO, Band, GainWrite, build, copy_samples, gain_runs, make_level_samples, \
-    milliseconds_to, two_bit_words  # noqa: E402
+from two_bit_scenario import AUTO, Band, GainWrite, build, copy_samples, gain_runs, lock_smoothing, \
+    make_level_samples, milliseconds_to, two_bit_words  # noqa: E402
 
 CHANGED = 1
 COMMIT_BLOCK = 60
 SWITCH_BLOCK = 10
 RUNS = ("with", "without")
+# Lock smoothed over two integrations on the L5 pilot, so it shows within 8 ms. The E1C pilot integrates 4 ms and
+# has too few integrations in the span to be checked.
+LOCK_SHIFT = 1
+PILOT = 9
 
 
 def main():
@@ -30,7 +35,8 @@ def main():
         plan_channel(truth, "L1CA-A", chan=CHANGED, engine=0, block=12),
         plan_channel(truth, "L1CA-B", chan=2, engine=1, block=13, spacing=8192),
         plan_channel(truth, "E1C", chan=3, engine=1, block=14, spacing=6554, integration_ms=4.0, side_peak=True),
-        plan_channel(truth, "L5-0", chan=9, engine=0, block=15, component=1, spacing=32768),
+        lock_smoothing(plan_channel(truth, "L5-0", chan=PILOT, engine=0, block=15, component=1, spacing=32768),
+                       LOCK_SHIFT),
         plan_channel(truth, "L5-1", chan=10, engine=1, block=16, component=0),
     ]
     changed = plans[0]
@@ -41,8 +47,9 @@ def main():
         if folder != first:
             copy_samples(first, folder)
         print(f"run {run}")
-        build(folder, two_bit_words(runs), truth, grid, plans, args.epochs, bands, runs, record_file="records.txt",
-              with_commits=run == "with")
+        chain = build(folder, two_bit_words(runs), truth, grid, plans, args.epochs, bands, runs,
+                      record_file="records.txt", with_commits=run == "with")
+        check_pilot_lock(chain, grid, [PILOT])
 
 
 if __name__ == "__main__":

@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Event order at the top level: dumps early, mid and late in a block, a latch on a dump sample and on the
-sample after one, and a channel started long after the others while they log at 1 kHz."""
+sample after one, and a channel started long after the others while they log at 1 kHz. Under light load the
+model's records must show the L5 pilot in phase lock from some epoch to the last with no slip."""
 
 import argparse
 import os
@@ -9,13 +10,17 @@ from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parent.parent))
 
-from top_scenario import (Chain, EpochGrid, build, make_samples, plan_channel, truth_ram)  # noqa: E402
+from top_scenario import (Chain, EpochGrid, build, check_pilot_lock, lock_smoothing, make_samples,  # noqa: E402
+                          plan_channel, truth_ram)
 
 NAMES = ("L1CA-A", "L1CA-B", "E1C", "L5-0", "L5-1")
 FIRST_MIN = 46000
 PERIOD_MIN = 40920
 # The L5 channel and the late one, high in the channel range of each build size
 HIGH_CHANNELS = {"light": (13, 14), "full": (33, 50)}
+# Under light load the L5 pilot's lock is smoothed over two integrations, so it shows within 8 epochs. The full
+# load runs 6 epochs, too few for it, and is left as it was.
+LOCK_SHIFT = 1
 
 
 def plans_for(truth, load):
@@ -61,6 +66,9 @@ def main():
     milliseconds = (FIRST_MIN + (args.epochs + 2) * 2 * PERIOD_MIN) / 40920.0
     words, truth = make_samples(args.out, args.seed, milliseconds)
     plans = plans_for(truth, args.load)
+    pilot = HIGH_CHANNELS["light"][0]
+    if args.load == "light":
+        plans = [lock_smoothing(plan, LOCK_SHIFT) if plan.chan == pilot else plan for plan in plans]
 
     # Dumps do not depend on the epoch grid, so a first pass finds their ticks
     probe = EpochGrid(first=10 ** 9, period=PERIOD_MIN)
@@ -78,6 +86,8 @@ def main():
     plans.append(plan_channel(truth, "L1CA-A", chan=HIGH_CHANNELS[args.load][1], engine=1, block=late_block))
 
     chain = build(args.out, words, truth, grid, plans, args.epochs)
+    if args.load == "light":
+        check_pilot_lock(chain, grid, [pilot])
     if args.busy_limit:
         script = (args.out / "script.txt").read_text().splitlines()
         last_start = max(index for index, line in enumerate(script) if line.startswith("S "))

@@ -1,7 +1,7 @@
 #!/usr/bin/env python3
 """Input level steps of +6 dB and then -6 dB on both bands at the default gain settings, both bands two-bit, with
-a channel on band 0 at 48 dB-Hz whose phase lock and slip count are checked, and a pilot channel on band 1 at
-47 dB-Hz. Phase lock of 45 dB-Hz channels through the steps is the subject of top_agc_step_45. Records, gain
+a channel on band 0 at 48 dB-Hz and a pilot channel on band 1 at 47 dB-Hz, whose phase lock and slip counts are
+checked. Phase lock of 45 dB-Hz channels through the steps is the subject of top_agc_step_45. Records, gain
 words and ticks against the model, and the magnitude fraction that the front end returns, in intervals of 512
 words from each step, for the compare step."""
 
@@ -27,9 +27,7 @@ STEP_DB = 6.0
 SWITCH_BLOCK = 10
 LOCK_SHIFT = 1
 CHANNELS = {2: "L1CA-A", 10: "L5-0"}
-# The L5 pilot channel starts from the generator's image, a quarter cycle off the pilot's own phase, and does not
-# reach phase lock within this span, so only its records are checked
-LOCK_CHECKED = (2,)
+LOCK_CHECKED = (2, 10)
 
 
 def main():

@@ -1,15 +1,16 @@
 #!/usr/bin/env python3
 """A tracking channel's snapshot, restored 10 ms later into the same channel and then into another channel that
 tracks the same satellite on the other engine. Observable and snapshot records against the model, and the
-accumulator invariant at every latch of the model's run."""
+accumulator invariant at every latch of the model's run. The model's records must show the L5 pilot beside them in
+phase lock from some epoch to the last with no slip."""
 
 import sys
 from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parent.parent))
 
-from top_scenario import (EpochGrid, Script, arguments, channel_numbers, make_samples, milliseconds_for,  # noqa: E402
-                          plan_channel)
+from top_scenario import (EpochGrid, Script, arguments, channel_numbers, check_pilot_lock, lock_smoothing,  # noqa: E402
+                          make_samples, milliseconds_for, plan_channel)
 from snap_scenario import (OBS_RING_BASE, SNAP_RING_BASE, SNAP_RING_SIZE, Requests, Restore,  # noqa: E402
                            restore_at, run_model, save_expected, snapshot_now, wait_all)
 
@@ -19,11 +20,14 @@ OTHER = 9
 # Release 1.0 ran the scenario at full size, with the third channel higher and the snapshot and restores later
 FIRST_RELEASE_CHANNELS = {12: 40}
 FIRST_RELEASE_DELAY = 400
+# Pilot lock smoothed over two integrations, so it shows within the span
+LOCK_SHIFT = 1
 
 
 def main():
     args = arguments(first_release=True)
     chan = channel_numbers(args, FIRST_RELEASE_CHANNELS)
+    pilot = chan(12)
     delay = FIRST_RELEASE_DELAY if args.first_release else 0
     snap_block = 400 + delay
     restore_block = 1200 + delay
@@ -33,7 +37,7 @@ def main():
     plans = [
         plan_channel(truth, "L1CA-A", chan=SOURCE, engine=0, block=8),
         plan_channel(truth, "L1CA-A", chan=OTHER, engine=1, block=16, source_lead=7000),
-        plan_channel(truth, "L5-0", chan=chan(12), engine=1, block=12, component=1),
+        lock_smoothing(plan_channel(truth, "L5-0", chan=pilot, engine=1, block=12, component=1), LOCK_SHIFT),
     ]
     if grid.tick(grid.first_index + args.epochs - 1) < 512 * (other_block + 600):
         sys.exit("scenario error: too few epochs after the restores")
@@ -50,6 +54,7 @@ def main():
     last_index = grid.first_index + args.epochs - 1
     chain, units, span = run_model(words, truth, grid, plans, requests, restores, last_index)
     save_expected(args.out, chain, units, requests)
+    check_pilot_lock(chain, grid, [pilot])
     image = chain.images[(SOURCE, snap_block)]
 
     script = Script()

@@ -830,6 +830,61 @@ runs above gave +0.00020, -0.00045 and +0.00048 cycles on one-bit and
 of the size of the noise in a mean over 2,000 epochs of a 10 Hz loop, against
 the calculated bound of 0.0031 cycle for the 32-phase table.
 
+Pilot phase lock
+~~~~~~~~~~~~~~~~
+
+Tests that start pilot channels from the generator's start image check that
+those pilots reach phase lock where the span allows. ``check_pilot_lock`` in
+``dv/tests/top_scenario.py`` stops the scenario before simulation unless the
+model's records show bit 0 of the lock field set from some epoch to the last
+record with no slip after it. The bench then compares every record, lock
+field included, with the model's. Where the test is not about the lock
+smoothing, the checked pilots use a faster smoothing (LOCK_CFG 1 or 2),
+because at the reset smoothing a pilot needs about 25 integrations to reach
+lock-on.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Pilots checked
+     - Not checked, and why
+   * - ``top_two_bit_track``, ``top_iso_two_bit``, ``top_iso_two_bit_engine``
+     - Channel 9 (L5)
+     - Channel 3 (E1C), which gets two 4 ms integrations in the span
+   * - ``top_ordering``
+     - Channel 13 (L5), at light load
+     - The full-load form
+   * - ``top_agc_step``
+     - Channel 10 (L5), through both steps
+     -
+   * - ``top_iso_small`` and its ``_r10`` form
+     - All three pilots, in both runs
+     -
+   * - ``top_iso_modes``
+     - Channel 12 in both runs, channel 5 in the run without commits
+     - Channel 5 in the run where its commit moves it to an L1 code, and
+       channel 10 (E1C), which sets no lock within 24 ms
+   * - ``top_snap_restore``
+     - Channel 12 (L5)
+     - The ``_r10`` form, whose prepare step has not been run with the check
+   * - ``top_rcfg_dump_cycle``
+     - Channel 13 (L5), at LOCK_CFG 2, since it slips once at LOCK_CFG 1
+     -
+   * - ``top_rcfg_guard_rollback_r10``
+     - Channel 62 (L5), checked in the model only
+     - The simulator run
+   * - ``top_tick_wrap``, ``top_multi``, ``top_agc_load``,
+       ``top_rcfg_dump_cycle_reduced``
+     -
+     - Five or six epochs, too short for lock even at LOCK_CFG 1
+   * - ``top_rcfg_edge_switch``, ``top_width_meet``
+     -
+     - A commit or a restore moves the pilot within the span
+   * - The 96-channel runs
+     -
+     - Not changed, for their run time
+
 Core resets under AXI traffic
 -----------------------------
 

@@ -451,11 +451,12 @@ Failing checks and misses:
 
 Weaknesses found by review or by running the model:
 
-- Most top-level tests that start pilot channels from the generator's start
-  image do not check the pilots' phase lock. The image now includes the
-  pilot's quarter cycle, but at the reset lock smoothing a pilot needs about
-  25 integrations to reach lock-on, longer than many spans. The tests that
-  check it are listed in `doc/verification.rst`.
+- Nine top-level tests check the phase lock of the pilots they start from
+  the generator's image, and the others cannot within their spans or were
+  not changed for their run time (`doc/verification.rst`, Pilot phase
+  lock). The check accepts lock that begins as late as the last record, and
+  an L5 pilot near 42 dB-Hz slips once when its lock is smoothed over two
+  integrations only.
 - Several two-bit requests that meet are placed by block or by sample
   count at the top level, not on an exact cycle, because the bench places
   APB writes one at a time and cannot see the ring writer: `top_width_meet`

@@ -104,8 +104,10 @@ release closure. A test in neither list, or in both, fails the check. On a
 clean clone of release 1.1 on two cores (`taskset -c 0,1`) `.ci/run` passed
 in 97.9 minutes (5,875 s) and 11,679 CPU seconds (3.24 hours). With six long
 top-level tests moved to the release list and the full-size coverage build
-dropped, the check is estimated from per-job figures, not measured, at 2.6
-to 2.7 CPU-hours, 78 to 80 minutes on two cores and about 26 minutes on 8.
+dropped, the check was estimated from per-job figures at 2.6 to 2.7
+CPU-hours. On a clean clone of this tree on 8 cores, at a load of about 11,
+`.ci/run` passed in 44.9 minutes (2,696 s) and 20,082 CPU seconds (5.58
+hours), far above that estimate (known issues).
 
 | Target | What it does |
 |---|---|
@@ -382,10 +384,13 @@ Failing checks and misses:
   functions, so 49 lines of the loop processor's register functions count
   as missed although they run, and the default arms of 16 state machines
   that no state reaches count as missed too.
-- CI cost: the check's time on this tree is an estimate from per-job CPU
-  figures (2.6 to 2.7 CPU-hours, 78 to 80 minutes on two cores, about 26 on
-  8), not a measurement on a quiet machine. On release 1.1 it took 97.9
-  minutes on two cores. At the top level, the 96-channel AXI stall and error
+- CI cost: `.ci/run` on a clean clone of this tree took 44.9 minutes and
+  20,082 CPU seconds on 8 cores at a load of about 11, against an estimate
+  of 2.6 to 2.7 CPU-hours and the requirements' aim of half an hour. The
+  simulator runs took 9,569 CPU seconds and coverage 7,936, about twice the
+  release 1.1 figures, and the cause (load, the new tests, or the new RTL)
+  has not been found. At that CPU time the check would not fit two cores
+  within 120 minutes; it has not been run on two cores. At the top level, the 96-channel AXI stall and error
   response (`top_axi_stress`) and the full-size handover through tracking
   (`top_handover`) now run only in `make release-regression`, which has not
   been run on this tree.

@@ -82,9 +82,8 @@ EPOCH_HEADER = Layout(REC_HEADER, 2, [
     Field("mask", 1, 0, 96),
 ])
 
-ACQ_RESULT = Layout(REC_ACQ, 2, [
-    Field("band", 0, 4, 1),
-    Field("peaks", 0, 5, 2),
+# Fields of a result record from the tag on, the same in both formats
+ACQ_RESULT_TAIL = [
     Field("tag", 0, 16, 16),
     Field("noise", 0, 32, 32),
     Field("power1", 0, 64, 32),
@@ -97,7 +96,12 @@ ACQ_RESULT = Layout(REC_ACQ, 2, [
     Field("phase3", 1, 80, 16),
     Field("bin3", 1, 96, 8, signed=True),
     Field("snapshot", 1, 104, 8),
-])
+]
+
+ACQ_RESULT = Layout(REC_ACQ, 2, [
+    Field("band", 0, 4, 1),
+    Field("peaks", 0, 5, 2),
+] + ACQ_RESULT_TAIL)
 
 # Release 1.3: the searched buffer in bit 4, where format 0 had the band, the two-bit band in bits 9:8 and the
 # format version in bits 15:12
@@ -107,19 +111,7 @@ ACQ_RESULT_V1 = Layout(REC_ACQ, 2, [
     Field("peaks", 0, 5, 2),
     Field("band", 0, 8, 2),
     Field("version", 0, 12, 4),
-    Field("tag", 0, 16, 16),
-    Field("noise", 0, 32, 32),
-    Field("power1", 0, 64, 32),
-    Field("power2", 0, 96, 32),
-    Field("power3", 1, 0, 32),
-    Field("phase1", 1, 32, 16),
-    Field("bin1", 1, 48, 8, signed=True),
-    Field("phase2", 1, 56, 16),
-    Field("bin2", 1, 72, 8, signed=True),
-    Field("phase3", 1, 80, 16),
-    Field("bin3", 1, 96, 8, signed=True),
-    Field("snapshot", 1, 104, 8),
-])
+] + ACQ_RESULT_TAIL)
 
 
 def encode_acq_result(**values):

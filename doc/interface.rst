@@ -684,7 +684,8 @@ Observable record
      - Prompt chip index within the period
    * - 0
      - 31:30
-     - Zero
+     - Prompt scale e: prompt I and Q below are the integration's coherent
+       sums divided by 2^e (see the loop processor's latch records)
    * - 0
      - 63:32
      - Code fraction

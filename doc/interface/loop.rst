@@ -64,9 +64,10 @@ State per channel
    * - ``prev_i``, ``prev_q``, ``prev_ok``
      - 16, 16, 1
      - Normalized prompt of the last complete integration, for the FLL
-   * - ``prompt_i``, ``prompt_q``
-     - 24, 24
-     - Coherent prompt of the last complete integration, ``sat_24``
+   * - ``prompt_i``, ``prompt_q``, ``pscale``
+     - 24, 24, 2
+     - Coherent prompt of the last complete integration in the record
+       scale of `Latch records`_, and that scale
    * - ``sign``, ``sign_ok``
      - 1, 1
      - Sign of the last dump's prompt I
@@ -113,6 +114,11 @@ State per channel
      - 1, 1
      - Sample width of the last dump (1 for two-bit) and the C/N0 restart
        mark, see `Loop processor with two-bit samples`_
+   * - ``ilen``
+     - 3
+     - Length code of the last dump's integration, the code that gave N in
+       `Coherent summing`_ (0 while bit sync is not found under the bit sync
+       source)
 
 A channel that was never initialized since reset reads as all zeros.
 
@@ -548,6 +554,30 @@ flag hold. A boundary dump clears ``cn0_wait`` after its own step, so the
 new window starts with the next integration. `Loop processor with two-bit
 samples`_ states the rule with an example.
 
+A change of the integration length changes the scale of the moments as a
+width switch does: the prompt power grows with the square of N. Every dump,
+partial or not, therefore also runs
+
+.. code-block:: text
+
+   if ilen_code != ilen:  s2, s4, n = 0, 0, 0
+   ilen = ilen_code
+
+before the steps above, where ``ilen_code`` is the length code that gave N
+for this dump. No wait is needed, because N changes only at a boundary of
+both lengths (a bank flip, or bit sync found, after which the first complete
+integration starts at a boundary of the new length). The first integration
+that completes under the new length is the first of the new window, and
+``cn0`` and the signal-present flag keep their last values until that window
+closes. A bank flip that keeps N leaves the window running. For example, a
+channel on 1 ms integrations with w = 4 that commits to 20 ms at period 400
+empties its window at the dump of period 400, the dump of period 419 puts
+the first 20 ms power in the window, and the dump of period 719 closes it
+with a new estimate. Until then the records carry the last 1 ms estimate. A
+plain loop init sets ``ilen`` to 0, and the first dump then empties a window
+that is already empty. The window rule below and the width rule act on the
+same dump in either order with the same result.
+
 The window length w comes from the bank in the dump event. A flip can
 shrink it while the old window is part full, and the next complete dump then
 closes the window with all n powers, using the new w (from window 7 down to
@@ -643,9 +673,30 @@ Latch records
 ~~~~~~~~~~~~~
 
 A latch event produces one ``obs_t``: the channel and the latch event's
-fields unchanged, ``prompt_i`` and ``prompt_q`` of the last complete
-integration, ``cn0``, the four lock flags and ``slips``, all as left by the
-channel's earlier events. A dump and a latch on the same sample are seen in
+fields unchanged, ``prompt_i``, ``prompt_q`` and ``pscale`` of the last
+complete integration, ``cn0``, the four lock flags and ``slips``, all as
+left by the channel's earlier events.
+
+The coherent prompt of an integration needs up to 29 bits, while a record
+has 24 for each of prompt I and Q. A complete dump stores the prompt in a
+block scale, so that records carry it unsaturated on every signal the block
+tracks while a weak signal keeps every bit:
+
+.. code-block:: text
+
+   m      = (acc'[P_I] ^ (acc'[P_I] >>> 31)) | (acc'[P_Q] ^ (acc'[P_Q] >>> 31))
+   pscale = min(3, max(0, len(m) - 23))
+   prompt_i = sat_24(acc'[P_I] >>> pscale);  prompt_q = sat_24(acc'[P_Q] >>> pscale)
+
+The prompt is therefore ``prompt * 2^pscale``, exact for ``pscale`` 0 and
+within 2^pscale - 1 below it otherwise. The fields saturate only where
+``|acc'| >= 2^26``, far above the strongest signal the block supports
+(`Prompt range`_). We kept the 24-bit fields and
+the record layout, and put the scale in record bits that were zero, so
+software written for release 1.1 reads every record whose scale is 0 as
+before. A fixed shift per integration length would have cost a weak 20 ms
+signal two bits, and a smaller wipe table could not reach 60 dB-Hz at 20 ms
+on a two-bit band without a loss of carrier-phase resolution. A dump and a latch on the same sample are seen in
 that order, so the latch includes that dump.
 
 Commits
@@ -756,8 +807,8 @@ ignored by a load.
      - 23:0, 24
      - ``prompt_i`` and ``prev_ok``
    * - 21
-     - 23:0
-     - ``prompt_q``
+     - 23:0, 25:24
+     - ``prompt_q`` and ``pscale``
    * - 22
      - 23:0, 31:24
      - ``s2`` and ``s4`` bits 39:32
@@ -768,8 +819,8 @@ ignored by a load.
      - 8 i + 7 to 8 i
      - ``hist[4 j + i]`` in word 24 + j, for i = 0 to 3
    * - 29
-     - 0, 1
-     - ``wid`` and ``cn0_wait``
+     - 0, 1, 4:2
+     - ``wid``, ``cn0_wait`` and ``ilen``
    * - 30, 31
      -
      - Zero

@@ -115,8 +115,8 @@ listed below; the period field takes the low 16 bits of ``code_period``.
      - ``obs.core.car_phase``, ``obs.core.car_cycles``
    * - Period, slip count, carrier word
      - ``obs.core.code_period[15:0]``, ``obs.slips``, ``obs.core.car_fw``
-   * - Prompt I, prompt Q, C/N0
-     - ``obs.prompt_i``, ``obs.prompt_q``, ``obs.cn0``
+   * - Prompt I, prompt Q, prompt scale, C/N0
+     - ``obs.prompt_i``, ``obs.prompt_q``, ``obs.pscale``, ``obs.cn0``
 
 EPOCH_STATUS bit 0 (``epoch_irq_set[0]``) pulses when the DMA accepts an epoch
 and bit 1 (``epoch_irq_set[1]``) for every epoch dropped. Bit 2 comes from

@@ -771,6 +771,13 @@ normally.
        block
      - The snapshot is already in service when the rollback arrives, so it
        records the state before the rollback, and the rollback follows
+   * - Commit that changes the integration length on a channel with a
+       C/N0 window open
+     - The switch dump empties the window, and the first integration that
+       completes under the new length starts the new one. ``cn0`` and the
+       signal-present flag hold their values until it closes. A rollback
+       to the old length empties the window again. A commit that keeps the
+       length leaves the window running.
    * - Epoch latch on the switch dump's sample
      - The dump comes first. The latch records the state applied to that
        sample, which lies in p_t, with the new bank and, for a chip-rate

@@ -776,8 +776,9 @@ normally.
      - The switch dump empties the window, and the first integration that
        completes under the new length starts the new one. ``cn0`` and the
        signal-present flag hold their values until it closes. A rollback
-       to the old length empties the window again. A commit that keeps the
-       length leaves the window running.
+       loads the guard image with the window and ``ilen`` of the snapshot,
+       so the old window resumes. A commit that keeps the length leaves the
+       window running.
    * - Epoch latch on the switch dump's sample
      - The dump comes first. The latch records the state applied to that
        sample, which lies in p_t, with the new bank and, for a chip-rate

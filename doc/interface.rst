@@ -187,12 +187,18 @@ are those held while the output's domain is in reset.
      - core
      - 
      - 
-   * - ``wdata``, ``wstrb``, ``wlast``, ``wvalid``
+   * - ``wdata``
      - out
-     - 128, 16, 1, 1
+     - 128
+     - core
+     - 
+     - AXI4 write data, not reset and undefined while ``wvalid`` is low
+   * - ``wstrb``, ``wlast``, ``wvalid``
+     - out
+     - 16, 1, 1
      - core
      - 0
-     - AXI4 write data, ``wstrb`` all ones
+     - ``wstrb`` all ones
    * - ``wready``
      - in
      - 1
@@ -247,7 +253,8 @@ system must be reset with the core (see the reset and memory-side rules under
 reset state through synchronizers, so both restart empty. After the core
 reset ends, the ring writer starts with the first whole word that arrives,
 takes receiver time from that word's tag and starts block numbering from it.
-Every register returns to its reset value, and every channel is idle.
+Every register returns to its reset value, except registers that read RAM
+or a value not yet defined, as their rows say, and every channel is idle.
 
 No port accepts a transfer while the logic behind it is in reset. The first
 APB access after the core reset ends completes normally (it is not lost and it

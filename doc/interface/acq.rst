@@ -537,14 +537,15 @@ nothing. Writes to the search registers are allowed during a search.
    * - 0x650
      - USED_CENTRE
      - RO
-     - 0
-     - CENTRE used by the running or last search, after aiding
+     -
+     - CENTRE used by the running or last search, after aiding, undefined
+       until the first search starts
    * - 0x654
      - USED_FIRST
      - RO
-     - 0
+     -
      - Bits 14:0 PHASE_FIRST used by the running or last search, after
-       aiding
+       aiding, undefined until the first search starts
    * - 0x658
      - CYCLES
      - RO

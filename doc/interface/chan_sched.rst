@@ -307,8 +307,9 @@ Channel window registers
    * - 0x1c
      - NEXT_EPOCH
      - RO
-     - 0
-     - Index of the channel's next epoch, from the engine state
+     -
+     - Index of the channel's next epoch, read from the context as last
+       written, undefined before the channel's first start
 
 Offsets 0x20 to 0x3f answer PSLVERR. Status bits 7 and 16 to 31 read 0.
 

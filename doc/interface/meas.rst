@@ -414,13 +414,14 @@ Registers
    * - 0x41c
      - NEXT_TICK_LO
      - RO
-     - 0
-     - Tick of the epoch fixed and not reached, bits 31:0
+     -
+     - Tick of the epoch fixed and not reached, bits 31:0, defined only
+       while GRID_STATUS bit 0 is set
    * - 0x420
      - NEXT_TICK_HI
      - RO
-     - 0
-     - Bits 47:32 in 15:0
+     -
+     - Bits 47:32 in 15:0, defined like NEXT_TICK_LO
    * - 0x424
      - PUBLISHED
      - RO

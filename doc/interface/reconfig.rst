@@ -377,7 +377,8 @@ served, with kind snapshot. Its B_eff is readable in STAMP_LO and
 STAMP_HI. A starting or tracking channel is held before B_eff until its
 context and loop state have been read (the sequencer's ``release_req``),
 and the hold is released before the record is offered. A snapshot of an idle or halted channel holds nothing and records
-the context as last written.
+the context as last written, so words 2 to 10 of the image are undefined
+for a channel never started since power-up.
 
 The image uses the restore slot layout of the measurement section, taken
 from the context, the loop-word RAM and the loop processor's state at the

@@ -368,7 +368,7 @@ fraction is BUSYn / CYCLES after a clear.
        MAX_LAG. A count in the clearing cycle is kept.
 
 Other offsets of the page answer PSLVERR. Every access is answered two
-cycles after it is taken, STAMP reads one cycle later, NEXT_EPOCH reads when
+cycles after it is taken, NEXT_EPOCH reads when
 the context read port grants them (within a few cycles) and commit writes
 when the control logic has decided them (within a few cycles). The access is
 decided in the cycle before its answer. When a bank flip or a copy-forward of

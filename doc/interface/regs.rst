@@ -30,10 +30,9 @@ Global registers
    * - 0x000
      - ID
      - RO
-     - 0x4c464713
+     - 0x4c464711
      - Bits 31:8 the block identifier 0x4c4647 ("LFG"), bits 7:4 the major
-       and bits 3:0 the minor version (1.3; releases 1.0 and 1.1 read
-       0x4c464710 and 0x4c464711)
+       and bits 3:0 the minor version (1.1; release 1.0 reads 0x4c464710)
    * - 0x004
      - BUILD
      - RO

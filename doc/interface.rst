@@ -1,7 +1,7 @@
 Llanfyllin-GNSS interface specification
 =======================================
 
-Llanfyllin-GNSS tracks up to 96 channels on three bands from one-bit or
+Llanfyllin-GNSS tracks up to 96 channels on two bands from one-bit or
 two-bit complex samples. This document states what is seen at the block's ports and registers,
 with the arithmetic that a bit-exact model needs. Everything that depends on
 time is counted in sample ticks, never in core cycles, so every record is a
@@ -106,13 +106,6 @@ are those held while the output's domain is in reset.
      - 0x80
      - Gain words of band 0 and band 1, registered on ``smp_clk``; a larger
        word asks the front end for more gain (release 1.1)
-   * - ``e5b_i``, ``e5b_q``, ``e5b_i_mag``, ``e5b_q_mag``, ``e5b_gain``
-     - in, out
-     - 1 each, 8
-     - sample
-     - 0x80
-     - Band 2 (E5b) signs, magnitudes and gain word (release 1.3, see
-       `Third band (E5b)`_)
    * - ``pps_in``
      - in
      - 1
@@ -233,7 +226,7 @@ Clocks and resets
 The sample domain holds the input registers, one 64-sample packer per band,
 the 48-bit tick counter, the write side of each band's sample FIFO, the PPS
 input timestamp and the PPS output comparator, and from release 1.1 one gain
-output register per band. There are three bands from release 1.3. Everything else runs on ``clk``. Each
+output register per band. Everything else runs on ``clk``. Each
 raw reset passes through a reset synchronizer, and every flop uses the
 synchronized reset of its own domain synchronously. A raw reset must
 therefore be held low, with both clocks running, for at least 16 cycles of
@@ -724,10 +717,6 @@ Observable record
 Acquisition result
 ~~~~~~~~~~~~~~~~~~
 
-The table gives format version 1 of release 1.3. Version 0, in releases 1.0
-and 1.1, had the band in bit 4 and zero in bits 15:7, and is otherwise the
-same.
-
 .. list-table::
    :header-rows: 1
 
@@ -739,22 +728,13 @@ same.
      - Type, 0x3
    * - 0
      - 4
-     - Snapshot buffer searched
+     - Band searched
    * - 0
      - 6:5
      - Number of valid peaks, 0 to 3
    * - 0
-     - 7
-     - Zero
-   * - 0
-     - 9:8
-     - Band of that buffer
-   * - 0
-     - 11:10
-     - Zero
-   * - 0
-     - 15:12
-     - Format version, 1
+     - 15:7
+     - Zero (format version 0 in bits 15:12)
    * - 0
      - 31:16
      - Search tag written with the command
@@ -892,7 +872,7 @@ Errors
        snapshot is aborted. The ring restarts from the next word and takes
        time from its tag.
      - ERROR_STATUS bit 0 and, for each band out of sequence while another
-       band was in sequence, bit 1, 2 or 8 (`Three bands in step`_)
+       band was in sequence, bit 1 or 2
    * - A channel's lag reaches 158 blocks
      - The channel halts as overrun and leaves every open epoch
      - Channel STATUS bit 8, channel pending

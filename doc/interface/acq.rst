@@ -58,7 +58,7 @@ The unit ``lfg_acq`` sits in the core domain and has these ports besides
      - in
      - Word tap of the ring writer. ``tap_valid`` pulses with ``word_done``,
        and ``tap_words`` holds the sign halves of the words just written
-       (band b in bits 128b+127 to 128b, three bands from release 1.3).
+       (band b in bits 128b+127 to 128b).
    * - ``status`` (``lfg_ring_status_if.dst``)
      - in
      - ``time_valid``, ``blk_done``, ``wr_tick`` and ``time_lost`` are used.
@@ -87,7 +87,7 @@ backpressure, and marks the last beat with ``data_last`` and the code length
 in ``length``. A refused fill is a single beat with ``data_last`` and ``err``.
 
 On the handover interface the unit holds ``req`` with ``chan`` and the start
-image (``src_tick``, ``chip``, ``code_frac``, ``period``, ``sec`` and the
+image (``src_tick``, ``chip``, ``code_frac``, ``period`` and the
 carrier and code words in ``words``) until the sequencer pulses ``ack``. The sequencer
 later pulses ``done`` once for that request, with ``err`` and the
 sequencer's ``cause`` when it failed.
@@ -101,10 +101,9 @@ B_cap, and sets T_snap = 512 x B_cap. In terms of the ring status, the
 capture starts with the words after the first ``blk_done`` at or after the
 acceptance cycle, and T_snap is ``wr_tick`` in that ``blk_done`` cycle. It
 then copies, from every write of the ring writer from block B_cap on, the
-word of the band that CAPTURE_CFG names for buffer 0 into buffer 0 and that
-of the band named for buffer 1 into buffer 1, until block B_cap + 319 (79 in
-the reduced build) is complete. Both buffers are therefore captured from the
-same tick. CAPTURE_BANDS takes the two bands in the acceptance cycle. Sample
+band 0 word into buffer 0 and the band 1 word into buffer 1, until block
+B_cap + 319 (79 in the reduced build) is complete. Both buffers are
+therefore captured from the same tick. Sample
 n of the snapshot (n counted from 0) is the sample at tick T_snap + n.
 
 When the last block is written, the snapshot becomes valid, the snapshot
@@ -151,8 +150,7 @@ signal mode gives the chip rate:
 
 The other parameters are these:
 
-* the buffer (SEARCH_CFG bit 0), and with it the band b that CAPTURE_BANDS
-  names for that buffer;
+* the band b (SEARCH_CFG bit 0), whose samples are in buffer b;
 * the code, which is the primary code of channel c's code configuration
   (SEARCH_CFG bits 14:8), from its shadow bank or its active bank (bit 16),
   with length L chips;
@@ -344,7 +342,7 @@ section and passes it to the sequencer as a start of channel c:
    * - Prompt chip, code fraction
      - ``phi >> 1``, ``(phi & 1) << 31``
    * - Period number, secondary index
-     - HO_PERIOD, HO_SEC (0 in release 1.1)
+     - HO_PERIOD, 0
    * - Carrier word
      - W_k of the peak's bin
    * - Code word
@@ -369,7 +367,7 @@ handover is reported in the acquisition registers only, not in
 SEQ_STATUS.
 
 The HANDOVER write latches the peak's phase and bin word, T_snap,
-HO_CODE_NOM, HO_AID, HO_PERIOD and HO_SEC, so writes to those registers after it
+HO_CODE_NOM, HO_AID and HO_PERIOD, so writes to those registers after it
 affect the next handover only. A is unsigned and the product with W_k is
 formed in full before the shift. The unit takes a few cycles to build the
 image before it raises ``req``, and ACQ_STATE bit 4 is set from the
@@ -439,8 +437,8 @@ nothing. Writes to the search registers are allowed during a search.
        with the sequencer, bit 5 snapshot stale, bits 10:8 cause of the last
        failed search (1 phase range, 2 code fill refused), bits 14:12 cause
        of the last failed handover (the sequencer's cause), bits 23:16
-       snapshot number, bit 24 buffer 0 has a result on the current
-       snapshot, bit 25 the same for buffer 1 (bands 0 and 1 in release 1.1)
+       snapshot number, bit 24 band 0 has a result on the current
+       snapshot, bit 25 the same for band 1
    * - 0x608
      - SNAP_TICK_LO
      - RO
@@ -455,7 +453,7 @@ nothing. Writes to the search registers are allowed during a search.
      - SEARCH_CFG
      - RW
      - 0
-     - Bit 0 buffer (the band in release 1.1), bits 3:2 signal mode (3
+     - Bit 0 band, and with it the buffer, bits 3:2 signal mode (3
        answers PSLVERR), bits 14:8 code
        channel (at or above ``NumChannels`` answers PSLVERR), bit 16 code bank
        (0 shadow, 1 active), bit 20 aid the Doppler centre, bit 21 aid the
@@ -559,8 +557,7 @@ nothing. Writes to the search registers are allowed during a search.
      - The last result record, word w holding bits 32w+31 to 32w of the two
        beats taken as one 256-bit value with beat 0 in bits 127:0
 
-CAPTURE_CFG, CAPTURE_BANDS and HO_SEC at 0x65c-0x664 are listed under
-`Third band (E5b)`_. Any other offset in 0x600-0x6ff answers PSLVERR.
+Any other offset in 0x600-0x6ff answers PSLVERR.
 
 These command writes answer PSLVERR and have no effect:
 
@@ -605,7 +602,8 @@ Resets and concurrent commands
 
 A core reset stops any capture, search or handover without a report or a
 record, invalidates the snapshot, forgets both buffers' results and
-returns every register to its reset value, CAPTURE_BANDS included. A handover already queued at the
+returns every register to its reset value (USED_CENTRE and USED_FIRST have
+none). A handover already queued at the
 sequencer is dropped with it, since the sequencer is reset too. The
 register bus gives no ``ack`` while the core is in reset, and an access in
 the first cycle after it is answered normally. A reset of the sample domain

@@ -291,8 +291,7 @@ Channel window registers
      - CFG
      - RW
      - 0
-     - Bits 4 and 0 band, 2 x bit 4 + bit 0 (bit 4 from release 1.3; band
-       3 answers PSLVERR), bit 1 engine, bits 3:2 signal mode (0 BPSK
+     - Bit 0 band, bit 1 engine, bits 3:2 signal mode (0 BPSK
        1.023, 1 BOC(1,1), 2 BPSK 10.23; 3 answers PSLVERR)
    * - 0x14
      - SPACING

@@ -108,8 +108,7 @@ whose mask bit is set.
      - ERROR_STATUS / ERROR_ENABLE
      - 0 time lost, 1 band 0 word lost, 2 band 1 word lost, 3 observable ring
        AXI error, 4 snapshot ring AXI error, 5 acquisition ring AXI error,
-       6 band 0 gain at a limit, 7 band 1 gain at a limit, 8 band 2 word
-       lost, 9 band 2 gain at a limit
+       6 band 0 gain at a limit, 7 band 1 gain at a limit
    * - 0x140-0x148
      - CHAN_PENDING0-2
      - Channel c pending at bit c mod 32 of word c / 32 (W1C)

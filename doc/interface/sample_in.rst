@@ -34,13 +34,11 @@ a ``time_lost`` pulse. Receiver time wraps at 2^48 without any of this, since
 As an example, a word lost on band 0 at tag 0x1240 gives a band 0 head of
 0x1280 against 0x1240 on band 1. The writer pulses ``time_lost`` and
 ``band_lost[0]``, discards both bands up to tag 0x1400 and writes that pair
-as the first word of the next block, block 0xa. `Three bands in step`_ gives
-the same case on band 2 of release 1.3.
+as the first word of the next block, block 0xa.
 
 Each engine reads the rings through its own port. ``gnt`` is given in the
 cycle of the request when the port may go ahead, and ``rdata`` arrives with
-``rvalid`` exactly two cycles after ``gnt`` (three from release 1.3, see
-`Three bands in step`_), together with ``two_bit``, the
+``rvalid`` exactly two cycles after ``gnt``, together with ``two_bit``, the
 width recorded for the slot of the word read. Slot widths, like the ring
 words, are kept through a core reset. In a cycle in which the writer
 writes, no read is granted. Reads of different rings are granted together,
@@ -106,8 +104,7 @@ before such a write may be left out of both windows.
      - Bits 15:0 band 0 and 31:16 band 1 counts of ``band_lost``
        pulses, saturating
 
-The counts of a window change together, four in release 1.1 and six with
-band 2's BAL_I_E5B and BAL_Q_E5B of `Third band (E5b)`_. Software that needs a
+The four counts of a window change together. Software that needs a
 consistent set reads BAL_SEQ before and after them.
 
 The 799-block rule of `Width mode`_ counts the blocks completed since a
@@ -116,10 +113,9 @@ the transaction model does. Blocks that a time lost skips therefore count.
 After a sample-domain reset, which restarts the block numbers, the count is
 negative and the rule stays in force until the count reaches 799.
 
-The width and gain pages of the bands follow at 0x240, 0x280 and 0x2c0, as
+The width and gain pages of the bands follow at 0x240 and 0x280, as
 `Two-bit samples and gain control`_ lists them. The width registers
-at 0x240-0x24f, 0x280-0x28f and 0x2c0-0x2cf are answered here, and
-0x250-0x27f, 0x290-0x2bf and 0x2d0-0x2ff go to the band's gain block, which
-answers PSLVERR at 0x274-0x27f, 0x2b4-0x2bf and 0x2f4-0x2ff. Band 2's
-registers at 0x21c-0x227 are listed under `Third band (E5b)`_. Any other
+at 0x240-0x24f and 0x280-0x28f are answered here, and
+0x250-0x27f and 0x290-0x2bf go to the band's gain block, which
+answers PSLVERR at 0x274-0x27f and 0x2b4-0x2bf. Any other
 offset in 0x200-0x2ff answers PSLVERR.

@@ -1,8 +1,8 @@
 Third band (E5b)
 ----------------
 
-Everything in this section comes with release 1.3. Earlier releases have two
-bands and none of the ports, registers or fields below.
+This section is planned work for release 1.3 and is not built. The present
+block has two bands and none of the ports, registers or fields below.
 
 Band 2 carries the E5b band at 1,207.14 MHz (118 x 10.23 MHz), where
 Galileo E5b, BeiDou B2b and GLONASS L3OC lie within the 40.92 MHz complex
@@ -133,8 +133,11 @@ aided from an L1 C/A result, AID_CAR_RATIO is round(2^30 x 118 / 154) =
 millisecond. ACQ_STATE bits 24 and 25 tell whether buffer 0 and buffer 1
 have a result on the current snapshot.
 
-The result record (format version 1) names both the buffer and the band. With
-the reset CAPTURE_CFG the buffer bit equals the band, as bit 4 did before.
+The result record takes format version 1, which names both the buffer and the
+band. Beat 0 holds the buffer in bit 4, the band in bits 9:8 and 1 in bits
+15:12, with zero in bits 7 and 11:10, and every other field is that of
+version 0. With the reset CAPTURE_CFG the buffer bit equals the band, as bit
+4 did before.
 
 A search finds the primary code phase only. A pilot with a long secondary code
 (100 bits on the E5b and E5a pilots) that starts with the wrong secondary

@@ -372,7 +372,7 @@ in one send register, and a later word replaces a waiting one, which is
 never sent. Such words are late in any case.
 
 **Output register.** The sample domain holds one received word with its
-t_a. The band's port (``l1_gain``, ``l5_gain`` or ``e5b_gain``) takes the word on the
+t_a. The band's port (``l1_gain`` or ``l5_gain``) takes the word on the
 ``smp_clk`` edge at which the tick counter becomes t_a - 1, so the port holds
 it during the sample period in which the front end forms sample t_a. Let the
 word enter the sample domain on the edge at which the counter becomes c. It
@@ -474,9 +474,8 @@ Registers
 
 Each band has a page of width and gain registers in the sample input window,
 band b at 0x240 + 0x40 b. The table gives band 0; band 1 is at the same
-offsets plus 0x40 (0x280 to 0x2bf), and from release 1.3 band 2 plus 0x80
-(0x2c0 to 0x2ff). Offsets 0x274-0x27f, 0x2b4-0x2bf and 0x2f4-0x2ff answer
-PSLVERR, and so do 0x21c-0x23f in release 1.1. A write is stamped in the cycle in which the
+offsets plus 0x40 (0x280 to 0x2bf). Offsets 0x21c-0x23f, 0x274-0x27f,
+0x2b4-0x2bf and 0x2c0-0x2ff answer PSLVERR. A write is stamped in the cycle in which the
 unit takes it.
 
 .. list-table::
@@ -572,7 +571,7 @@ PSLVERR and change nothing while no block has completed since the core
 reset or the last time lost, and in the cycle of a time lost. In the
 interrupt block, ERROR_STATUS and ERROR_ENABLE gain bit 6 (band 0 gain at a
 limit) and bit 7 (band 1 gain at a limit), set with GAIN_STATUS bit 17 or 18
-of the band, and bit 9 does the same for band 2 from release 1.3. The ID
+of the band. The ID
 register of release 1.1 reads 0x4c464711.
 
 Resets
@@ -597,7 +596,7 @@ word 128 with t_a = 64 (w0 + 2). The port therefore shows:
    :header-rows: 1
 
    * - From
-     - ``l1_gain``, ``l5_gain``, ``e5b_gain``
+     - ``l1_gain``, ``l5_gain``
    * - Before the reset
      - The band's word as the loop set it
    * - The reset, until the edge at which the tick counter becomes

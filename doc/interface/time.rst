@@ -124,9 +124,13 @@ Latency and concurrent events
      - Time lost wins, OUT_EN is clear
    * - A cancel reaching the comparator on the edge its target would fire
      - The cancel wins and no pulse comes out
-   * - Two output events (pulse or late) or two stamps within 16 ticks
+   * - Two output events (pulse or late) within 16 ticks
      - They travel in one report, so PPS_OUT_COUNT and the status bit
-       count them once and only the first stamp is kept
+       count them once
+   * - A ``pps_in`` edge while the previous stamp has not yet been sent to
+       the core
+     - The edge is neither stamped nor counted, and the previous stamp is
+       kept. The next edge after the send is stamped.
 
 Registers
 ~~~~~~~~~

@@ -347,7 +347,8 @@ section and passes it to the sequencer as a start of channel c:
      - W_k of the peak's bin
    * - Code word
      - ``clamp(HO_CODE_NOM + ((W_k as signed) * A) >>> s, 0, 0x4400_0000)``,
-       with A and s from HO_AID, modulo 2^32 before the clamp
+       with A and s from HO_AID, the sum taken modulo 2^32 as a signed
+       number before the clamp (a sum of 0xf0bdd042 gives 0)
    * - Next epoch index
      - 0 (a start does not use it)
 
@@ -622,8 +623,8 @@ stale snapshot).
      - The capture is aborted
    * - A search completes in the cycle a HANDOVER write is taken
      - The handover uses the result that was readable before that cycle
-   * - A search completes on one buffer while a search on the other buffer
-       is started with aiding
-     - The start uses the per-buffer memory as it was before that cycle
+   * - A search command while a search runs
+     - The command is refused until the running search's record is out,
+       so an aided search uses the memory of every completed search
    * - Search register writes during a search
      - The running search keeps the values latched at its start

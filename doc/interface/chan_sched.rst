@@ -157,8 +157,8 @@ becomes starting, its active bank flips one cycle after ``wr_ack`` and
 reported first. A ``wr_start`` on a channel without a pending start
 writes the context and starts nothing. The state becomes tracking when the
 first burst issues. A ``release_req`` for a channel whose start stamp is still
-pending (no start write came) drops the start and reports a halt to the
-measurement unit.
+pending (no start write came) drops the start, leaves the channel idle and
+reports a halt to the measurement unit.
 
 Membership and halts
 ^^^^^^^^^^^^^^^^^^^^

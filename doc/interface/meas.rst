@@ -253,6 +253,9 @@ SEQ_STATUS then holds the result and ``snap_irq_set`` pulses bit 3 (done) or
 bit 4 (failed). A time-lost pulse while a request is in service lets the
 steps finish but reports the request as failed with cause 4, since the
 scheduler has halted the channel. This holds for every kind of request.
+A start or restore whose channel is stopped after its stamp, while the
+sequencer serves it, does not fail. The steps finish, SEQ_STATUS bit 1
+reads clear, SNAP_STATUS bit 3 sets and the channel is left halted.
 
 A restore of a tracking channel keeps the channel's active bank and seeks
 in it. Because the propagation adds D times the words to the image's own
@@ -473,8 +476,8 @@ Registers
      - RESTORE
      - RW
      - 0
-     - Restore slot words 0 to 31. PSLVERR while a SEQ_CMD request waits or
-       is in service.
+     - Restore slot words 0 to 31. Writes answer PSLVERR while a SEQ_CMD
+       request waits or is in service.
 
 Every register access is answered in the cycle after ``req``. Other
 offsets in both windows answer PSLVERR.

@@ -766,8 +766,8 @@ normally.
        the halt's cause.
    * - Halt while a rollback is with the sequencer, queued or in service
      - The rollback finishes, the bank flips back and is copied forward,
-       and RESULT reports outcome 4 with the halt's cause and the count of
-       the guard window
+       STATUS bit 12 sets and bit 13 does not, and RESULT reports outcome 4
+       with the halt's cause and the count of the guard window
    * - Software snapshot stamped for block b + 1 and a rollback at the same
        block
      - The snapshot is already in service when the rollback arrives, so it

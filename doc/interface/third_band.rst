@@ -247,9 +247,11 @@ Concurrent requests
    * - CAPTURE_CFG write while a capture runs
      - The running capture keeps its bands, and the next one takes the new
        value
-   * - Search started on one buffer while a search result on the other
-       buffer is being written
-     - The start uses the per-buffer memory as it was before that cycle
+   * - Search command on one buffer while a search of the other buffer
+       runs
+     - The command is refused until the running search's record is out,
+       as for two bands, so an aided search uses the memory of every
+       completed search
    * - HO_SEC written after a HANDOVER write
      - The handover keeps the value latched by its write
    * - WIDTH or gain write on band 2 and a commit of a channel on band 0

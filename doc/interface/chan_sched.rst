@@ -45,11 +45,13 @@ two engines is free.
 
 A ready channel is issued within (channels on its engine) x 68 cycles plus 200
 cycles, provided each engine accepts a finished descriptor as the engine
-section requires. Cycles in which an idle engine refuses a finished
-descriptor do not count. A round-robin turn costs one burst slot, and the
-200 cycles cover the prefetch latency (about 50 cycles with a window returned
-in 32 cycles) and the pick. The checker asserts this bound for every channel
-and the throughput test measures the load below it.
+section requires. Cycles in which an idle engine refuses a finished descriptor
+do not count. The channel count is the largest seen while the channel waits,
+so a halt of other channels on the engine does not shorten the bound of a
+channel already waiting. A round-robin turn costs one burst slot, and the 200
+cycles cover the prefetch latency (about 50 cycles with a window returned in
+32 cycles) and the pick. The checker asserts this bound for every channel and
+the throughput test measures the load below it.
 
 Prefetch and descriptor
 ^^^^^^^^^^^^^^^^^^^^^^^

@@ -946,6 +946,28 @@ it and starts a channel from that snapshot, with every record and the
 snapshot record against the model. Both the bench test and the top-level
 test fail on the RTL from before the rule.
 
+Many halts in one cycle
+-----------------------
+
+The scheduler checker owes a waiting channel the largest service bound seen
+while it waits, and it takes readiness from the live ready vector, since the
+registered copy stays set for a cycle after a halt. Two bench tests halt most
+channels of an engine in one cycle while others wait.
+``chan_sched_halt_many_overrun`` starts twenty channels of engine 0 in one
+block and four more on that engine (0, 1, 8 and 16) about 20 blocks later, with
+the writer faster than a round of the engine. Near the overrun lag the writer
+is held until engine 0 comes round to channel 0, so the twenty lags are
+equal, and blocks then follow every 8 cycles until all twenty halt together.
+``chan_sched_halt_many_time_lost`` halts twelve channels, ten of them on
+engine 0, with a time lost, and ``chan_sched_halt_many_time_lost_reduced``
+runs it on the reduced build. From its own record of write-backs and window
+requests the bench checks that a channel had waited past the bound of the
+channels left (about 960 cycles against 472 for the overrun, over 400
+against 200 for the time lost), and then checks STATUS, the halt reports
+and that the channels left catch up. All three fail on the checker that
+compared each wait with the bound of the current cycle and read the
+registered ready vector.
+
 Handover then narrowing
 -----------------------
 

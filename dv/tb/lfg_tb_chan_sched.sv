@@ -141,6 +141,12 @@ module lfg_tb_chan_sched;
   longint unsigned blocks_prev;
   int unsigned cycle = 0;
 
+  // Time each channel has been free to issue, as far as the testbench can see: written back,
+  // events retired and no window requested since
+  bit window_asked[NumChannels];
+  bit chan_free[NumChannels];
+  int unsigned free_since[NumChannels];
+
   // Epoch grid, T_e = epoch_base + e * epoch_period
   bit epochs_on = 1'b0;
   longint unsigned epoch_base = 1000;
@@ -278,8 +284,9 @@ module lfg_tb_chan_sched;
       errors++;
     end
     if (desc.latch) latches_seen++;
-    next_block[chan] = block + 1;
-    wb_pending[chan] = 1'b1;
+    next_block[chan]   = block + 1;
+    wb_pending[chan]   = 1'b1;
+    window_asked[chan] = 1'b0;
   endtask
 
   // Monitors
@@ -313,6 +320,19 @@ module lfg_tb_chan_sched;
       if (epoch.halt_valid) halted_seen[epoch.halt_chan] = 1'b1;
       for (int chan = 0; chan < NumChannels; chan++) begin
         if (chan_irq_set[chan]) irq_seen[chan] = 1'b1;
+      end
+
+      // Free time
+      if (chip0.req_valid) window_asked[chip0.req.chan] = 1'b1;
+      if (chip1.req_valid) window_asked[chip1.req.chan] = 1'b1;
+      for (int chan = 0; chan < NumChannels; chan++) begin
+        if (!tracking[chan] || halted_seen[chan] || wb_pending[chan] || events_out[chan] != 0 ||
+            window_asked[chan]) begin
+          chan_free[chan] = 1'b0;
+        end else if (!chan_free[chan]) begin
+          chan_free[chan]  = 1'b1;
+          free_since[chan] = cycle;
+        end
       end
     end
   end
@@ -485,6 +505,7 @@ module lfg_tb_chan_sched;
     exp_words[chan] = words;
     next_block[chan] = block;
     wb_pending[chan] = 1'b0;
+    window_asked[chan] = 1'b0;
     events_out[chan] = 0;
     tracking[chan] = 1'b1;
     chan_band[chan] = band;
@@ -560,6 +581,8 @@ module lfg_tb_chan_sched;
       irq_seen[chan] = 1'b0;
       wb_pending[chan] = 1'b0;
       events_out[chan] = 0;
+      window_asked[chan] = 1'b0;
+      chan_free[chan] = 1'b0;
     end
     req_seen = '{default: 1'b0};
   endtask
@@ -780,6 +803,169 @@ module lfg_tb_chan_sched;
     check_quiet_lags();
   endtask
 
+  // Many channels of one engine halt in one cycle while others of that engine wait. The
+  // specification's bound for a waiting channel is set by the channels on its engine while it
+  // waits, so the halt must not shorten it. Both tests check that the scenario really has a
+  // channel waiting past the bound of the channels left, from the testbench's own view of the
+  // waits.
+  localparam int unsigned SlotCycles = 68;
+  localparam int unsigned LatencyCycles = 200;
+
+  function automatic int unsigned free_time(input int chan);
+    return chan_free[chan] ? cycle - free_since[chan] : 0;
+  endfunction
+
+  // Blocks complete and not yet handed to an engine. It reads -1 right after a start.
+  function automatic longint signed bench_lag(input int chan);
+    return longint'(u_ring.blocks_done) - longint'(next_block[chan]);
+  endfunction
+
+  function automatic bit late_starter(input int chan);
+    return (chan == 0) || (chan == 1) || (chan == 8) || (chan == 16);
+  endfunction
+
+  // Twenty channels of engine 0 reach the overrun lag together. Four more on the same engine
+  // start about 20 blocks later and stay tracking. Channels 0 and 1 are among these, so the
+  // bursts taken after the pointer wraps leave the lags of the other twenty equal.
+  task automatic test_halt_many_overrun();
+    localparam int Channels = 24;
+    localparam int Early = 2;
+    int unsigned waits[NumChannels];
+    int halted_together;
+    longint unsigned seen_block;
+    int unsigned limit;
+    int left;
+    int longest;
+    int longest_chan;
+
+    // Early channels in one block
+    u_ring.word_period = 704;
+    wait_blocks(1);
+    for (int chan = 0; chan < Channels; chan++) begin
+      if (!late_starter(chan)) start_channel(chan, chan % 2, 0);
+    end
+
+    // Lag grows, since the writer outruns a round of engine 0
+    u_ring.word_period = 20;
+    while (bench_lag(Early) < longint'(LagOverrun) - 20) @(posedge clk);
+    for (int chan = 0; chan < Channels; chan++) begin
+      if (late_starter(chan)) start_channel(chan, chan % 2, 0);
+    end
+    while (bench_lag(Early) < longint'(LagOverrun) - 4) @(posedge clk);
+
+    // Hold the writer until engine 0 comes round to channel 0
+    @(negedge clk) u_ring.running = 1'b0;
+    seen_block = next_block[0];
+    limit = cycle + 4000;
+    while (next_block[0] == seen_block && cycle < limit) @(posedge clk);
+    if (next_block[0] == seen_block) begin
+      $error("engine 0 did not come round to channel 0");
+      errors++;
+    end
+
+    // Blocks in quick succession up to the overrun
+    u_ring.word_period = 1;
+    @(negedge clk) u_ring.running = 1'b1;
+    limit = cycle + 400;
+    do @(negedge clk); while (sched_rcfg.halt == '0 && cycle < limit);
+    u_ring.running  = 1'b0;
+    halted_together = $countones(sched_rcfg.halt);
+    for (int chan = 0; chan < NumChannels; chan++) waits[chan] = free_time(chan);
+    repeat (NumChannels + 8) @(posedge clk);
+
+    // Early channels halted for overrun, late ones still tracking
+    left = 0;
+    longest = 0;
+    longest_chan = -1;
+    for (int chan = 0; chan < Channels; chan++) begin
+      if (late_starter(chan)) begin
+        reg_expect(chan_addr(chan, 8'h04), 32'h0000_0002, 32'hff07);
+        if (halted_seen[chan]) begin
+          $error("late channel %0d halted", chan);
+          errors++;
+        end
+        left++;
+        if (waits[chan] > longest) begin
+          longest = waits[chan];
+          longest_chan = chan;
+        end
+      end else begin
+        reg_expect(chan_addr(chan, 8'h04), 32'h0000_0103, 32'hff07);
+        if (!halted_seen[chan]) begin
+          $error("early channel %0d did not halt", chan);
+          errors++;
+        end
+      end
+    end
+    $display("overrun of %0d channels, channel %0d free for %0d cycles, %0d channels left",
+             halted_together, longest_chan, longest, left);
+    if (halted_together != Channels - left) begin
+      $error("%0d channels halted in the first cycle, expected %0d", halted_together,
+             Channels - left);
+      errors++;
+    end
+    if (longest <= LatencyCycles + SlotCycles * left + 100) begin
+      $error("no channel waited past the bound of the %0d channels left", left);
+      errors++;
+    end
+
+    drain();
+    check_quiet_lags();
+  endtask
+
+  // A time lost halts every channel, with ten on engine 0 whose next in turn has waited well
+  // past 200 cycles
+  task automatic test_halt_many_time_lost();
+    localparam int Channels = 12;
+    localparam int OnEngine0 = 10;
+    bit err;
+    longint unsigned block;
+    longint unsigned expected;
+    int longest;
+    int longest_chan;
+
+    u_ring.word_period = 40;
+    wait_blocks(2);
+    for (int chan = 0; chan < Channels; chan++) begin
+      start_channel(chan, chan % 2, (chan < OnEngine0) ? 0 : 1);
+    end
+    wait_blocks(12);
+
+    longest = 0;
+    longest_chan = -1;
+    for (int chan = 0; chan < OnEngine0; chan++) begin
+      if (free_time(chan) > longest) begin
+        longest = free_time(chan);
+        longest_chan = chan;
+      end
+    end
+    u_ring.time_lost_pulse(2'b01);
+    repeat (NumChannels + 8) @(posedge clk);
+    $display("time lost with channel %0d free for %0d cycles", longest_chan, longest);
+    if (longest <= LatencyCycles + 100) begin
+      $error("no channel waited past 200 cycles at the time lost");
+      errors++;
+    end
+
+    for (int chan = 0; chan < Channels; chan++) begin
+      reg_expect(chan_addr(chan, 8'h04), (chan % 2) ? 32'h0203 : 32'h0603, 32'hff07);
+      if (!halted_seen[chan] || epoch.member[chan] || !irq_seen[chan]) begin
+        $error("channel %0d after time lost: halt %0d member %0d irq %0d", chan, halted_seen[chan],
+               epoch.member[chan], irq_seen[chan]);
+        errors++;
+      end
+    end
+
+    // Restart after the next block
+    wait_blocks(1);
+    repeat (2) @(posedge clk);
+    start_channel(0, 0, 0);
+    start_channel(1, 1, 0);
+    wait_blocks(10);
+    drain();
+    check_quiet_lags();
+  endtask
+
   task automatic test_throughput();
     logic [RegW-1:0] cycles;
     logic [RegW-1:0] busy0;
@@ -991,6 +1177,8 @@ module lfg_tb_chan_sched;
       "halt_rollback": test_halt_rollback();
       "halt_guard_snap": test_halt_guard_snap();
       "halt_rollback_start": test_halt_rollback_start();
+      "halt_many_overrun": test_halt_many_overrun();
+      "halt_many_time_lost": test_halt_many_time_lost();
       default: begin
         $error("unknown test %s", name);
         errors++;

@@ -3,7 +3,7 @@ bind lfg_chan_sched lfg_chan_sched_checker u_checker (
     .clk           (clk),
     .rst_n         (rst_n),
     .inflight      (inflight),
-    .ready         (ready),
+    .ready         (u_ctrl.ready_live),
     .issue         (issue),
     .pick_chan     (pick_chan),
     .wb_land       (wb_land),

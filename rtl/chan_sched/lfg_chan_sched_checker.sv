@@ -248,7 +248,10 @@ module lfg_chan_sched_checker
 
     // Service bound: a ready channel issues within (channels on its engine) x 68 + 200 cycles.
     // Cycles in which an idle engine refuses a finished descriptor are the engine's
-    // doing and are not counted.
+    // doing and are not counted. A channel is owed the largest bound seen while it
+    // waits, because a halt of other channels shortens the bound at once but the wait
+    // only later. Readiness is the live ready vector, since the registered copy that
+    // feeds the picker stays set for a cycle after a halt.
     assign refused[engine] = desc_valid[engine] && !desc_ready[engine] && !engine_busy[engine];
 
     logic [WaitW-1:0] bound;
@@ -264,19 +267,27 @@ module lfg_chan_sched_checker
 
     for (genvar chan = 0; chan < NumChannels; chan++) begin : g_chan
       logic [WaitW-1:0] waited;
+      logic [WaitW-1:0] owed;
       always_ff @(posedge clk) begin
         if (!rst_n || !ready[engine][chan] ||
             (issue[engine] && (pick_chan[engine] == ChanW'(chan)))) begin
           waited <= '0;
-        end else if ((waited != '1) && !refused[engine]) begin
-          waited <= waited + 1'b1;
+          owed   <= '0;
+        end else begin
+          if ((waited != '1) && !refused[engine]) begin
+            waited <= waited + 1'b1;
+          end
+          if (bound > owed) begin
+            owed <= bound;
+          end
         end
       end
 
-      assert property (@(posedge clk) disable iff (rst_n !== 1'b1) waited <= bound)
+      assert property (@(posedge clk) disable iff (rst_n !== 1'b1) waited <= owed)
       else begin
         failures++;
-        $error("channel %0d ready on engine %0d for %0d cycles", chan, engine, waited);
+        $error("channel %0d ready on engine %0d for %0d cycles, bound %0d", chan, engine,
+               $sampled(waited), $sampled(owed));
       end
 
       // In-flight flags are set only by an issue and cleared only by a landed write-back

@@ -1,0 +1,1 @@
+-f dv/tb/chan_sched_tb.f

@@ -99,7 +99,7 @@ Simulation tests
        ``loop_bank_flip``, ``loop_cn0_window``, ``loop_cordic_edge``,
        ``loop_proc_basic``, ``loop_proc_reduced``, ``loop_rate_change``,
        ``loop_rate_floor``, ``loop_guard``, ``loop_integ_query``,
-       ``loop_image``
+       ``loop_image``, ``loop_powerup_state``
      - Every update, retire and latch record against the model; the
        closed-loop carrier-phase accuracy against the float model's theory;
        integrator saturation, C/N0 range, bit sync, four events per 64
@@ -110,7 +110,8 @@ Simulation tests
        random images, and a channel loaded with another's image that then
        tracks identically; writes refused while the banks are locked; bank
        flips to each integration length, each loop order and both
-       components
+       components; channels started from power-up RAM contents that a
+       stale read makes look like a complete integration far out of range
    * - Sequencer
      - ``meas_snap_soft``, ``meas_snap_guard``, ``meas_rollback``,
        ``meas_restore_full``, ``meas_handover``, ``meas_snap_drop``,

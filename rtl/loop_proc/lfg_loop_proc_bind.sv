@@ -18,6 +18,7 @@ bind lfg_loop_proc lfg_loop_proc_checker u_checker (
     .park_push      (park_push),
     .park_pop       (park_pop),
     .latch_valid    (latch.valid),
+    .front_dump     (ctl_q[StageFrontOut].valid && (ctl_q[StageFrontOut].kind == LOOP_DUMP)),
     .complete       (complete),
     .cordic_phase_x (prompt_i),
     .cordic_phase_y (prompt_q),

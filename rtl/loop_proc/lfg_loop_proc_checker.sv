@@ -21,6 +21,7 @@ module lfg_loop_proc_checker
     input logic                          park_push,
     input logic                          park_pop,
     input logic                          latch_valid,
+    input logic                          front_dump,
     input logic                          complete,
     input logic        [     AngleW-1:0] cordic_phase_x,
     input logic        [     AngleW-1:0] cordic_phase_y,
@@ -120,9 +121,15 @@ module lfg_loop_proc_checker
   a_code_word_bound :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1) upd_valid |-> upd_code_fw <= CodeWordMax);
 
-  // Every CORDIC input of a complete integration is within 2^29
+  // Every CORDIC input of a complete integration is within 2^29. The front
+  // computes its flags in every cycle, also from an empty slot and a stale
+  // state read, so a complete counts only with a dump at the front's output.
+  logic dump_complete;
+
+  assign dump_complete = front_dump && complete;
+
   a_cordic_range :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) complete |-> in_cordic_range(
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) dump_complete |-> in_cordic_range(
       cordic_phase_x
   ) && in_cordic_range(
       cordic_phase_y
@@ -136,7 +143,7 @@ module lfg_loop_proc_checker
   localparam int CoherentLimit = 20 * 2 ** (AccW - 1);
 
   a_coherent_bound :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) complete |-> ($signed(
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) dump_complete |-> ($signed(
       cordic_phase_x
   ) <= CoherentLimit) && ($signed(
       cordic_phase_x

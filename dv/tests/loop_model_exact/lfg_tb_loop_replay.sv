@@ -103,6 +103,148 @@ module lfg_tb_loop_replay;
       .lock_lost_chan (lock_lost_chan)
   );
 
+  // Power-up contents. With +powerup the bench writes every RAM of the unit through its own ports while
+  // the unit is held in reset, and loads each read register from a word so written, because a reset does
+  // not clear them. Every front state entry holds an open integration with coherent sums far beyond
+  // 2^29 and no period summed yet, and every FIFO word a dump that is not partial, so that a stale read
+  // of both looks like a complete integration.
+  localparam int unsigned FillAddrW = 8;
+
+  bit                                        powerup = 1'b0;
+  logic                                      fill_write = 1'b0;
+  logic                                      fill_read = 1'b0;
+  logic                      [FillAddrW-1:0] fill_addr = '0;
+  lfg_loop_pkg::state_a_t                    fill_state_a;
+  lfg_loop_pkg::state_b_t                    fill_state_b;
+  lfg_loop_pkg::cfg_a_t                      fill_cfg_a;
+  lfg_loop_pkg::cfg_b_t                      fill_cfg_b;
+  lfg_loop_pkg::latch_park_t                 fill_park;
+  evt_payload_u                              fill_payload;
+  logic                      [  PeriodW-1:0] fill_period;
+
+  function automatic logic [1023:0] noise();
+    logic [1023:0] bits;
+    for (int w = 0; w < 32; w++) bits[32*w+:32] = $urandom();
+    return bits;
+  endfunction
+
+  task automatic powerup_fill();
+    force u_dut.u_state_a.wr_en = fill_write;
+    force u_dut.u_state_a.wr_addr = fill_addr[ChanIdxW-1:0];
+    force u_dut.u_state_a.wr_data = fill_state_a;
+    force u_dut.u_state_a.rd_en = fill_read;
+    force u_dut.u_state_a.rd_addr = fill_addr[ChanIdxW-1:0];
+    force u_dut.u_state_b.wr_en = fill_write;
+    force u_dut.u_state_b.wr_addr = fill_addr[ChanIdxW-1:0];
+    force u_dut.u_state_b.wr_data = fill_state_b;
+    force u_dut.u_state_b.rd_en = fill_read;
+    force u_dut.u_state_b.rd_addr = fill_addr[ChanIdxW-1:0];
+    force u_dut.u_period.wr_en = fill_write;
+    force u_dut.u_period.wr_addr = fill_addr[ChanIdxW-1:0];
+    force u_dut.u_period.wr_data = fill_period;
+    force u_dut.u_period.rd_en = fill_read;
+    force u_dut.u_period.rd_addr = fill_addr[ChanIdxW-1:0];
+    force u_dut.u_park.wr_en = fill_write;
+    force u_dut.u_park.wr_addr = fill_addr[2:0];
+    force u_dut.u_park.wr_data = fill_park;
+    force u_dut.u_park.rd_en = fill_read;
+    force u_dut.u_park.rd_addr = fill_addr[2:0];
+    force u_dut.u_fifo0.u_payload.wr_en = fill_write;
+    force u_dut.u_fifo0.u_payload.wr_addr = fill_addr[2:0];
+    force u_dut.u_fifo0.u_payload.wr_data = fill_payload;
+    force u_dut.u_fifo0.u_payload.rd_en = fill_read;
+    force u_dut.u_fifo0.u_payload.rd_addr = fill_addr[2:0];
+    force u_dut.u_fifo1.u_payload.wr_en = fill_write;
+    force u_dut.u_fifo1.u_payload.wr_addr = fill_addr[2:0];
+    force u_dut.u_fifo1.u_payload.wr_data = fill_payload;
+    force u_dut.u_fifo1.u_payload.rd_en = fill_read;
+    force u_dut.u_fifo1.u_payload.rd_addr = fill_addr[2:0];
+    force u_dut.u_cfg.u_bank_a.wr_en = fill_write;
+    force u_dut.u_cfg.u_bank_a.wr_addr = fill_addr;
+    force u_dut.u_cfg.u_bank_a.wr_data = fill_cfg_a;
+    force u_dut.u_cfg.u_bank_a.rd_en = fill_read;
+    force u_dut.u_cfg.u_bank_a.rd_addr = fill_addr;
+    force u_dut.u_cfg.u_bank_b.wr_en = fill_write;
+    force u_dut.u_cfg.u_bank_b.wr_addr = fill_addr;
+    force u_dut.u_cfg.u_bank_b.wr_data = fill_cfg_b;
+    force u_dut.u_cfg.u_bank_b.rd_en = fill_read;
+    force u_dut.u_cfg.u_bank_b.rd_addr = fill_addr;
+
+    // Garbage in every word
+    fill_write <= 1'b1;
+    for (int addr = 0; addr < 2 ** FillAddrW; addr++) begin
+      lfg_loop_pkg::state_a_t state_a;
+      evt_payload_u payload;
+      state_a = $bits(state_a)'(noise());
+      for (int k = 0; k < NumSums; k++) begin
+        state_a.acc[k] = 32'h2400_0000 | ($urandom() & 32'h1fff_ffff);
+        if (k % 2 == 1) state_a.acc[k] = -state_a.acc[k];
+      end
+      state_a.acc_ok = 1'b1;
+      state_a.cnt = '0;
+      fill_addr <= FillAddrW'(addr);
+      fill_state_a <= state_a;
+      fill_state_b <= $bits(fill_state_b)'(noise());
+      fill_cfg_a <= $bits(fill_cfg_a)'(noise());
+      fill_cfg_b <= $bits(fill_cfg_b)'(noise());
+      fill_park <= $bits(fill_park)'(noise());
+      fill_period <= $urandom();
+      payload = $bits(payload)'(noise());
+      payload.dump.partial = 1'b0;
+      fill_payload <= payload;
+      @(posedge clk);
+    end
+    fill_write <= 1'b0;
+
+    // Read registers from channel 0's entry and FIFO word 0
+    fill_addr  <= '0;
+    fill_read  <= 1'b1;
+    @(posedge clk);
+    fill_read <= 1'b0;
+    @(posedge clk);
+
+    release u_dut.u_state_a.wr_en;
+    release u_dut.u_state_a.wr_addr;
+    release u_dut.u_state_a.wr_data;
+    release u_dut.u_state_a.rd_en;
+    release u_dut.u_state_a.rd_addr;
+    release u_dut.u_state_b.wr_en;
+    release u_dut.u_state_b.wr_addr;
+    release u_dut.u_state_b.wr_data;
+    release u_dut.u_state_b.rd_en;
+    release u_dut.u_state_b.rd_addr;
+    release u_dut.u_period.wr_en;
+    release u_dut.u_period.wr_addr;
+    release u_dut.u_period.wr_data;
+    release u_dut.u_period.rd_en;
+    release u_dut.u_period.rd_addr;
+    release u_dut.u_park.wr_en;
+    release u_dut.u_park.wr_addr;
+    release u_dut.u_park.wr_data;
+    release u_dut.u_park.rd_en;
+    release u_dut.u_park.rd_addr;
+    release u_dut.u_fifo0.u_payload.wr_en;
+    release u_dut.u_fifo0.u_payload.wr_addr;
+    release u_dut.u_fifo0.u_payload.wr_data;
+    release u_dut.u_fifo0.u_payload.rd_en;
+    release u_dut.u_fifo0.u_payload.rd_addr;
+    release u_dut.u_fifo1.u_payload.wr_en;
+    release u_dut.u_fifo1.u_payload.wr_addr;
+    release u_dut.u_fifo1.u_payload.wr_data;
+    release u_dut.u_fifo1.u_payload.rd_en;
+    release u_dut.u_fifo1.u_payload.rd_addr;
+    release u_dut.u_cfg.u_bank_a.wr_en;
+    release u_dut.u_cfg.u_bank_a.wr_addr;
+    release u_dut.u_cfg.u_bank_a.wr_data;
+    release u_dut.u_cfg.u_bank_a.rd_en;
+    release u_dut.u_cfg.u_bank_a.rd_addr;
+    release u_dut.u_cfg.u_bank_b.wr_en;
+    release u_dut.u_cfg.u_bank_b.wr_addr;
+    release u_dut.u_cfg.u_bank_b.wr_data;
+    release u_dut.u_cfg.u_bank_b.rd_en;
+    release u_dut.u_cfg.u_bank_b.rd_addr;
+  endtask
+
   // Engine event drivers
   logic evt_valid[2];
   evt_t evt_data [2];
@@ -937,7 +1079,9 @@ module lfg_tb_loop_replay;
     load_results(res_path);
     $display("loaded %0d items, %0d expected outputs", items.size(), expects.size());
 
+    powerup = $test$plusargs("powerup");
     repeat (ResetCycles) @(posedge clk);
+    if (powerup) powerup_fill();
     rst_n <= 1'b1;
     @(posedge clk);
 

@@ -7,31 +7,33 @@ module lfg_loop_front
   import lfg_pkg::*;
   import lfg_loop_pkg::*;
 (
-    input  logic                   clk,
-    input  loop_kind_e             kind,
-    input  logic                   bank,
-    input  dump_evt_t              dump,
-    input  state_a_t               state_raw,
-    input  logic                   state_valid,
-    input  cfg_a_t                 cfg,
-    input  logic                   plock,
-    input  logic                   load_full,
-    input  loop_image_t            load_image,
+    input  logic                       clk,
+    input  loop_kind_e                 kind,
+    input  logic                       bank,
+    input  dump_evt_t                  dump,
+    input  state_a_t                   state_raw,
+    input  logic                       state_valid,
+    input  cfg_a_t                     cfg,
+    input  logic                       plock,
+    input  logic                       load_full,
+    input  loop_image_t                load_image,
     // Front state after the event, three cycles later
-    output state_a_t               state_next,
+    output state_a_t                   state_next,
+    // Length code that gives the dump's N, a cycle later
+    output logic        [LenCodeW-1:0] len_code,
     // Discriminator inputs, eight cycles later
-    output logic                   complete,
-    output logic                   boundary,
-    output logic                   fll_ok,
-    output logic                   four_quadrant,
-    output logic        [SumW-1:0] prompt_i,
-    output logic        [SumW-1:0] prompt_q,
-    output logic        [    31:0] cross_prod,
-    output logic        [    31:0] dot_prod,
-    output logic        [    30:0] num,
-    output logic        [    29:0] den,
-    output logic        [    15:0] power,
-    output logic                   side_hit
+    output logic                       complete,
+    output logic                       boundary,
+    output logic                       fll_ok,
+    output logic                       four_quadrant,
+    output logic        [    SumW-1:0] prompt_i,
+    output logic        [    SumW-1:0] prompt_q,
+    output logic        [        31:0] cross_prod,
+    output logic        [        31:0] dot_prod,
+    output logic        [        30:0] num,
+    output logic        [        29:0] den,
+    output logic        [        15:0] power,
+    output logic                       side_hit
 );
 
   localparam int unsigned PromptQIdx = PromptIdx + 1;
@@ -119,6 +121,8 @@ module lfg_loop_front
   always_ff @(posedge clk) begin
     s1_q <= s1_d;
   end
+
+  assign len_code = s1_q.int_code;
 
   // Stage 2: boundary, bit sync, C/N0 prompt
   typedef struct packed {

@@ -136,6 +136,7 @@ package lfg_loop_pkg;
     logic [Cn0W-1:0]      cn0;
     logic                 wid;
     logic                 cn0_wait;
+    logic [LenCodeW-1:0]  ilen;
     logic [FreqW-1:0]     last_car;
     logic [FreqW-1:0]     last_code;
   } state_b_t;
@@ -154,6 +155,7 @@ package lfg_loop_pkg;
     logic [Cn0W-1:0]      cn0;
     logic                 wid;
     logic                 cn0_wait;
+    logic [LenCodeW-1:0]  ilen;
   } status_t;
 
   function automatic status_t status_of(input state_b_t b);
@@ -170,7 +172,8 @@ package lfg_loop_pkg;
         n: b.n,
         cn0: b.cn0,
         wid: b.wid,
-        cn0_wait: b.cn0_wait
+        cn0_wait: b.cn0_wait,
+        ilen: b.ilen
     }
     ;
   endfunction
@@ -223,7 +226,8 @@ package lfg_loop_pkg;
   // Loop state image words, in the order of the state image
   typedef struct packed {
     logic [1:0][31:0]               zero;
-    logic [29:0]                    zero_width;
+    logic [26:0]                    zero_width;
+    logic [LenCodeW-1:0]            ilen;
     logic                           cn0_wait;
     logic                           wid;
     logic [HistBins-1:0][HistW-1:0] hist;
@@ -293,6 +297,7 @@ package lfg_loop_pkg;
     f.hist = a.hist;
     f.wid = b.wid;
     f.cn0_wait = b.cn0_wait;
+    f.ilen = b.ilen;
     return loop_image_t'(f);
   endfunction
 
@@ -335,6 +340,7 @@ package lfg_loop_pkg;
     b.cn0 = f.cn0;
     b.wid = f.wid;
     b.cn0_wait = f.cn0_wait;
+    b.ilen = f.ilen;
     return b;
   endfunction
 

@@ -267,11 +267,12 @@ module lfg_loop_proc
   end
 
   // Front state RAM
-  state_a_t     state_a_raw;
-  logic         state_a_valid;
-  logic         front_plock;
-  ctl_t         front_ctl;
-  evt_payload_u front_payload;
+  state_a_t                    state_a_raw;
+  logic                        state_a_valid;
+  logic         [LenCodeW-1:0] front_len_code;
+  logic                        front_plock;
+  ctl_t                        front_ctl;
+  evt_payload_u                front_payload;
 
   assign front_ctl = ctl_q[StageFront];
 
@@ -328,6 +329,7 @@ module lfg_loop_proc
       .load_full    (init.full),
       .load_image   (init.image),
       .state_next   (state_a_next),
+      .len_code     (front_len_code),
       .complete     (complete),
       .boundary     (boundary),
       .fll_ok       (fll_ok),
@@ -494,6 +496,18 @@ module lfg_loop_proc
       .q  (two_bit_back)
   );
 
+  // Length code of a dump, carried to the C/N0 restart
+  logic [LenCodeW-1:0] len_code_back;
+
+  lfg_loop_delay #(
+      .WIDTH(LenCodeW),
+      .DEPTH(StageBack - StageFront - 1)
+  ) u_length_delay (
+      .clk(clk),
+      .d  (front_len_code),
+      .q  (len_code_back)
+  );
+
   // Loop state RAM
   state_b_t state_b_raw;
   state_b_t state_b;
@@ -559,6 +573,7 @@ module lfg_loop_proc
       .dump          (ctl_q[StageBack].valid && (ctl_q[StageBack].kind == LOOP_DUMP)),
       .boundary      (back_flags.boundary),
       .two_bit       (two_bit_back),
+      .len_code      (len_code_back),
       .err_phase     (phase_angle),
       .power         (back_flags.power),
       .side_hit      (back_flags.side_hit),
@@ -601,6 +616,7 @@ module lfg_loop_proc
         cn0: status_next.cn0,
         wid: status_next.wid,
         cn0_wait: status_next.cn0_wait,
+        ilen: status_next.ilen,
         last_car: car_fw,
         last_code: code_fw
     };

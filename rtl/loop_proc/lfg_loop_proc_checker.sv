@@ -50,12 +50,15 @@ module lfg_loop_proc_checker
     input logic                 back_boundary,
     input logic                 back_complete,
     input logic                 back_two_bit,
+    input logic [ LenCodeW-1:0] back_len_code,
     input logic                 back_wid,
+    input logic [ LenCodeW-1:0] back_ilen,
     input logic                 back_cn0_wait,
     input logic [     Cn0W-1:0] back_cn0,
     input logic                 back_present,
     input logic [WinCountW-1:0] back_n,
     input logic                 retire_wid,
+    input logic [ LenCodeW-1:0] retire_ilen,
     input logic                 retire_cn0_wait,
     input logic [     Cn0W-1:0] retire_cn0,
     input logic                 retire_present,
@@ -214,9 +217,11 @@ module lfg_loop_proc_checker
   // Width of each dump and the C/N0 restart. The back stages run without a
   // stall, so an event retires exactly BackLatency cycles after it left them.
   logic back_switch;
+  logic back_length;
   logic back_waiting;
 
   assign back_switch  = back_dump && (back_two_bit != back_wid);
+  assign back_length  = back_dump && (back_len_code != back_ilen);
   assign back_waiting = back_dump && (back_switch || back_cn0_wait);
 
   a_width_follows :
@@ -237,7 +242,7 @@ module lfg_loop_proc_checker
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1) dump_retire && $past(
       back_waiting, BackLatency
   ) |-> retire_n == $past(
-      back_switch ? '0 : back_n, BackLatency
+      (back_switch || back_length) ? '0 : back_n, BackLatency
   ));
 
   a_width_restart :
@@ -254,6 +259,21 @@ module lfg_loop_proc_checker
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1) dump_retire && $past(
       back_waiting && !back_boundary, BackLatency
   ) |-> retire_cn0_wait);
+
+  // Integration length of each dump and the window it empties. At most the
+  // dump's own power can enter the emptied window.
+  a_length_follows :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) dump_retire |-> retire_ilen == $past(
+      back_len_code, BackLatency
+  ));
+
+  a_length_restart :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) dump_retire && $past(
+      back_length, BackLatency
+  ) |-> retire_n <= WinCountW'(1));
+
+  c_length_restart_open_window :
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1) back_length && (back_n != '0));
 
   c_width_to_two_bit :
   cover property (@(posedge clk) disable iff (rst_n !== 1'b1) back_switch && back_two_bit);

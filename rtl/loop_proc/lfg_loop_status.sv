@@ -10,22 +10,23 @@ module lfg_loop_status
   import lfg_loop_pkg::*;
   import lfg_loop_tables_pkg::*;
 (
-    input  logic                   clk,
-    input  logic                   complete,
-    input  logic                   dump,
-    input  logic                   boundary,
-    input  logic                   two_bit,
-    input  logic        [ErrW-1:0] err_phase,
-    input  logic        [    15:0] power,
-    input  logic                   side_hit,
-    input  logic                   side_enable,
-    input  logic        [     2:0] window,
-    input  status_cfg_t            cfg,
-    input  status_t                state,
-    output status_t                state_next,
-    output logic                   lock_lost,
-    output logic                   guard_complete,
-    output logic                   guard_locked
+    input  logic                       clk,
+    input  logic                       complete,
+    input  logic                       dump,
+    input  logic                       boundary,
+    input  logic                       two_bit,
+    input  logic        [LenCodeW-1:0] len_code,
+    input  logic        [    ErrW-1:0] err_phase,
+    input  logic        [        15:0] power,
+    input  logic                       side_hit,
+    input  logic                       side_enable,
+    input  logic        [         2:0] window,
+    input  status_cfg_t                cfg,
+    input  status_t                    state,
+    output status_t                    state_next,
+    output logic                       lock_lost,
+    output logic                       guard_complete,
+    output logic                       guard_locked
 );
 
   localparam int unsigned Stages = BackLatency;
@@ -115,12 +116,23 @@ module lfg_loop_status
 
   stage0_t s0_q;
 
-  // A width switch empties the C/N0 window, and the window restarts after the
-  // next integration boundary, so it never mixes the two scales
+  // A change of integration length empties the C/N0 window at once, because
+  // N changes only on a boundary. A width switch empties it too, and the
+  // window restarts after the next boundary. Either way the window never
+  // mixes two scales.
   track_t  entry;
 
   always_comb begin
     entry = '{complete: complete, cn0_step: 1'b0, lost: 1'b0, stat: state};
+    if (dump && (len_code != state.ilen)) begin
+      entry.stat.s2 = '0;
+      entry.stat.s4 = '0;
+      entry.stat.n  = '0;
+    end
+    if (dump) begin
+      entry.stat.ilen = len_code;
+    end
+
     if (dump && (two_bit != state.wid)) begin
       entry.stat.s2 = '0;
       entry.stat.s4 = '0;

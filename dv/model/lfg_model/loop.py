@@ -307,6 +307,7 @@ class LoopState:
     last_code: int = 0
     wid: int = 0
     cn0_wait: bool = False
+    ilen: int = 0
 
 
 @dataclass
@@ -426,6 +427,14 @@ class LoopProcessor:
             state.cn0_wait = True
         state.wid = two_bit
 
+        # A change of integration length restarts the C/N0 window, with no wait
+        length_code = self.length_code(state, config)
+        if length_code != state.ilen:
+            if state.n:
+                self.hits["C/N0 window emptied by a length change"] += 1
+            state.s2, state.s4, state.n = 0, 0, 0
+        state.ilen = length_code
+
         # A bank change clears the FLL history for the whole integration that follows, not only for this dump.
         bank_changed = event.bank != state.last_bank
         if bank_changed and state.prev_ok:
@@ -490,6 +499,13 @@ class LoopProcessor:
         if state.bs_found:
             return state.bs_phase, config.integration
         return 0, 1
+
+    @staticmethod
+    def length_code(state, config):
+        """Code of the length N that the dump integrates over, 0 while bit sync is searched."""
+        if config.bit_source == SOURCE_BIT_SYNC and not state.bs_found:
+            return 0
+        return config.int_code
 
     def bit_sync(self, state, config, event, prompt_i, locked_before):
         if event.partial:

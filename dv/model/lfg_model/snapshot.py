@@ -46,7 +46,7 @@ def pack_loop(state):
     words[11] = s4 & MASK32
     for index, count in enumerate(state.hist):
         words[12 + index // 4] |= (count & 0xFF) << (8 * (index % 4))
-    words[17] = (state.wid & 1) | (int(state.cn0_wait) << 1)
+    words[17] = (state.wid & 1) | (int(state.cn0_wait) << 1) | ((state.ilen & 7) << 2)
     return words
 
 
@@ -81,6 +81,7 @@ def unpack_loop(words):
     state.hist = [(words[12 + index // 4] >> (8 * (index % 4))) & 0xFF for index in range(HIST_BINS)]
     state.wid = words[17] & 1
     state.cn0_wait = bool(words[17] >> 1 & 1)
+    state.ilen = (words[17] >> 2) & 7
     return state
 
 

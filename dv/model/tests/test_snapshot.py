@@ -15,7 +15,7 @@ from lfg_model.top import ChannelPlan, MODE_NAMES, Script, loop_config, truth_im
 
 LOOP_FIELDS = ("freq", "rate", "code", "n", "base", "pli", "cn0", "slips", "sp_cnt", "bs_phase", "bs_found",
                "phase_lock", "signal_present", "side_peak", "last_bank", "sign", "sign_ok", "prev_i", "prev_q",
-               "prompt_i", "prev_ok", "prompt_q", "s2", "s4", "hist")
+               "prompt_i", "prev_ok", "prompt_q", "s2", "s4", "hist", "wid", "cn0_wait", "ilen")
 
 
 def random_loop_state(rng):
@@ -41,6 +41,9 @@ def random_loop_state(rng):
     state.s2 = rng.randrange(1 << 24)
     state.s4 = rng.randrange(1 << 40)
     state.hist = [rng.randrange(256) for _ in range(20)]
+    state.wid = rng.randrange(2)
+    state.cn0_wait = bool(rng.randrange(2))
+    state.ilen = rng.randrange(6)
     return state
 
 
@@ -50,7 +53,7 @@ def test_loop_image_round_trip():
         state = random_loop_state(rng)
         words = pack_loop(state)
         assert len(words) == 20 and all(0 <= word <= MASK32 for word in words)
-        assert words[17:] == [0, 0, 0]
+        assert words[17] >> 5 == 0 and words[18:] == [0, 0]
         back = unpack_loop(words)
         assert {name: getattr(back, name) for name in LOOP_FIELDS} == {
             name: getattr(state, name) for name in LOOP_FIELDS}

@@ -107,10 +107,10 @@ def test_loop_image_carries_width_fields():
     loop.init(0, 1000, 0x0666_6666)
     run(loop, 80, 101, lambda period: int(period >= 101))
     words = pack_loop(loop.states[0])
-    # Word 29 of the state image is word 17 of the loop part
-    assert words[17] == 0b11
+    # Word 29 of the state image is word 17 of the loop part, with the length code 2 in bits 4:2
+    assert words[17] == 0b11 | 2 << 2
     state = unpack_loop(words)
-    assert state.wid == 1 and state.cn0_wait
+    assert state.wid == 1 and state.cn0_wait and state.ilen == 2
     loop.init(0, 1000, 0x0666_6666)
     assert pack_loop(loop.states[0])[17] == 0
 

@@ -72,6 +72,7 @@ def pack_image(state):
         field_put(words, 24 + index // 4, 8 * (index % 4), 8, count)
     field_put(words, 29, 0, 1, state.wid)
     field_put(words, 29, 1, 1, int(state.cn0_wait))
+    field_put(words, 29, 2, 3, state.ilen)
     return words
 
 
@@ -103,6 +104,7 @@ def load_image(words, car_fw, code_fw):
     state.hist = [field_get(words, 24 + index // 4, 8 * (index % 4), 8) for index in range(20)]
     state.wid = field_get(words, 29, 0, 1)
     state.cn0_wait = bool(field_get(words, 29, 1, 1))
+    state.ilen = field_get(words, 29, 2, 3)
     return state
 
 
@@ -394,7 +396,7 @@ def image(stream, rng):
 def image_width(stream, rng):
     """Word 29 through image reads and full inits: images taken in two-bit mode while the C/N0 window waits
     and after it restarted, restored into channels whose next dumps are one-bit or two-bit, and a one-bit
-    channel whose word 29 stays zero."""
+    channel whose word 29 holds only its length code."""
     config = LoopConfig(order=2, component=COMPONENT_PILOT, int_code=2, bit_code=5, pll_k1=(40000, 12),
                         pll_k2=(30000, 18), cn0_window=1, cn0_on=0x2300, cn0_off=0x1C00)
     chans = range(64, 70)
@@ -420,7 +422,7 @@ def image_width(stream, rng):
     for channel in channels:
         taken[channel.chan] = stream.image(channel.chan)
     assert field_get(taken[waiting.chan], 29, 0, 2) == 3 and field_get(taken[restarted.chan], 29, 0, 2) == 1
-    assert field_get(taken[steady.chan], 29, 0, 32) == 0
+    assert field_get(taken[steady.chan], 29, 0, 32) == config.int_code << 2
 
     # Restores: the waiting image onto a one-bit and a two-bit channel, the restarted one onto a one-bit
     # channel, and a one-bit image onto a channel that then dumps in two-bit mode
@@ -466,14 +468,15 @@ def cn0_restart(stream, rng):
     while back.period % 5 != 0:
         back.burst(0, "dump")
     words = stream.image(back.chan)
-    checks.append((field_get(words, 29, 0, 32) == 0,
-                   f"image after the boundary dump: word 29 = {field_get(words, 29, 0, 32)}"))
+    checks.append((field_get(words, 29, 0, 32) == config.int_code << 2,
+                   f"image after the boundary dump: wid 0, cn0_wait 0, ilen {config.int_code}, word 29 = "
+                   f"{field_get(words, 29, 0, 32)}"))
 
     restored = CommitChannel(stream, 93, rng, Synthetic(rng, amplitude=3000, noise=450, walk=0.002), period=800)
     stream.init_full(restored.chan, *stream.model.last_words(back.chan), taken)
     restored.partial = True
     words = stream.image(restored.chan)
-    checks.append((field_get(words, 29, 0, 32) == 1,
+    checks.append((field_get(words, 29, 0, 32) == 1 | config.int_code << 2,
                    f"image of a two-bit image restored, before its first dump: word 29 = "
                    f"{field_get(words, 29, 0, 32)}"))
     restored.burst(1, "dump")

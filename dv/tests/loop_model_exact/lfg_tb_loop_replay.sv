@@ -108,7 +108,9 @@ module lfg_tb_loop_replay;
   // not clear them. Every front state entry holds an open integration with coherent sums far beyond
   // 2^29 and no period summed yet, and every FIFO word a dump that is not partial, so that a stale read
   // of both looks like a complete integration.
-  localparam int unsigned FillAddrW = 8;
+  localparam int unsigned FillAddrW = ChanIdxW + 1;
+  localparam int unsigned ParkAddrW = $clog2(lfg_loop_pkg::LatchBufDepth);
+  localparam int unsigned FifoAddrW = $clog2(lfg_loop_pkg::EvtFifoDepth);
 
   bit                                        powerup = 1'b0;
   logic                                      fill_write = 1'b0;
@@ -145,30 +147,30 @@ module lfg_tb_loop_replay;
     force u_dut.u_period.rd_en = fill_read;
     force u_dut.u_period.rd_addr = fill_addr[ChanIdxW-1:0];
     force u_dut.u_park.wr_en = fill_write;
-    force u_dut.u_park.wr_addr = fill_addr[2:0];
+    force u_dut.u_park.wr_addr = fill_addr[ParkAddrW-1:0];
     force u_dut.u_park.wr_data = fill_park;
     force u_dut.u_park.rd_en = fill_read;
-    force u_dut.u_park.rd_addr = fill_addr[2:0];
+    force u_dut.u_park.rd_addr = fill_addr[ParkAddrW-1:0];
     force u_dut.u_fifo0.u_payload.wr_en = fill_write;
-    force u_dut.u_fifo0.u_payload.wr_addr = fill_addr[2:0];
+    force u_dut.u_fifo0.u_payload.wr_addr = fill_addr[FifoAddrW-1:0];
     force u_dut.u_fifo0.u_payload.wr_data = fill_payload;
     force u_dut.u_fifo0.u_payload.rd_en = fill_read;
-    force u_dut.u_fifo0.u_payload.rd_addr = fill_addr[2:0];
+    force u_dut.u_fifo0.u_payload.rd_addr = fill_addr[FifoAddrW-1:0];
     force u_dut.u_fifo1.u_payload.wr_en = fill_write;
-    force u_dut.u_fifo1.u_payload.wr_addr = fill_addr[2:0];
+    force u_dut.u_fifo1.u_payload.wr_addr = fill_addr[FifoAddrW-1:0];
     force u_dut.u_fifo1.u_payload.wr_data = fill_payload;
     force u_dut.u_fifo1.u_payload.rd_en = fill_read;
-    force u_dut.u_fifo1.u_payload.rd_addr = fill_addr[2:0];
+    force u_dut.u_fifo1.u_payload.rd_addr = fill_addr[FifoAddrW-1:0];
     force u_dut.u_cfg.u_bank_a.wr_en = fill_write;
-    force u_dut.u_cfg.u_bank_a.wr_addr = fill_addr;
+    force u_dut.u_cfg.u_bank_a.wr_addr = fill_addr[ChanIdxW:0];
     force u_dut.u_cfg.u_bank_a.wr_data = fill_cfg_a;
     force u_dut.u_cfg.u_bank_a.rd_en = fill_read;
-    force u_dut.u_cfg.u_bank_a.rd_addr = fill_addr;
+    force u_dut.u_cfg.u_bank_a.rd_addr = fill_addr[ChanIdxW:0];
     force u_dut.u_cfg.u_bank_b.wr_en = fill_write;
-    force u_dut.u_cfg.u_bank_b.wr_addr = fill_addr;
+    force u_dut.u_cfg.u_bank_b.wr_addr = fill_addr[ChanIdxW:0];
     force u_dut.u_cfg.u_bank_b.wr_data = fill_cfg_b;
     force u_dut.u_cfg.u_bank_b.rd_en = fill_read;
-    force u_dut.u_cfg.u_bank_b.rd_addr = fill_addr;
+    force u_dut.u_cfg.u_bank_b.rd_addr = fill_addr[ChanIdxW:0];
 
     // Garbage in every word
     fill_write <= 1'b1;

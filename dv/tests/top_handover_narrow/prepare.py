@@ -13,8 +13,8 @@ bit sync, and a third guarded commit lengthens its integration to 20 ms once the
 Expected values: the reference search for each result record, the model for the handover snapshot record, every
 observable record, each commit's target period and guard outcome. The scenario fails in the model, before any
 simulation, unless every guard passes, the channel holds phase lock at every epoch from the narrowing guard's
-decision on, no cycle slips, and the run covers at least NARROW_EPOCHS epochs after that decision and, on L1,
-TWENTY_MS_INTEGRATIONS integrations of 20 ms.
+decision on, no cycle slips, signal present is set in every record after each commit, and the run covers at
+least NARROW_EPOCHS epochs after that decision and, on L1, TWENTY_MS_INTEGRATIONS integrations of 20 ms.
 
 The test runs at full size. In the reduced build's 1 ms snapshot the reference search of the L5 pilot window
 misses the truth, and the L1 scenario has not been tried at the reduced size under this rule."""
@@ -38,7 +38,8 @@ from top_handover.prepare import (AID_CENTRE, AID_PHASE, CAPTURE_BLOCK, LOCK_OFF
                                   search_steps)
 
 from lfg_model.code import CodeGenerator  # noqa: E402
-from lfg_model.loop import LOCK_BIT_PHASE, LOCK_PHASE, SOURCE_BIT_SYNC, SOURCE_SECONDARY, gain_register  # noqa: E402
+from lfg_model.loop import (LOCK_BIT_PHASE, LOCK_PHASE, LOCK_SIGNAL, SOURCE_BIT_SYNC, SOURCE_SECONDARY,  # noqa: E402
+                            gain_register)
 from lfg_model.rcfg import CMD_GUARDED, GUARD_CFG, OUTCOME_PASSED, ChannelConfig, CommitPlan  # noqa: E402
 from lfg_model.records import SNAP_HANDOVER  # noqa: E402
 from lfg_model.ring import BLOCK_MASK, TICK_MASK  # noqa: E402
@@ -135,6 +136,29 @@ def passed(run, count):
                      f"{flags_by_epoch(run)}")
         blocks.append(report.decide_block)
     return blocks
+
+
+def signal_present_after_commits(grid, run, chan, last_index):
+    """Stops the scenario unless signal present is set in every record from the first one after each commit's
+    switch dump on. A commit made before the channel ever had signal present is checked from the record where
+    it first sets."""
+    indices = [index for index in sorted(run.observables) if index <= last_index]
+    for position, report in enumerate(run.commits):
+        after = [index for index in indices if grid.tick(index) >> 9 > report.switch_block]
+        earlier = [index for index in indices if grid.tick(index) >> 9 <= report.switch_block]
+        start = after[0] if after else None
+        if not any(run.observables[index]["lock"] & LOCK_SIGNAL for index in earlier):
+            start = next((index for index in after if run.observables[index]["lock"] & LOCK_SIGNAL), None)
+            print(f"channel {chan}: no signal present before commit {position}, checked from epoch {start}, where "
+                  f"it first sets")
+        if start is None:
+            sys.exit(f"scenario error: channel {chan} has no record with signal present after commit {position}")
+        clear = [index for index in after if index >= start and not run.observables[index]["lock"] & LOCK_SIGNAL]
+        print(f"channel {chan}: commit {position} switches in block {report.switch_block}, signal present checked "
+              f"in epochs {start} to {after[-1]}, clear in {len(clear)}")
+        if clear:
+            sys.exit(f"scenario error: channel {chan} has signal present clear at epochs {clear} after commit "
+                     f"{position} in the model")
 
 
 def main():
@@ -257,6 +281,7 @@ def main():
         sys.exit(f"scenario error: channel {plan.chan} slips in the model")
     if last_index - first_checked < NARROW_EPOCHS:
         sys.exit(f"scenario error: only {last_index - first_checked} epochs after the narrowing guard")
+    signal_present_after_commits(grid, run, plan.chan, last_index)
     if len(run.commits) > 2:
         integrations = len(long_ends)
         print(f"channel {plan.chan}: {integrations} integrations of 20 ms after the switch")

@@ -42,7 +42,7 @@ Simulation tests
        word of the channel windows above the last built channel
    * - Reconfiguration
      - ``top_iso_small``, ``top_iso_modes``, ``top_rcfg_commit_reduced``,
-       ``top_rcfg_dump_cycle``, ``top_rcfg_edge_switch``, ``top_rcfg_edge_rate``,
+       ``top_rcfg_cn0_length``, ``top_rcfg_dump_cycle``, ``top_rcfg_edge_switch``, ``top_rcfg_edge_rate``,
        ``top_rcfg_guard_pass``, ``top_rcfg_guard_rollback``,
        ``top_rcfg_guard_slots``, ``top_rcfg_halt_reset``,
        ``top_rcfg_halt_lost_words``, ``top_rcfg_halt_overrun``
@@ -96,7 +96,7 @@ Simulation tests
        lengths; bank locks, copy requests and the code length query
    * - Loop processor
      - ``loop_model_exact``, ``loop_accuracy`` (``make accuracy``),
-       ``loop_bank_flip``, ``loop_cn0_window``, ``loop_cordic_edge``,
+       ``loop_bank_flip``, ``loop_cn0_window``, ``loop_cn0_length``, ``loop_cordic_edge``,
        ``loop_proc_basic``, ``loop_proc_reduced``, ``loop_rate_change``,
        ``loop_rate_floor``, ``loop_guard``, ``loop_integ_query``,
        ``loop_image``
@@ -326,6 +326,12 @@ comparison with no records fails it.
        second-order 15 Hz PLL committed two blocks after the start, whose
        target period follows the partial dump, so the first loop update
        already uses the new gains. One epoch just after that update
+   * - ``top_rcfg_cn0_length``
+     - 1, 1 changed
+     - A 45 dB-Hz channel restored into tracking with signal present and a
+       C/N0 window of eight, committed from 1 to 2 ms. Signal present must
+       be set in every record, and the last 1 ms estimate must hold until
+       the first 2 ms window closes, 16 periods after the target period
    * - ``top_rcfg_dump_cycle``
      - 3, 2 changed
      - 24 commits, each written in the block after one that holds a dump of
@@ -671,6 +677,13 @@ test is unchanged. The times are simulator runs on a loaded machine.
        each period of a 20-period integration with the moments read
        through the image, and image word 29 around a switch back to one-bit
        and a restore of a two-bit image
+   * - ``loop_cn0_length``
+     - Commits from 1 to 20 ms, 20 to 1 ms and 4 to 5 ms on a 45 dB-Hz
+       signal in closed loop, with a latch on every dump. Signal present
+       never clears, the estimate holds until the first window of the new
+       length closes, and that estimate lies within 0.5 dB of the float
+       moments formula on the same prompts and within 6 dB of the float
+       model's figure
    * - ``loop_cn0_width``, ``loop_cn0_width_20ms`` (``make accuracy``)
      - The C/N0 of one signal in each width against the float model's
        figure for that width, replayed bit for bit on the loop processor,

@@ -332,7 +332,9 @@ comparison with no records fails it.
      - A 45 dB-Hz channel restored into tracking with signal present and a
        C/N0 window of eight, committed from 1 to 2 ms. Signal present must
        be set in every record, and the last 1 ms estimate must hold until
-       the first 2 ms window closes, 16 periods after the target period
+       the first 2 ms window closes, 16 periods after the target period. The
+       RTL from before the rule fails it on 15 records, which read
+       40.95 dB-Hz where the model holds 49.25 dB-Hz
    * - ``top_rcfg_dump_cycle``
      - 3, 2 changed
      - 24 commits, each written in the block after one that holds a dump of
@@ -684,7 +686,9 @@ test is unchanged. The times are simulator runs on a loaded machine.
        never clears, the estimate holds until the first window of the new
        length closes, and that estimate lies within 0.5 dB of the float
        moments formula on the same prompts and within 6 dB of the float
-       model's figure
+       model's figure (one estimate over 16 integrations deviates by about
+       2 dB). The RTL from before the rule fails it, with estimates of 26.4
+       and 28.8 dB-Hz and signal present clear after the lengthening commits
    * - ``loop_cn0_width``, ``loop_cn0_width_20ms`` (``make accuracy``)
      - The C/N0 of one signal in each width against the float model's
        figure for that width, replayed bit for bit on the loop processor,
@@ -975,8 +979,9 @@ the secondary code is aligned. On L1 a third guarded commit lengthens the
 integration to 20 ms once bit sync has the bit phase. The prepare step
 fails before any simulation unless every guard passes in the model, phase
 lock holds at every epoch from the narrowing guard's decision on, no cycle
-slips, and the run covers at least 200 epochs at 1 kHz after that decision
-and, on L1, ten integrations of 20 ms. The result records, the handover
+slips, signal present is set in every record after each commit, and the run
+covers at least 200 epochs at 1 kHz after that decision and, on L1, ten
+integrations of 20 ms. The result records, the handover
 snapshot, every observable record and the last commit's stamp, target and
 outcome are compared with the reference search and the model. Both passed
 in the simulator on the eight-phase wipe with no record mismatch:
@@ -1003,15 +1008,19 @@ the wind-up, but narrowing straight from it failed as well, because ``F``
 stood 10 Hz off the carrier at the flip while the FLL ran. Hence the
 settling step.
 
-A commit that lengthens the integration leaves the C/N0 window that was
-open at the flip holding prompt powers of both lengths. After the L1 commit
-to 20 ms the model's estimate reads 28.5 dB-Hz for the 48 dB-Hz signal, so
-signal present clears from epoch 234 to the end of the run at epoch 377,
-while a window of 20 ms powers alone gives 47.3 dB-Hz from the same dumps.
-On L5 the narrowing to 4 ms clears signal present from epoch 89 to 152,
-until the next window closes. The tests therefore check phase lock, not
-signal present, after the narrowing, and the records carry the flag as the
-model has it.
+Before the C/N0 window restarted on a change of integration length, a
+commit that lengthened the integration left the window that was open at the
+flip holding prompt powers of both lengths. After the L1 commit to 20 ms the
+model's estimate read 28.5 dB-Hz for the 48 dB-Hz signal, so signal present
+cleared from epoch 234 to the end of the run at epoch 377, while a window of
+20 ms powers alone gives 47.3 dB-Hz from the same dumps. On L5 the narrowing
+to 4 ms cleared signal present from epoch 89 to 152. With the restart, the
+prepare steps of both tests (seed 1) find signal present set before each
+commit and in every record after it: on L1 from epoch 63 after the first
+commit and from epoch 174 after the 20 ms one, to epoch 377, and on L5 from
+epoch 28 to epoch 271. Only the prepare steps were run under this rule. The
+simulations of both tests, which take about an hour each, were not run
+again.
 
 ``code_gen_fill`` times each fill alone and beside a seek in progress
 against the code generator's figures, and ``top_acq_speed_seek`` (``make

@@ -120,7 +120,7 @@ module lfg_loop_front
     s1_q <= s1_d;
   end
 
-  // Stage 2: boundary, bit sync, C/N0 prompt
+  // Stage 2: boundary, bit sync, C/N0 prompt, record scale
   typedef struct packed {
     loop_kind_e                     kind;
     logic                           bank;
@@ -129,6 +129,7 @@ module lfg_loop_front
     logic                           complete;
     logic                           fll_ok;
     logic [SumW-1:0]                magnitude;
+    logic [PscaleW-1:0]             pscale;
     logic [NumSums-1:0][SumW-1:0]   acc;
     logic [4:0]                     cnt;
     logic                           sign;
@@ -149,6 +150,7 @@ module lfg_loop_front
     logic             at_boundary;
     logic             count;
     logic [HistW-1:0] bin;
+    logic [ SumW-1:0] prompt_magnitude;
     // p + 1 - S is a multiple of N exactly when p - S leaves N - 1
     at_boundary = (mod_len(s1_q.offset, s1_q.int_code) == len_periods(s1_q.int_code) - 5'd1);
 
@@ -165,6 +167,14 @@ module lfg_loop_front
     end
     s2_d.acc = s1_q.acc;
     s2_d.cnt = s1_q.cnt;
+
+    // Record prompt scale
+    prompt_magnitude = (s1_q.acc[PromptIdx] ^ {SumW{s1_q.acc[PromptIdx][SumW-1]}})
+        | (s1_q.acc[PromptQIdx] ^ {SumW{s1_q.acc[PromptQIdx][SumW-1]}});
+    if (|prompt_magnitude[SumW-1:AccW+1]) s2_d.pscale = 2'd3;
+    else if (prompt_magnitude[AccW]) s2_d.pscale = 2'd2;
+    else if (prompt_magnitude[AccW-1]) s2_d.pscale = 2'd1;
+    else s2_d.pscale = 2'd0;
 
     // Bit sync histogram
     count = (s1_q.kind == LOOP_DUMP) && !s1_q.partial && (s1_q.cfg.loop.bit_src == BIT_SYNC) && !s1_q.old.bs_found
@@ -258,8 +268,9 @@ module lfg_loop_front
     end
     next_d.last_bank = s2_q.bank;
     if (s2_q.complete) begin
-      next_d.prompt_i = sat_acc(s2_q.acc[PromptIdx]);
-      next_d.prompt_q = sat_acc(s2_q.acc[PromptQIdx]);
+      next_d.prompt_i = sat_acc($signed(s2_q.acc[PromptIdx]) >>> s2_q.pscale);
+      next_d.prompt_q = sat_acc($signed(s2_q.acc[PromptQIdx]) >>> s2_q.pscale);
+      next_d.pscale   = s2_q.pscale;
       next_d.prev_i   = s3_d.norm[PromptIdx];
       next_d.prev_q   = s3_d.norm[PromptQIdx];
       next_d.prev_ok  = 1'b1;

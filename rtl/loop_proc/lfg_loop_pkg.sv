@@ -111,6 +111,7 @@ package lfg_loop_pkg;
     logic                           prev_ok;
     logic [AccW-1:0]                prompt_i;
     logic [AccW-1:0]                prompt_q;
+    logic [PscaleW-1:0]             pscale;
     logic                           sign;
     logic                           sign_ok;
     logic [HistBins-1:0][HistW-1:0] hist;
@@ -177,10 +178,11 @@ package lfg_loop_pkg;
 
   // Latch event parked while it passes the pipeline
   typedef struct packed {
-    latch_core_t     core;
-    logic [AccW-1:0] prompt_i;
-    logic [AccW-1:0] prompt_q;
-    logic            bit_known;
+    latch_core_t        core;
+    logic [AccW-1:0]    prompt_i;
+    logic [AccW-1:0]    prompt_q;
+    logic [PscaleW-1:0] pscale;
+    logic               bit_known;
   } latch_park_t;
 
   localparam cfg_a_t CfgAReset = '{
@@ -230,7 +232,8 @@ package lfg_loop_pkg;
     logic [31:0]                    s4_low;
     logic [7:0]                     s4_high;
     logic [S2W-1:0]                 s2;
-    logic [7:0]                     zero_prompt_q;
+    logic [5:0]                     zero_prompt_q;
+    logic [PscaleW-1:0]             pscale;
     logic [AccW-1:0]                prompt_q;
     logic [6:0]                     zero_prompt_i;
     logic                           prev_ok;
@@ -287,6 +290,7 @@ package lfg_loop_pkg;
     f.prompt_i = a.prompt_i;
     f.prev_ok = a.prev_ok;
     f.prompt_q = a.prompt_q;
+    f.pscale = a.pscale;
     f.s2 = b.s2;
     f.s4_high = b.s4[S4W-1:32];
     f.s4_low = b.s4[31:0];
@@ -307,6 +311,7 @@ package lfg_loop_pkg;
     a.prev_q = f.prev_q;
     a.prompt_i = f.prompt_i;
     a.prompt_q = f.prompt_q;
+    a.pscale = f.pscale;
     a.sign = f.sign;
     a.hist = f.hist;
     a.bs_found = f.bs_found;

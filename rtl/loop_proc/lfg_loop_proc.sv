@@ -680,6 +680,7 @@ module lfg_loop_proc
           core: front_payload.latch.core,
           prompt_i: state_a_valid ? state_a_raw.prompt_i : '0,
           prompt_q: state_a_valid ? state_a_raw.prompt_q : '0,
+          pscale: state_a_valid ? state_a_raw.pscale : '0,
           bit_known: (cfg_a.loop.bit_src != BIT_SYNC) || (state_a_valid && state_a_raw.bs_found)
       };
 
@@ -720,6 +721,7 @@ module lfg_loop_proc
     latch.obs.core = park_out.core;
     latch.obs.prompt_i = park_out.prompt_i;
     latch.obs.prompt_q = park_out.prompt_q;
+    latch.obs.pscale = park_out.pscale;
     latch.obs.cn0 = state_b_next.cn0;
     latch.obs.lock = {
       state_b_next.side, park_out.bit_known, state_b_next.present, state_b_next.plock

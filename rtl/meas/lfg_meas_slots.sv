@@ -136,7 +136,7 @@ module lfg_meas_slots
     beat0.car_cycles  = obs.core.car_cycles;
     beat0.car_phase   = obs.core.car_phase;
     beat0.code_frac   = obs.core.code_frac;
-    beat0.rsvd1       = '0;
+    beat0.pscale      = obs.pscale;
     beat0.chip        = obs.core.chip;
     beat0.rsvd0       = 1'b0;
     beat0.chan        = obs.chan;

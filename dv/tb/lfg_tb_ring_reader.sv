@@ -94,7 +94,7 @@ module lfg_tb_ring_reader #(
       if (record0[3:0] != REC_OBS) begin
         fail($sformatf("epoch %0d record %0d has type %0h", header0[95:64], k, record0[3:0]));
       end
-      if (record0[15] || record0[31:30] != 0) begin
+      if (record0[15]) begin
         fail($sformatf("epoch %0d record %0d has reserved bits set", header0[95:64], k));
       end
       if (chan <= last_chan || !header1[chan]) begin

@@ -17,6 +17,8 @@ rtl/reconfig/lfg_reconfig_checker.sv
 rtl/reconfig/lfg_reconfig_bind.sv
 rtl/loop_proc/lfg_loop_proc_checker.sv
 rtl/loop_proc/lfg_loop_proc_bind.sv
+rtl/loop_proc/lfg_loop_prompt_checker.sv
+rtl/loop_proc/lfg_loop_prompt_bind.sv
 rtl/meas/lfg_meas_checker.sv
 rtl/meas/lfg_meas_queue_checker.sv
 rtl/meas/lfg_meas_bind.sv

@@ -102,6 +102,14 @@ previous burst has retired, so loop outputs from block b apply from block
 b+1, whatever the load. A per-channel scoreboard keeps a latch behind the dump
 before it, so the latch always reports the status that the dump produced.
 
+The records' prompt fields are 24 bits wide, while the coherent prompt of a
+long integration on a strong signal is wider, so each complete dump stores
+its prompt in a block scale of 0 to 3 bits. The loop front finds the scale
+from the top bits of the two prompt sums in its second stage, beside the
+tap magnitudes, and shifts and saturates in its third. The front state is
+therefore still written three cycles after the front, and a weak signal
+keeps scale 0 and every bit.
+
 ``lfg_meas`` fixes every epoch tick one period ahead and publishes the open
 epochs to the scheduler. Each epoch owns a slot of per-channel records, and
 when every member has latched (or halted) the whole epoch goes to the DMA as

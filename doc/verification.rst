@@ -1232,6 +1232,12 @@ hits summed over the suite.
      - The first dump of a channel in its other bank finds the loop
        coefficients, the order (to 1, 2 or 3), the integration length (to
        each of the six), the component, or two or more of these changed
+   * - ``c_prompt_scaled``
+     - Loop processor
+     - A complete dump stores its record prompt with a scale above 0. The
+       same checker asserts at every complete dump that the stored fields
+       are the sums in the smallest scale that holds both, and saturate only
+       at scale 3
    * - ``c_change_mode_bpsk1``, ``_boc11``, ``_bpsk10``,
        ``c_change_engine_0_to_1``, ``_1_to_0``, ``c_change_spacing``,
        ``c_change_several_sched``

@@ -12,6 +12,7 @@ MASK32 = (1 << 32) - 1
 LENGTHS = (1, 2, 4, 5, 10, 20)
 BIT_SYNC_BINS = 20
 CODE_WORD_MAX = 0x4400_0000
+PROMPT_SCALE_MAX = 3
 
 SOURCE_SOFTWARE = 0
 SOURCE_BIT_SYNC = 1
@@ -121,6 +122,12 @@ def cordic_atan(x, y, four_quadrant):
         else:
             x, y, z = x - (y >> i), y + (x >> i), z - CORDIC_ANGLES[i]
     return signed(z, 32)
+
+
+def prompt_scale(prompt_i, prompt_q):
+    """Block scale of a record prompt: the right shift that brings both coherent sums into 24 bits, at most 3."""
+    magnitude = (prompt_i ^ (prompt_i >> 31)) | (prompt_q ^ (prompt_q >> 31))
+    return min(PROMPT_SCALE_MAX, max(0, bit_length(magnitude) - 23))
 
 
 def dll_error(power_early, power_late):
@@ -284,6 +291,7 @@ class LoopState:
     prev_ok: bool = False
     prompt_i: int = 0
     prompt_q: int = 0
+    pscale: int = 0
     sign: int = 0
     sign_ok: bool = False
     hist: list = field(default_factory=lambda: [0] * BIT_SYNC_BINS)
@@ -325,6 +333,7 @@ class ObsRecord:
     cn0: int
     lock: int
     slips: int
+    pscale: int = 0
 
 
 @dataclass
@@ -407,7 +416,7 @@ class LoopProcessor:
         state = self.states[event.chan]
         config = self.banks[event.chan][event.bank]
         return ObsRecord(event.chan, event, state.prompt_i, state.prompt_q, state.cn0,
-                         self.lock_flags(event.chan, config), state.slips)
+                         self.lock_flags(event.chan, config), state.slips, state.pscale)
 
     # Dump events
     def dump(self, event):
@@ -534,8 +543,11 @@ class LoopProcessor:
             e_f = 0
         state.prev_i, state.prev_q, state.prev_ok = c, d, True
         e_c = dll_error(power[TAP_E], power[TAP_L])
-        state.prompt_i = self.sat_hit("prompt", acc[P_I], 24)
-        state.prompt_q = self.sat_hit("prompt", acc[P_Q], 24)
+        state.pscale = prompt_scale(acc[P_I], acc[P_Q])
+        if state.pscale:
+            self.hits[f"prompt scale {state.pscale}"] += 1
+        state.prompt_i = self.sat_hit("prompt", acc[P_I] >> state.pscale, 24)
+        state.prompt_q = self.sat_hit("prompt", acc[P_Q] >> state.pscale, 24)
 
         if config.side_peak:
             if power[TAP_VE] > power[TAP_P] or power[TAP_VL] > power[TAP_P]:

@@ -129,6 +129,7 @@ def observable(obs):
         "car_fw": latch.car_fw,
         "prompt_i": obs.prompt_i,
         "prompt_q": obs.prompt_q,
+        "pscale": obs.pscale,
         "cn0": obs.cn0,
     }
 

@@ -63,6 +63,7 @@ OBSERVABLE = Layout(REC_OBS, 2, [
     Field("lock", 0, 4, 4),
     Field("chan", 0, 8, 7),
     Field("chip", 0, 16, 14),
+    Field("pscale", 0, 30, 2),
     Field("code_frac", 0, 32, 32),
     Field("car_phase", 0, 64, 32),
     Field("car_cycles", 0, 96, 32, signed=True),

@@ -40,7 +40,7 @@ def pack_loop(state):
                 | (int(state.sign_ok) << 31))
     words[7] = (state.prev_i & 0xFFFF) | ((state.prev_q & 0xFFFF) << 16)
     words[8] = (state.prompt_i & 0xFFFFFF) | (int(state.prev_ok) << 24)
-    words[9] = state.prompt_q & 0xFFFFFF
+    words[9] = (state.prompt_q & 0xFFFFFF) | ((state.pscale & 3) << 24)
     s4 = state.s4 & MASK40
     words[10] = (state.s2 & 0xFFFFFF) | ((s4 >> 32) << 24)
     words[11] = s4 & MASK32
@@ -76,6 +76,7 @@ def unpack_loop(words):
     state.prompt_i = signed(words[8], 24)
     state.prev_ok = bool(words[8] >> 24 & 1)
     state.prompt_q = signed(words[9], 24)
+    state.pscale = (words[9] >> 24) & 3
     state.s2 = words[10] & 0xFFFFFF
     state.s4 = ((words[10] >> 24) << 32) | words[11]
     state.hist = [(words[12 + index // 4] >> (8 * (index % 4))) & 0xFF for index in range(HIST_BINS)]

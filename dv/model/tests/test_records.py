@@ -6,7 +6,7 @@ from lfg_model.records import (ACQ_RESULT, OBSERVABLE, beats_to_bytes, bytes_to_
 
 RECORD = {"lock": 0xA, "chan": 95, "chip": 10229, "code_frac": 0x89ABCDEF, "car_phase": 0x12345678,
           "car_cycles": -3, "period": 0xBEEF, "slips": 2, "car_fw": 0xFFFF0000, "prompt_i": -8388608,
-          "prompt_q": 8388607, "cn0": 4500}
+          "prompt_q": 8388607, "pscale": 2, "cn0": 4500}
 
 
 def test_observable_bit_positions():
@@ -14,6 +14,7 @@ def test_observable_bit_positions():
     assert beats[0] & 0xF == 0x1
     assert (beats[0] >> 8) & 0x7F == 95
     assert (beats[0] >> 16) & 0x3FFF == 10229
+    assert (beats[0] >> 30) & 0x3 == 2
     assert beats[0] >> 96 == 0xFFFFFFFD
     assert beats[1] & 0xFFFF == 0xBEEF
     assert (beats[1] >> 64) & 0xFFFFFF == 0x800000

@@ -15,7 +15,7 @@ from lfg_model.top import ChannelPlan, MODE_NAMES, Script, loop_config, truth_im
 
 LOOP_FIELDS = ("freq", "rate", "code", "n", "base", "pli", "cn0", "slips", "sp_cnt", "bs_phase", "bs_found",
                "phase_lock", "signal_present", "side_peak", "last_bank", "sign", "sign_ok", "prev_i", "prev_q",
-               "prompt_i", "prev_ok", "prompt_q", "s2", "s4", "hist")
+               "prompt_i", "prev_ok", "prompt_q", "pscale", "s2", "s4", "hist")
 
 
 def random_loop_state(rng):
@@ -38,6 +38,7 @@ def random_loop_state(rng):
     state.prev_q = rng.randrange(-(1 << 15), 1 << 15)
     state.prompt_i = rng.randrange(-(1 << 23), 1 << 23)
     state.prompt_q = rng.randrange(-(1 << 23), 1 << 23)
+    state.pscale = rng.randrange(4)
     state.s2 = rng.randrange(1 << 24)
     state.s4 = rng.randrange(1 << 40)
     state.hist = [rng.randrange(256) for _ in range(20)]

@@ -246,6 +246,7 @@ module lfg_tb_meas;
     obs.core.code_fw     = $urandom;
     obs.prompt_i         = AccW'($urandom);
     obs.prompt_q         = AccW'($urandom);
+    obs.pscale           = 2'($urandom);
     obs.cn0              = Cn0W'($urandom);
     obs.lock             = LockW'($urandom);
     obs.slips            = SlipW'($urandom);
@@ -672,7 +673,7 @@ module lfg_tb_meas;
                               input obs_t obs);
     logic ok;
     ok = beat0[3:0] == 4'h1 && beat0[7:4] == obs.lock && beat0[14:8] == obs.chan &&
-        beat0[15] == 1'b0 && beat0[29:16] == obs.core.chip && beat0[31:30] == 2'b0 &&
+        beat0[15] == 1'b0 && beat0[29:16] == obs.core.chip && beat0[31:30] == obs.pscale &&
         beat0[63:32] == obs.core.code_frac && beat0[95:64] == obs.core.car_phase &&
         beat0[127:96] == obs.core.car_cycles && beat1[15:0] == obs.core.code_period[15:0] &&
         beat1[31:16] == obs.slips && beat1[63:32] == obs.core.car_fw &&

@@ -80,6 +80,7 @@ module lfg_tb_rec_check;
       text = {text, field("lock", got[0][7:4], want[0][7:4])};
       text = {text, field("chan", got[0][14:8], want[0][14:8])};
       text = {text, field("chip", got[0][29:16], want[0][29:16])};
+      text = {text, field("pscale", got[0][31:30], want[0][31:30])};
       text = {text, field("code_frac", got[0][63:32], want[0][63:32])};
       text = {text, field("car_phase", got[0][95:64], want[0][95:64])};
       text = {text, field("car_cycles", got[0][127:96], want[0][127:96])};

@@ -23,7 +23,7 @@ Expected lines, one per event or init in stream order:
 
   U chan lost car_fw code_fw      dump that completed an integration
   P chan                          dump that did not
-  O chan epoch car_cycles car_phase code_period chip code_frac car_fw code_fw prompt_i prompt_q cn0 lock slips
+  O chan epoch car_cycles car_phase code_period chip code_frac car_fw code_fw prompt_i prompt_q cn0 lock slips pscale
   K chan                          init acknowledged
 """
 
@@ -132,7 +132,7 @@ class LoopStream:
                 self.stimulus.append(f"L {offset:02x} {event.bank} {core}")
                 self.expected.append(f"O {chan:02x} {core} {outcome.prompt_i & MASK24:06x} "
                                      f"{outcome.prompt_q & MASK24:06x} {outcome.cn0:04x} {outcome.lock:x} "
-                                     f"{outcome.slips:04x}")
+                                     f"{outcome.slips:04x} {outcome.pscale:x}")
         return outcomes
 
     @staticmethod

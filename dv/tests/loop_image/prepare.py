@@ -65,6 +65,7 @@ def pack_image(state):
     field_put(words, 20, 0, 24, state.prompt_i)
     field_put(words, 20, 24, 1, int(state.prev_ok))
     field_put(words, 21, 0, 24, state.prompt_q)
+    field_put(words, 21, 24, 2, state.pscale)
     field_put(words, 22, 0, 24, state.s2)
     field_put(words, 22, 24, 8, state.s4 >> 32)
     field_put(words, 23, 0, 32, state.s4)
@@ -98,6 +99,7 @@ def load_image(words, car_fw, code_fw):
     state.prev_q = signed(field_get(words, 19, 16, 16), 16)
     state.prompt_i = signed(field_get(words, 20, 0, 24), 24)
     state.prompt_q = signed(field_get(words, 21, 0, 24), 24)
+    state.pscale = field_get(words, 21, 24, 2)
     state.s2 = field_get(words, 22, 0, 24)
     state.s4 = field_get(words, 23, 0, 32) | (field_get(words, 22, 24, 8) << 32)
     state.hist = [field_get(words, 24 + index // 4, 8 * (index % 4), 8) for index in range(20)]
@@ -176,7 +178,7 @@ class CommitStream(LoopStream):
                 self.stimulus.append(f"L {offset:02x} {event.bank} {core}")
                 self.expected.append(f"O {chan:02x} {core} {outcome.prompt_i & MASK24:06x} "
                                      f"{outcome.prompt_q & MASK24:06x} {outcome.cn0:04x} {outcome.lock:x} "
-                                     f"{outcome.slips:04x}")
+                                     f"{outcome.slips:04x} {outcome.pscale:x}")
 
     def image(self, chan):
         words = self.model.image(chan)

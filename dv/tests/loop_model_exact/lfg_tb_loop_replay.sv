@@ -409,23 +409,25 @@ module lfg_tb_loop_replay;
         entry.words.code_fw = value[2];
       end
       "O": begin
-        void'($fscanf(
-            efd,
-            " %h %h %h %h %h %h %h %h %h %h %h %h %h",
-            value[1],
-            value[2],
-            value[3],
-            value[4],
-            value[5],
-            value[6],
-            value[7],
-            value[8],
-            value[9],
-            value[10],
-            value[11],
-            value[12],
-            value[13]
-        ));
+        if ($fscanf(
+                efd,
+                " %h %h %h %h %h %h %h %h %h %h %h %h %h %h",
+                value[1],
+                value[2],
+                value[3],
+                value[4],
+                value[5],
+                value[6],
+                value[7],
+                value[8],
+                value[9],
+                value[10],
+                value[11],
+                value[12],
+                value[13],
+                value[14]
+            ) != 14)
+          $fatal(1, "latch record line ends early");
         entry.obs.chan = ChanW'(chan);
         entry.obs.core.epoch = value[1];
         entry.obs.core.car_cycles = value[2];
@@ -440,6 +442,7 @@ module lfg_tb_loop_replay;
         entry.obs.cn0 = value[11][Cn0W-1:0];
         entry.obs.lock = value[12][LockW-1:0];
         entry.obs.slips = value[13][SlipW-1:0];
+        entry.obs.pscale = value[14][1:0];
       end
       "P", "K": ;
       default:  $fatal(1, "unknown expected line %s", kind);
@@ -843,12 +846,13 @@ module lfg_tb_loop_replay;
             "O": begin
               if (!latch.valid || latch.obs !== entry.obs || upd.upd_valid || lock_lost_valid) begin
                 $error("cycle %0d: channel %0d latch: valid %0b %s, expected %s", cycle, chan,
-                       latch.valid, $sformatf("prompt %06h %06h cn0 %04h lock %h slips %04h",
-                                              latch.obs.prompt_i, latch.obs.prompt_q,
-                                              latch.obs.cn0, latch.obs.lock, latch.obs.slips),
-                       $sformatf("prompt %06h %06h cn0 %04h lock %h slips %04h",
-                                 entry.obs.prompt_i, entry.obs.prompt_q, entry.obs.cn0,
-                                 entry.obs.lock, entry.obs.slips));
+                       latch.valid, $sformatf(
+                                        "prompt %06h %06h scale %0d cn0 %04h lock %h slips %04h",
+                                        latch.obs.prompt_i, latch.obs.prompt_q, latch.obs.pscale,
+                                        latch.obs.cn0, latch.obs.lock, latch.obs.slips),
+                       $sformatf("prompt %06h %06h scale %0d cn0 %04h lock %h slips %04h",
+                                 entry.obs.prompt_i, entry.obs.prompt_q, entry.obs.pscale,
+                                 entry.obs.cn0, entry.obs.lock, entry.obs.slips));
                 if (latch.obs.core !== entry.obs.core)
                   $display("  latch fields differ: %h / %h", latch.obs.core, entry.obs.core);
                 errors++;

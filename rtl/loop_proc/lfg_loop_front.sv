@@ -120,7 +120,7 @@ module lfg_loop_front
     s1_q <= s1_d;
   end
 
-  // Stage 2: boundary, bit sync, C/N0 prompt, record scale
+  // Stage 2: boundary, bit sync, C/N0 prompt
   typedef struct packed {
     loop_kind_e                     kind;
     logic                           bank;

@@ -19,11 +19,11 @@ module lfg_loop_prompt_checker
   localparam longint FieldMax = 2 ** (AccW - 1) - 1;
   localparam longint FieldMin = -(2 ** (AccW - 1));
 
-  function automatic longint scaled(input logic [SumW-1:0] sum, input int unsigned shift);
+  function automatic longint scaled(input logic [SumW-1:0] sum, input logic [PscaleW-1:0] shift);
     return longint'($signed(sum)) >>> shift;
   endfunction
 
-  function automatic logic fits(input logic [SumW-1:0] sum, input int unsigned shift);
+  function automatic logic fits(input logic [SumW-1:0] sum, input logic [PscaleW-1:0] shift);
     return (scaled(sum, shift) <= FieldMax) && (scaled(sum, shift) >= FieldMin);
   endfunction
 
@@ -37,23 +37,20 @@ module lfg_loop_prompt_checker
   endfunction
 
   logic prompt_write;
+  logic fields_ok;
+  logic smaller_fits;
+
   assign prompt_write = write_en && complete;
+  assign fields_ok = field_ok(sum_i, prompt_i, pscale) && field_ok(sum_q, prompt_q, pscale);
+  assign smaller_fits = fits(sum_i, pscale - 1'b1) && fits(sum_q, pscale - 1'b1);
 
   a_prompt_fields :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) prompt_write |-> field_ok(
-      sum_i, prompt_i, pscale
-  ) && field_ok(
-      sum_q, prompt_q, pscale
-  ));
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) prompt_write |-> fields_ok);
 
   // A smaller scale would not have held both sums
   a_prompt_scale_smallest :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-      prompt_write && (pscale != '0) |-> !(fits(
-      sum_i, pscale - 1
-  ) && fits(
-      sum_q, pscale - 1
-  )));
+      prompt_write && (pscale != '0) |-> !smaller_fits);
 
   c_prompt_scaled :
   cover property (@(posedge clk) disable iff (rst_n !== 1'b1) prompt_write && (pscale != '0));

@@ -590,7 +590,8 @@ sample adds about 4.8 to the prompt of a 55 dB-Hz signal (the wipe's signal
 gain of 48.07 times the signal's one-bit amplitude), so a 1 ms prompt
 reaches about 2^17.6 and needs c = 6, and every doubling of the integration
 time adds one. For an integration of T ms, c = 6 + ceil(log2 T), for
-example 11 at 20 ms. The extra bit of ``c_eff`` covers the larger prompt of
+example 11 at 20 ms. `Prompt range`_ gives the rule for signals up to
+60 dB-Hz. The extra bit of ``c_eff`` covers the larger prompt of
 a two-bit band, so the same c serves both widths. The noise of a weak signal
 then still spans about 150 steps of ``a`` at 1 ms and 21 at 20 ms, so the
 truncation of ``pw`` costs nothing measurable. The testbenches follow that
@@ -696,8 +697,105 @@ the record layout, and put the scale in record bits that were zero, so
 software written for release 1.1 reads every record whose scale is 0 as
 before. A fixed shift per integration length would have cost a weak 20 ms
 signal two bits, and a smaller wipe table could not reach 60 dB-Hz at 20 ms
-on a two-bit band without a loss of carrier-phase resolution. A dump and a latch on the same sample are seen in
-that order, so the latch includes that dump.
+on a two-bit band without a loss of carrier-phase resolution. A dump and a
+latch on the same sample are seen in that order, so the latch includes that
+dump.
+
+Prompt range
+~~~~~~~~~~~~
+
+The strongest signal the block supports is 60.6 dB-Hz, in either sample
+width, with any code and integration time. Up to that level every dump sum,
+coherent sum, record field and C/N0 power stays below its limit, provided
+software chooses c as below. The bound is the 24-bit dump sum of a 10 ms code
+period on a two-bit band, which the mean prompt reaches at 60.6 dB-Hz. At
+60 dB-Hz that dump is about 7,820,000, nine noise deviations below the limit.
+
+We compute every level from the mean prompt of a signal tracked in phase and
+code. A wiped sample adds 48.07 times the quantizer's gain times the signal's
+amplitude in noise, ``sqrt(2 C/N0 / 40.92 MHz)``. The gain is ``sqrt(2/pi)``
+on a one-bit band and 1.80 on a two-bit band at the default magnitude target,
+so a sample adds 8.48 (one-bit) or 19.10 (two-bit) at 60 dB-Hz, and the
+prompt of a period is that times its number of samples. The chain is linear
+in the signal's amplitude, which a quantizer is not for a strong signal, so
+the tables give no level above 70 dB-Hz. ``make test`` checks every level
+and bound below against the model.
+
+The dump sums of a 1 ms code period never saturate, because they stay below
+68 x 40,920 = 2,782,560 on one-bit samples and 204 x 40,920 = 8,347,680 on
+two-bit samples. A 10 ms code period (409,200 samples) reaches 2^23 at
+67.7 dB-Hz (one-bit) and 60.6 dB-Hz (two-bit). The table gives the level at
+which the coherent prompt of a 1 ms code reaches the record's limit, 2^23
+for a field without the scale (release 1.1) and 2^26 with it. "Never" means
+that the engine's bound on the dump sums keeps the prompt below the limit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Integration
+     - One-bit, no scale
+     - One-bit, with scale
+     - Two-bit, no scale
+     - Two-bit, with scale
+   * - 1 ms
+     - Never
+     - Never
+     - Never
+     - Never
+   * - 2 ms
+     - Never
+     - Never
+     - Above 70 dB-Hz
+     - Never
+   * - 4 ms
+     - Above 70 dB-Hz
+     - Never
+     - 68.6 dB-Hz
+     - Never
+   * - 5 ms
+     - Above 70 dB-Hz
+     - Never
+     - 66.6 dB-Hz
+     - Never
+   * - 10 ms
+     - 67.7 dB-Hz
+     - Never
+     - 60.6 dB-Hz
+     - Above 70 dB-Hz
+   * - 20 ms
+     - 61.6 dB-Hz
+     - Never
+     - 54.6 dB-Hz
+     - Above 70 dB-Hz
+
+A 10 ms code gives the same levels without the scale. With the scale its
+records never saturate, because the coherent sum of at most two dumps stays
+below 2^24, so it meets the limit of its dump first. For example, a
+60 dB-Hz signal on a two-bit band with 20 ms integrations gives a coherent
+prompt of about 15,630,000 with either code, and the records carry it with
+``pscale`` 1 where a field without the scale would saturate.
+
+The C/N0 power ``pw`` saturates where the prompt reaches 2^(12 + c_eff).
+The rule of `Lock, slips and C/N0`_, c = 6 + ceil(log2 T), keeps it below
+that limit up to 55 dB-Hz, and at 1, 2 and 4 ms only up to 57.6 dB-Hz
+(one-bit) and 56.5 dB-Hz (two-bit). For signals up to 60 dB-Hz software uses
+c = 7 + floor(log2 T), which takes one more bit at 1, 2 and 4 ms:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Integration T
+     - c
+     - ``pw`` saturates above, one-bit / two-bit
+   * - 1 ms, 2 ms, 4 ms
+     - 7, 8, 9
+     - 63.6 / 62.6 dB-Hz
+   * - 5 ms, 10 ms, 20 ms
+     - 9, 10, 11
+     - 61.6 / 60.6 dB-Hz
+
+A weak signal at 1 ms then keeps about 75 steps of ``a`` for its noise, half
+of what the 55 dB-Hz rule leaves, which still costs nothing measurable.
 
 Commits
 ~~~~~~~

@@ -188,10 +188,9 @@ scale of the 32-phase wipe.
      - Same (e takes the larger sums)
      - Unchanged
    * - ``prompt_i``, ``prompt_q`` (records)
-     - ``sat_24``, about 3,900,000 for 20 ms at 55 dB-Hz
-     - ``sat_24``, about 8,790,000 for 20 ms at 55 dB-Hz, so it
-       saturates
-     - 24 bits, saturating
+     - About 3,900,000 for 20 ms at 55 dB-Hz, ``pscale`` 0
+     - About 8,790,000 for 20 ms at 55 dB-Hz, recorded with ``pscale`` 1
+     - 24 bits in the block scale of `Latch records`_
    * - C/N0 ``a``, ``b``, ``pw``, ``s2``, ``s4``, ``X``
      - ``sat16``, at most 65,535, below 2^23, 2^39, 2^45
      - Same, because of the shift rule below
@@ -211,10 +210,9 @@ C/N0 moments stay within their widths once c follows the rule of `Lock,
 slips and C/N0`_, which takes two more bits than in release 1.1. The
 record's 24-bit prompt is the one width that the new scale outgrows. A
 two-bit band at 55 dB-Hz with 20 ms integrations gives a prompt of about
-8.79 million, so ``prompt_i`` and ``prompt_q`` saturate at 8,388,607 above
-about 54.6 dB-Hz with 20 ms (and above about 60.6 dB-Hz with 10 ms), and
-software must not take their magnitude as the signal level there. The loop
-itself works on the 32-bit coherent sums and is not affected.
+8.79 million, beyond 8,388,607, so records carry the prompt in a block scale,
+and `Prompt range`_ gives the level at which each width reaches its limit.
+The loop itself works on the 32-bit coherent sums and is not affected.
 
 The C/N0 prompt shift follows the width. A complete dump uses
 ``c_eff = c + two_bit`` in place of c, where c comes from CN0_CFG and

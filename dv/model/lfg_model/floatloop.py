@@ -92,6 +92,15 @@ def quantization_loss(width, fraction=MAGNITUDE_TARGET):
     raise ValueError(f"width {width}")
 
 
+def prompt_per_sample(cn0_dbhz, width, fraction=MAGNITUDE_TARGET):
+    """Mean prompt that one wiped sample adds for a signal at the given C/N0, on the engine's scale."""
+    if width == 1:
+        gain = math.sqrt(ONE_BIT_LOSS)
+    else:
+        gain = two_bit_gains(threshold_for_fraction(fraction))[0]
+    return SIGNAL_GAIN * gain * math.sqrt(2 * 10 ** (cn0_dbhz / 10) / SAMPLE_RATE)
+
+
 def expected_cn0_dbhz(cn0_dbhz, width, fraction=MAGNITUDE_TARGET):
     """C/N0 that an estimator on the engine's sums should report for a signal in the given sample width."""
     return cn0_dbhz + 10 * math.log10(quantization_loss(width, fraction))

@@ -3,6 +3,8 @@ import math
 import pytest
 
 from lfg_model.engine import DumpEvent, LatchEvent
+from lfg_model.floatloop import (MAGNITUDE_TARGET, SAMPLE_NOISE, prompt_per_sample, threshold_for_fraction,
+                                 two_bit_gains)
 from lfg_model.loop import LoopConfig, LoopProcessor, prompt_scale, sat
 from lfg_model.meas import StateImage, observable
 from lfg_model.records import OBSERVABLE
@@ -141,3 +143,90 @@ def test_image_word_21_carries_the_scale():
     for scale in range(4):
         state.pscale = scale
         assert unpack_loop(pack_loop(state)).pscale == scale
+
+
+# Levels of the specification's prompt range, from the model's signal chain
+SAMPLES_PER_MS = 40_920
+PERIOD_BOUND = {1: 68 * SAMPLES_PER_MS, 2: 204 * SAMPLES_PER_MS}
+LENGTHS_MS = (1, 2, 4, 5, 10, 20)
+NEVER, ABOVE_70 = "never", "above 70"
+
+
+def level(limit, samples, width):
+    """C/N0 (dB-Hz) at which the mean prompt of that many samples reaches limit."""
+    return 20 * math.log10(limit / (samples * prompt_per_sample(0.0, width)))
+
+
+def record_level(limit, integration_ms, width):
+    if integration_ms * PERIOD_BOUND[width] < limit:
+        return NEVER
+    figure = level(limit, integration_ms * SAMPLES_PER_MS, width)
+    return ABOVE_70 if figure > 70 else round(figure, 1)
+
+
+def test_prompt_per_sample():
+    assert round(prompt_per_sample(55.0, 1), 2) == 4.77
+    assert round(prompt_per_sample(55.0, 2), 2) == 10.74
+    assert round(prompt_per_sample(60.0, 1), 2) == 8.48
+    assert round(prompt_per_sample(60.0, 2), 2) == 19.10
+
+
+def test_dump_levels():
+    assert PERIOD_BOUND == {1: 2_782_560, 2: 8_347_680}
+    assert all(bound < 1 << 23 for bound in PERIOD_BOUND.values())
+    assert round(level(1 << 23, 10 * SAMPLES_PER_MS, 1), 1) == 67.7
+    assert round(level(1 << 23, 10 * SAMPLES_PER_MS, 2), 1) == 60.6
+    dump = prompt_per_sample(60.0, 2) * 10 * SAMPLES_PER_MS
+    assert round(dump, -4) == 7_820_000
+    gain, spread = two_bit_gains(threshold_for_fraction(MAGNITUDE_TARGET))
+    deviation = math.sqrt(10 * SAMPLES_PER_MS) * SAMPLE_NOISE * spread
+    assert 9 <= ((1 << 23) - dump) / deviation < 10
+
+
+def test_record_levels():
+    table = {
+        1: (NEVER, NEVER, NEVER, NEVER),
+        2: (NEVER, NEVER, ABOVE_70, NEVER),
+        4: (ABOVE_70, NEVER, 68.6, NEVER),
+        5: (ABOVE_70, NEVER, 66.6, NEVER),
+        10: (67.7, NEVER, 60.6, ABOVE_70),
+        20: (61.6, NEVER, 54.6, ABOVE_70),
+    }
+    for integration_ms, row in table.items():
+        seen = tuple(record_level(limit, integration_ms, width) for width in (1, 2) for limit in (1 << 23, 1 << 26))
+        assert seen == row, integration_ms
+    assert 20 * PERIOD_BOUND[1] == 55_651_200 < 1 << 26
+    assert 2 * (1 << 23) <= 1 << 24
+
+
+def test_60_dbhz_two_bit_20_ms_example():
+    prompt = prompt_per_sample(60.0, 2) * 20 * SAMPLES_PER_MS
+    assert round(prompt, -4) == 15_630_000
+    assert prompt >= 1 << 23 and prompt_scale(int(prompt), 0) == 1
+
+
+def pw_level(shift, integration_ms, width):
+    return level(1 << (12 + shift + (width == 2)), integration_ms * SAMPLES_PER_MS, width)
+
+
+def test_cn0_shift_rules():
+    for integration_ms in LENGTHS_MS:
+        old = 6 + math.ceil(math.log2(integration_ms))
+        new = 7 + math.floor(math.log2(integration_ms))
+        assert new == old + (integration_ms in (1, 2, 4))
+        olds = [round(pw_level(old, integration_ms, width), 1) for width in (1, 2)]
+        news = [round(pw_level(new, integration_ms, width), 1) for width in (1, 2)]
+        assert min(olds) >= 55.0
+        if integration_ms in (1, 2, 4):
+            assert olds == [57.6, 56.5]
+            assert news == [63.6, 62.6]
+        else:
+            assert news == [61.6, 60.6]
+
+
+def test_strongest_signal():
+    limits = [level(1 << 23, 10 * SAMPLES_PER_MS, width) for width in (1, 2)]
+    limits += [pw_level(7 + math.floor(math.log2(length)), length, width) for length in LENGTHS_MS for width in (1, 2)]
+    limits += [value for length in LENGTHS_MS for width in (1, 2)
+               if isinstance(value := record_level(1 << 26, length, width), float)]
+    assert round(min(limits), 1) == 60.6

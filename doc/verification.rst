@@ -99,7 +99,7 @@ Simulation tests
        ``loop_bank_flip``, ``loop_cn0_window``, ``loop_cordic_edge``,
        ``loop_proc_basic``, ``loop_proc_reduced``, ``loop_rate_change``,
        ``loop_rate_floor``, ``loop_guard``, ``loop_integ_query``,
-       ``loop_image``
+       ``loop_image``, ``loop_prompt_range``
      - Every update, retire and latch record against the model; the
        closed-loop carrier-phase accuracy against the float model's theory;
        integrator saturation, C/N0 range, bit sync, four events per 64
@@ -676,6 +676,18 @@ test is unchanged. The times are simulator runs on a loaded machine.
        figure for that width, replayed bit for bit on the loop processor,
        at 1 ms for 45 dB-Hz and 55 dB-Hz with 20 Hz of Doppler and 55 dB-Hz
        with 1 kHz, and at 20 ms for 55 dB-Hz with 2 Hz
+   * - ``loop_prompt_range``
+     - Strong signals in closed loop through the engine arithmetic, every
+       latch record replayed bit for bit with its prompt scale: 60 dB-Hz
+       with 20 ms integrations on two-bit samples with a 1 ms and a 10 ms
+       code (scale 1) and on one-bit samples (scale 0), 60 dB-Hz on two-bit
+       samples at 1 ms, and 69 dB-Hz on two-bit samples at 20 ms (scale 3).
+       The prepare step checks that no record field or dump sum saturates,
+       that each record has the scale of the float chain's mean prompt and,
+       at 60 dB-Hz, is within 10% of it, that fields without the scale would
+       have saturated, and that the C/N0 powers stay below 2^24 with the c
+       of the specification's prompt range (at 1 ms c = 6 would saturate
+       them)
 
 The C/N0 runs of ``make accuracy`` with the 32-phase wipe and the
 estimator that takes the noise from the variance of the power gave the
@@ -767,6 +779,14 @@ On one side of the step the amplitude deviates by the thermal 1.1% of a
 36 dB integration, so the step is the whole excess. Over the test's 25
 estimates the window's +0.58 dB and a loss of about 0.8 dB from the step
 nearly cancel, and the case passes with that cancellation in its margin.
+
+At 60 dB-Hz with 20 ms integrations ``loop_prompt_range`` (seed 1) reads the
+C/N0 as 51.4 to 52.0 dB-Hz from three windows per channel, against the float
+model's 58.0 dB-Hz (one-bit) and 59.5 dB-Hz (two-bit), while its powers stay
+below their limit. The prompt's amplitude therefore spreads far more than
+the thermal noise explains. We have not measured how much of that is the
+code step above, so the test checks the estimate at 1 ms only, where it
+reads 59.9 dB-Hz against 59.5 dB-Hz.
 
 Many top-level tests of release 1.0 were moved to the reduced build or
 shortened after the release to cut the cost of CI, so they are no longer

@@ -19,7 +19,8 @@ sys.path.insert(0, str(HERE))
 import lfg_samples  # noqa: E402
 from lfg_model import codes, engine  # noqa: E402
 from lfg_model.code import CodeGenerator, CodeRam  # noqa: E402
-from lfg_model.engine import DUMP, Burst, DumpEvent, chips_advanced, run_burst, signed, start_state  # noqa: E402
+from lfg_model.engine import (DUMP, Burst, DumpEvent, LatchEvent, chips_advanced, run_burst, signed,  # noqa: E402
+                              start_state)
 from lfg_model.floatloop import MAGNITUDE_TARGET, thermal_jitter, threshold_for_fraction  # noqa: E402
 from lfg_model.loop import LoopProcessor  # noqa: E402
 from lfg_model.ring import pack_two_bit_words, pack_words  # noqa: E402
@@ -152,7 +153,8 @@ def dump_offset(code, code_fw, boundary, previous):
 class Channel:
     """Closed loop of one channel: engine arithmetic, bit-exact loop model, latched phases against the truth."""
 
-    def __init__(self, satellite, seed, start_tick, errors, two_bit=False, stream=None, chan=0, config=None):
+    def __init__(self, satellite, seed, start_tick, errors, two_bit=False, stream=None, chan=0, config=None,
+                 latch_every=0):
         self.satellite = satellite
         self.two_bit = int(two_bit)
         self.samples = Samples(satellite, seed, two_bit)
@@ -185,6 +187,10 @@ class Channel:
             stream.init(chan, self.car_fw & MASK32, self.code_fw)
         self.latches = []
         self.estimates = []
+        # With a stream and latch_every, every latch_every-th epoch also goes to the replay as a latch event
+        self.latch_every = latch_every if stream is not None else 0
+        self.records = []
+        self.dumps = []
         self.next_epoch = -(-start_tick // EPOCH)
 
     def true_cycles(self, tick):
@@ -210,19 +216,22 @@ class Channel:
         after = Engine.sums(wiped_i, wiped_q, taps, slice(offset, count))
 
         # Latches of the epochs inside the span, with the words in force
+        latches = []
         while self.next_epoch * EPOCH < end:
             tick = self.next_epoch * EPOCH
             carrier = (self.carrier + (tick - self.tick) * self.car_fw) & MASK64
             self.latches.append(carrier / 2 ** 32 - self.true_cycles(tick))
+            if self.latch_every and self.next_epoch % self.latch_every == 0:
+                latches.append((tick, self.latch_event(tick, carrier)))
             self.next_epoch += 1
 
         totals = tuple((self.carry[k] + before[k]) & 0xFFFFFF for k in range(10))
+        self.dumps.append(totals)
         event = DumpEvent(self.chan, 0, self.period & MASK32, self.partial, totals, two_bit=self.two_bit)
         if self.stream is None:
             outcome = self.loop.dump(event)
         else:
-            group = (self.tick + offset) % BLOCK // 8
-            outcome = self.stream.burst(self.chan % 2, self.chan, [(group, event)])[0]
+            outcome = self.submit([(self.tick + offset, event)] + latches)
         state = self.loop.states[self.chan]
         if outcome.complete and state.n == 0 and not state.cn0_wait:
             self.estimates.append((len(self.latches), state.cn0))
@@ -235,6 +244,34 @@ class Channel:
         if outcome.update:
             self.car_fw = signed(outcome.update.car_fw, 32)
             self.code_fw = outcome.update.code_fw
+
+
+    def latch_event(self, tick, carrier):
+        position = self.code + (tick - self.tick) * self.code_fw
+        period, chip = divmod(position >> 32, self.length)
+        return LatchEvent(self.chan, 0, self.next_epoch & MASK32, (carrier >> 32) & MASK32, carrier & MASK32,
+                          period & MASK32, chip, position & MASK32, self.car_fw & MASK32, self.code_fw)
+
+    def submit(self, timed):
+        """Events of one span to the replay in sample order, a dump ahead of a latch on its sample, in bursts of
+        one block with at most one dump and one latch on distinct groups. Returns the dump's outcome."""
+        timed = sorted(timed, key=lambda item: (item[0], item[1].kind != DUMP))
+        bursts = []
+        for tick, event in timed:
+            block, group = tick // BLOCK, tick % BLOCK // 8
+            last = bursts[-1] if bursts else None
+            if (last is None or last[0] != block or len(last[1]) == 2 or last[1][-1][0] >= group
+                    or last[1][-1][1].kind == event.kind):
+                bursts.append((block, []))
+            bursts[-1][1].append((group, event))
+        dump_outcome = None
+        for _, events in bursts:
+            for (_, event), outcome in zip(events, self.stream.burst(self.chan % 2, self.chan, events)):
+                if event.kind == DUMP:
+                    dump_outcome = outcome
+                else:
+                    self.records.append(outcome)
+        return dump_outcome
 
 
 def check_against_bursts(satellite, seed, blocks=400, two_bit=False):

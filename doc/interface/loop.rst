@@ -594,8 +594,8 @@ example 11 at 20 ms. `Prompt range`_ gives the rule for signals up to
 60 dB-Hz. The extra bit of ``c_eff`` covers the larger prompt of
 a two-bit band, so the same c serves both widths. The noise of a weak signal
 then still spans about 150 steps of ``a`` at 1 ms and 21 at 20 ms, so the
-truncation of ``pw`` costs nothing measurable. The testbenches follow that
-rule.
+truncation of ``pw`` costs nothing measurable. The testbenches of signals up
+to 55 dB-Hz follow that rule.
 
 ``SQRT16(X)`` is 16 sqrt(X) from a table with linear interpolation. Let k =
 len(X) - 1 and j = floor((k - 14) / 2); ``y = X >> 2j`` (or ``X << -2j``) lies in
@@ -776,9 +776,9 @@ prompt of about 15,630,000 with either code, and the records carry it with
 ``pscale`` 1 where a field without the scale would saturate.
 
 The C/N0 power ``pw`` saturates where the prompt reaches 2^(12 + c_eff).
-The rule of `Lock, slips and C/N0`_, c = 6 + ceil(log2 T), keeps it below
-that limit up to 55 dB-Hz, and at 1, 2 and 4 ms only up to 57.6 dB-Hz
-(one-bit) and 56.5 dB-Hz (two-bit). For signals up to 60 dB-Hz software uses
+The rule of `Lock, slips and C/N0`_, c = 6 + ceil(log2 T), was made for
+55 dB-Hz and lets ``pw`` saturate above 57.6 dB-Hz (one-bit) and 56.5 dB-Hz
+(two-bit) at 1, 2 and 4 ms. For signals up to 60 dB-Hz software uses
 c = 7 + floor(log2 T), which takes one more bit at 1, 2 and 4 ms:
 
 .. list-table::
@@ -795,7 +795,7 @@ c = 7 + floor(log2 T), which takes one more bit at 1, 2 and 4 ms:
      - 61.6 / 60.6 dB-Hz
 
 A weak signal at 1 ms then keeps about 75 steps of ``a`` for its noise, half
-of what the 55 dB-Hz rule leaves, which still costs nothing measurable.
+of what the 55 dB-Hz rule leaves and still more than the 21 steps at 20 ms.
 
 Commits
 ~~~~~~~

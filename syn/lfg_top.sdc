@@ -5,7 +5,24 @@ set sample_period 24438
 
 create_clock -name clk -period $core_period [get_ports clk]
 create_clock -name smp_clk -period $sample_period [get_ports smp_clk]
-set_clock_groups -asynchronous -group [get_clocks clk] -group [get_clocks smp_clk]
+
+# Crossings between the clocks
+# Every path between clk and smp_clk ends in the first flop of a synchronizer,
+# in a FIFO's read-side registers or in a handshake's data register. The FIFO
+# word and the handshake word are captured a fixed number of destination
+# cycles after the synchronized pointer or request, and the bits of a Gray
+# pointer must land within one period of the clock that moves them. We bound
+# every such path to one core period, the shorter of the two, and leave out
+# the clock latency because the two clocks have no phase relation.
+set crossing_delay $core_period
+set_max_delay -ignore_clock_latency $crossing_delay -from [get_clocks clk] -to [get_clocks smp_clk]
+set_max_delay -ignore_clock_latency $crossing_delay -from [get_clocks smp_clk] -to [get_clocks clk]
+
+# Hold is not checked between the clocks, since any edge of one can fall just
+# after an edge of the other. The synchronizers and the two protocols keep a
+# changing word out of the receiving logic.
+set_false_path -hold -from [get_clocks clk] -to [get_clocks smp_clk]
+set_false_path -hold -from [get_clocks smp_clk] -to [get_clocks clk]
 
 # Synthesis spends every spare picosecond on area and keeps no margin of its
 # own, so we hold back 5% of each period for what layout loses on wires and

@@ -19,7 +19,13 @@ set_clock_uncertainty -setup [expr {0.05 * $core_period}] [get_clocks clk]
 if {[llength [get_ports -quiet smp_clk]] > 0} {
   create_clock -name smp_clk -period $sample_period [get_ports smp_clk]
   set_clock_uncertainty -setup [expr {0.05 * $sample_period}] [get_clocks smp_clk]
-  set_clock_groups -asynchronous -group [get_clocks clk] -group [get_clocks smp_clk]
+
+  # Crossings, bounded to one core period as in the block's constraints.
+  # Hold is not checked between the clocks, which have no phase relation.
+  set_max_delay -ignore_clock_latency $core_period -from [get_clocks clk] -to [get_clocks smp_clk]
+  set_max_delay -ignore_clock_latency $core_period -from [get_clocks smp_clk] -to [get_clocks clk]
+  set_false_path -hold -from [get_clocks clk] -to [get_clocks smp_clk]
+  set_false_path -hold -from [get_clocks smp_clk] -to [get_clocks clk]
 }
 
 # Port groups

@@ -523,6 +523,8 @@ Carrier wipe resolution
 
 The change of the engines' wipe from eight to 32 carrier phases was
 reviewed in the same way before design work, which gave DR-21 and DR-22.
+A reading of the release 1.2 tree before its closure found the cases marked
+R6.
 
 .. list-table::
    :header-rows: 1
@@ -569,11 +571,49 @@ reviewed in the same way before design work, which gave DR-21 and DR-22.
      - ``loop_cn0_width`` (45 and 55 dB-Hz at 1 ms with 20 Hz of Doppler,
        55 dB-Hz at 1 kHz) and ``loop_cn0_width_20ms`` (55 dB-Hz at 20 ms
        with 2 Hz), each width against the float model's figure, in ``make
-       accuracy``; the model test of the wipe's ripple. The 1 ms cases pass
-       (+0.18 to +0.41 dB). The 20 ms case fails by -0.99 and -2.15 dB,
-       mostly from the C/N0 estimator's square-root table, with a further
-       loss of about 0.7 dB on one-bit samples not yet explained (known
-       issues).
+       accuracy``; the model test of the wipe's ripple. With the variance
+       form of the estimator every case passes, 55 dB-Hz at 20 ms by -0.21
+       dB one-bit and -0.28 dB two-bit, with thin margins (known issues).
+   * - R6-1
+     - A channel on 1 ms integrations with a C/N0 window of 16 commits to
+       20 ms. The open window then mixes prompt powers of both lengths,
+       whose means differ by a factor of 400, and the estimate reads 15 to
+       20 dB low, so signal present clears for up to a window
+       (``top_handover_narrow``, L1 epochs 234 to 377). A shorter
+       integration, and bit sync found under the bit sync source, do the
+       same.
+     - Medium, wrong observables after the block's main operation
+     - Each channel keeps ``ilen``, the length code of its last dump, and a
+       dump with another code empties the window. The bank and bit sync
+       change N only at a boundary of both lengths, so the first
+       integration under the new length starts the new window at once,
+       and ``cn0`` and signal present hold until it closes.
+     - ``loop_cn0_length`` (1 to 20, 20 to 1 and 4 to 5 ms at 45 dB-Hz,
+       every output against the model, signal present never clears),
+       ``top_rcfg_cn0_length`` (reduced, a commit from 1 to 2 ms on a
+       tracking channel, every record against the model, the last estimate
+       held until the new window closes), the signal-present condition of
+       the ``top_handover_narrow`` scenarios (checked in the model, the
+       simulations not run on this RTL), the model tests of the rule and
+       planted fault m97.
+   * - R6-2
+     - A two-bit channel at 56 dB-Hz with 20 ms integrations. The coherent
+       prompt is about 2^23.3, and the 24-bit prompt fields of the records
+       saturate, so software reads neither data bits nor signal level from
+       them. A reference station sees L5 and E5a above 55 dB-Hz.
+     - Medium, wrong observables on strong signals
+     - Records keep their layout and carry the prompt in a block scale:
+       the smallest shift from 0 to 3 that holds both fields, in beat 0
+       bits 31:30, which were zero. The dumps and the loops are unchanged.
+       The specification states the strongest signal supported, 60.6
+       dB-Hz, set by the 24-bit dump of a 10 ms code period on a two-bit
+       band, and the shift c for signals up to 60 dB-Hz.
+     - ``loop_prompt_range`` (60 dB-Hz through the engine arithmetic and
+       the loop processor, two-bit at 20 ms on a 1 ms and a 10 ms code,
+       one-bit at 20 ms, two-bit at 1 ms, and 69 dB-Hz at scale 3, every
+       latch record against the model), ``engine_one_bit_sat`` and
+       ``engine_two_bit_sat``, the checker's assertions on the stored
+       scale, and the model tests of the rule and of the range table.
 
 
 Third band

@@ -7,8 +7,8 @@ import numpy as np
 from .floatloop import effective_cn0
 
 STEP = 2.0 ** -11
-# Coherent SNR of the weakest supported signal, 45 dB-Hz at 1 ms on one-bit samples or the same C/N0 T
-WEAKEST_GAMMA = effective_cn0(45.0) * 1e-3
+# Coherent SNR of 45 dB-Hz at 1 ms on one-bit samples, the case the levels are derived from
+ACCURACY_GAMMA = effective_cn0(45.0) * 1e-3
 
 
 def phase_density(phi, gamma):

@@ -437,10 +437,13 @@ lock-off level. Each clearing of phase lock adds one to ``slips`` and pulses
 ``lock_lost_valid`` with the channel in the retire cycle.
 
 The reset levels of LOCK_THR (lock-on 1/32 cycle, lock-off 1/16 cycle) and
-LOCK_CFG (LK = 3) hold lock on the weakest signal the block supports. That
-signal has the coherent SNR per integration of a 45 dB-Hz signal at 1 ms on
-one-bit samples, the case of the carrier-phase accuracy target, so it gets
-3 dB weaker with every doubling of the integration time. The loop bandwidth
+LOCK_CFG (LK = 3) hold lock on the weakest signal the block supports, given
+in the tables below for each integration time on one-bit samples. It is the
+weakest signal, in steps of 0.25 dB, at which the indicator is at or below
+the lock-on level in at least 99% of integrations and the false-loss rate is
+at most 1.4e-9 per integration. That rate is the worst the 1 to 5 ms rows
+give at 45 dB-Hz less 10 log10(T), the coherent SNR of the accuracy target's
+case, and it comes from the pilot at 5 ms and 38 dB-Hz. The loop bandwidth
 must stay at or below B_n T = 0.05, so that the loop's own jitter adds
 little to the discriminator noise.
 
@@ -448,75 +451,140 @@ little to the discriminator noise.
    :header-rows: 1
 
    * - Integration
-     - Weakest signal
+     - Weakest signal, data / pilot
      - Widest PLL bandwidth
      - ``pli`` mean and deviation, data / pilot (cycle)
    * - 1 ms
-     - 45 dB-Hz
+     - 45.25 / 45.25 dB-Hz
      - 10 Hz
-     - 0.0206 / 0.0208, 0.0040 / 0.0040
+     - 0.0201 / 0.0201, 0.0039 / 0.0040
    * - 2 ms
-     - 42 dB-Hz
+     - 42.25 / 42.25 dB-Hz
      - 10 Hz
-     - 0.0209 / 0.0207, 0.0042 / 0.0041
+     - 0.0204 / 0.0203, 0.0040 / 0.0041
    * - 4 ms
-     - 39 dB-Hz
+     - 39.75 / 39.75 dB-Hz
      - 10 Hz
-     - 0.0214 / 0.0215, 0.0044 / 0.0044
+     - 0.0200 / 0.0201, 0.0041 / 0.0040
    * - 5 ms
-     - 38 dB-Hz
+     - 39 / 39 dB-Hz
      - 10 Hz
-     - 0.0222 / 0.0222, 0.0043 / 0.0045
+     - 0.0200 / 0.0200, 0.0039 / 0.0040
    * - 10 ms
-     - 35 dB-Hz
+     - 36.5 / 36.5 dB-Hz
      - 5 Hz
-     - 0.0233 / 0.0240, 0.0041 / 0.0047
+     - 0.0199 / 0.0200, 0.0040 / 0.0041
    * - 20 ms
-     - 32 dB-Hz
+     - 34.5 / 34.75 dB-Hz
      - 2.5 Hz
-     - 0.0266 / 0.0269, 0.0057 / 0.0056
+     - 0.0198 / 0.0191, 0.0041 / 0.0043
 
-The last column comes from the float model closing a third-order PLL with
-a 10 Hz FLL around this loop processor, seed 1, over 3,800 integrations
-after pull-in (2,800 at 10 and 20 ms, ``python3 dv/model/lock_levels.py``). We derive the levels from the 1 ms case. After the
-one-bit loss of 2/pi, C/N0 T is 20.1, the phase noise of the discriminator is
-1/sqrt(2 x 20.1) = 0.158 rad or 0.0251 cycle, and ``|e_p|`` has a mean of
-0.0200 cycle and a deviation of 0.0151 cycle. With LK = 3 the indicator is a
-mean over about 15 integrations, so it settles at 0.0204 cycle with a
-deviation of 0.0040 cycle, as the float model shows. The release 1.1 levels
-(0.020 and 0.040 cycle) put the lock-on level at that mean and the lock-off
-level five deviations above it, and the indicator rose above 0.040 cycle in
-about one integration in 60,000, once a minute at 1 ms.
+At those signals the reset levels give:
 
-The lock-on level of 1/32 cycle lies 2.7 deviations above the mean, so the
-indicator is at or below it in 99.2% of integrations and the flag sets as
-soon as the pull-in is over. After a loop init (``pli`` = 1/4 cycle) that
-takes about 25 integrations at LK = 3. The lock-off level of 1/16 cycle is
-what a channel that has lost lock passes on its way to 1/8 cycle (Costas) or
-1/4 cycle (pilot), in about four integrations on the data component and two
-on the pilot. A guard window should therefore be at least a few
-integrations longer than that.
+.. list-table::
+   :header-rows: 1
+
+   * - Integration
+     - At or below lock-on, chain, data / pilot
+     - Same, float model
+     - False-loss rate per integration, data / pilot
+     - Mean time between false losses, data / pilot
+   * - 1 ms
+     - 99.3 / 99.3%
+     - 99.5 / 99.5%
+     - 5.9e-14 / 1.5e-11
+     - 530 / 2.0 years
+   * - 2 ms
+     - 99.1 / 99.1%
+     - 99.5 / 99.3%
+     - 1.7e-13 / 2.5e-11
+     - 380 / 2.5 years
+   * - 4 ms
+     - 99.3 / 99.3%
+     - 99.3 / 99.3%
+     - 5.0e-14 / 1.3e-11
+     - 2,500 / 9.6 years
+   * - 5 ms
+     - 99.4 / 99.4%
+     - 99.3 / 99.4%
+     - 4.4e-14 / 1.2e-11
+     - 3,600 / 13 years
+   * - 10 ms
+     - 99.4 / 99.3%
+     - 99.3 / 99.3%
+     - 3.0e-14 / 1.3e-11
+     - 11,000 / 25 years
+   * - 20 ms
+     - 99.5 / 99.7%
+     - 99.3 / 99.2%
+     - 2.0e-14 / 1.5e-12
+     - 32,000 / 410 years
+
+The float model closes a third-order PLL with a 10 Hz FLL and a 1 Hz DLL
+around this loop processor, seeds 1 and 2, each over 3,800 integrations
+after a pull-in of 200 (``python3 dv/model/lock_levels.py``). It gives the
+``pli`` figures and its own count of integrations at or below lock-on. The
+other figures come from the chain described below, taken at the coherent
+SNR whose indicator has the float model's mean, and we require 99% in both
+counts. The lock-on share decides every row, and the false-loss rate stays
+far below its limit, so the mean of ``pli`` comes out near 0.020 cycle
+everywhere. Against 45 dB-Hz less 10 log10(T) the rows need 0.25 dB more
+at 1 and 2 ms, 0.75 and 1 dB at 4 and 5 ms, 1.5 dB at 10 ms and 2.5 to
+2.75 dB at 20 ms, because the loop's jitter, the 10 Hz FLL and the code
+error raise the float model's mean. At 20 ms the float model's count falls
+below the chain's, and on the pilot it decides the row (98.7% at
+34.5 dB-Hz, where the chain gives 99.5%). There the deviation of ``pli`` is
+also 5% (data) and 13% (pilot) above the chain's, because the loop's error
+changes slowly against the indicator's memory and the chain takes the
+integrations as independent. The false-loss rates of the 20 ms row are
+probably optimistic for the same reason.
+
+We derive the levels from the 1 ms case at 45 dB-Hz, the case of the
+carrier-phase accuracy target. After the one-bit loss of 2/pi, C/N0 T is
+20.1, the phase noise of the discriminator is 1/sqrt(2 x 20.1) = 0.158 rad
+or 0.0251 cycle, and ``|e_p|`` has a mean of 0.0200 cycle and a deviation of
+0.0151 cycle. With LK = 3 the indicator is a mean over about 15
+integrations, so it settles at 0.0204 cycle with a deviation of 0.0040
+cycle, and at 0.0207 cycle in the float model, where the loop's jitter
+adds to the noise. The release 1.1 levels (0.020 and 0.040 cycle) put the
+lock-on level at that mean and the lock-off level five deviations above it,
+and the indicator rose above 0.040 cycle in about one integration in
+60,000, once a minute at 1 ms.
+
+The lock-on level of 1/32 cycle lies 2.7 deviations above the mean, so
+without the loop's jitter the indicator is at or below it in 99.2% of
+integrations. In closed loop at 45 dB-Hz the chain gives 98.9% on data and
+98.8% on the pilot, just short of 99%, so the 1 ms row starts at
+45.25 dB-Hz. At 45 dB-Hz the flag still
+sets after the pull-in and holds, with false-loss rates of 4.3e-13 (data)
+and 5.5e-11 (pilot) per integration. After a loop init (``pli`` = 1/4
+cycle) the pull-in takes about 25 integrations at LK = 3. The lock-off level
+of 1/16 cycle is what a channel that has lost lock passes on its way to 1/8
+cycle (Costas) or 1/4 cycle (pilot), in about four integrations on the data
+component and two on the pilot. A guard window should therefore be at least
+a few integrations longer than that.
 
 The false-loss rate is the probability per integration that a locked
 indicator rises above the lock-off level on noise alone. We compute it from
 the indicator's stationary distribution, a Markov chain over its value with
 the exact phase distribution of a noisy prompt
-(``dv/model/lfg_model/locklevels.py``, checked by ``make test``). At the
-weakest signal and 1 ms it is below 1e-13 on the data component and 2e-11 on
-the pilot, which is one false loss in 1.6 years of tracking per pilot
-channel. The pilot's figure is set by a single integration whose phase
-lands near half a cycle, with a probability of the order of e^-20, which
-lifts the indicator by 1/16 cycle alone. The Costas discriminator folds such
-a phase into a quarter cycle. A smaller LK raises the rate at 1 ms to 1e-7
-(LK = 2) and 2.4e-4 (LK = 1), so the shorter smoothing suits only stronger
-signals or short runs.
+(``dv/model/lfg_model/locklevels.py``, checked by ``make test``). The
+pilot's rate is set by a single integration whose phase lands near half a
+cycle, with a probability of the order of e^-20, which lifts the indicator
+by 1/16 cycle alone. The Costas discriminator folds such a phase into a
+quarter cycle, which is why the data component's rates are two to three
+orders of magnitude lower. A smaller LK raises the rate at 45 dB-Hz and
+1 ms to 1e-7 (LK = 2) and 2.4e-4 (LK = 1), so the shorter smoothing suits
+only stronger signals or short runs.
 
-The longer integrations are less comfortable, because the loop's jitter and
-the code error raise the float model's mean. Taken with the SNR that gives
-that mean, the rate stays below 3e-10 per integration up to 5 ms, and is
-4e-10 (data) and 1.3e-8 (pilot) at 10 ms and 1.7e-7 on data at 20 ms, one
-false loss in about 32 hours at 32 dB-Hz. The 20 ms data row also reaches
-the lock-on level in only 82% of integrations.
+A channel near the weakest 20 ms signal should be committed with its FLL
+off. The first integration under a new bank has no FLL history, and a 10 Hz
+FLL at 20 ms moves the rate integrator ``R`` by large steps that the next
+FLL update would have taken back. In the float model a pilot at 34.75 dB-Hz
+on the loop of the table, 100 integrations after a loop init, lost lock in
+the guard window in two runs of eight, both when the commit narrowed the
+PLL to 2 Hz and when it flipped to an unchanged bank. The same channels
+without FLL held lock through the narrowing in all eight runs.
 
 The C/N0 estimate uses the moments of the prompt power over 2^w complete
 integrations. The shift is ``c_eff = c + two_bit``, with c from CN0_CFG and

@@ -17,6 +17,7 @@ the model's stream format:
 
 import os
 import sys
+from dataclasses import replace
 from pathlib import Path
 
 import numpy as np
@@ -31,8 +32,12 @@ from lfg_model.loop import (COMPONENT_DATA, COMPONENT_PILOT, PLL_K1, SOURCE_BIT_
                             SOURCE_SECONDARY, SOURCE_SOFTWARE, LoopConfig, LoopProcessor, LoopState)
 from lfg_model.loopfiles import MASK24, MASK32, LoopStream  # noqa: E402
 from prepare import Channel, Synthetic, random_config, random_words, width_example, width_switches  # noqa: E402
+from lfg_model.floatloop import Component, Signal, Tracker  # noqa: E402
+import lock_levels  # noqa: E402
 
 SEED = int(os.environ.get("LFG_SEED", "1"))
+GUARD_WEAK_PULL_IN = 100
+GUARD_WEAK_LENGTH = 20
 
 
 # Loop state image, word 12 + i of the state image as image[i]
@@ -152,8 +157,10 @@ class CommitStream(LoopStream):
 
     def burst(self, engine, chan, events, gap=64):
         self.stimulus.append(f"B {engine} {chan:02x} {gap}")
+        outcomes = []
         for offset, event in events:
             outcome = self.model.event(event)
+            outcomes.append(outcome)
             self.events += 1
             if event.kind == 0:
                 sums = " ".join(f"{value & MASK24:06x}" for value in event.sums)
@@ -177,6 +184,7 @@ class CommitStream(LoopStream):
                 self.expected.append(f"O {chan:02x} {core} {outcome.prompt_i & MASK24:06x} "
                                      f"{outcome.prompt_q & MASK24:06x} {outcome.cn0:04x} {outcome.lock:x} "
                                      f"{outcome.slips:04x}")
+        return outcomes
 
     def image(self, chan):
         words = self.model.image(chan)
@@ -296,6 +304,67 @@ def guard(stream, rng):
         run(channels, rng, 3)
     channels += tracking(stream, rng, range(23, 31))
     run(channels, rng, 1500)
+
+
+def guard_weak(stream, rng):
+    """A guarded commit on a data and a pilot channel at the weakest 20 ms signal of each, at the reset lock
+    levels. The float model closes the loops around the loop model from a loop init on the true carrier, and after
+    the pull-in each channel commits from a 2.5 Hz to a 2 Hz third-order PLL. Both loops run without FLL, as a
+    tracking loop does after narrowing, because a flip clears the FLL history and a 10 Hz FLL at 20 ms then leaves
+    the rate integrator where its last noisy update put it. The guard passes only if every complete integration
+    of its window shows phase lock."""
+    reset = LoopConfig()
+    checks = []
+    channels = []
+    for chan, component in ((20, COMPONENT_DATA), (21, COMPONENT_PILOT)):
+        cn0 = lock_levels.TABLE[20][component].cn0_dbhz
+        config = replace(lock_levels.loop_config(component, 20, 2.5), fll_k1=(0, 0), fll_k2=(0, 0))
+        assert (config.lock_shift, config.lock_on, config.lock_off) == \
+            (reset.lock_shift, reset.lock_on, reset.lock_off)
+        stream.configure(chan, config)
+        pilot = component == COMPONENT_PILOT
+        signal = Signal(cn0_dbhz=cn0, doppler=1000.0, seed=SEED + chan,
+                        components={0: Component(0.0 if pilot else 1.0, 20), 1: Component(1.0 if pilot else 0.0, 0)})
+        tracker = Tracker(signal, chan, start_sample=4000)
+        stream.init(chan, *tracker.start_words())
+        narrow = replace(config, **{name: getattr(lock_levels.loop_config(component, 20, 2.0), name)
+                                    for name in ("pll_k1", "pll_k2", "pll_k3")})
+        channels.append(dict(chan=chan, component=component, cn0=cn0, tracker=tracker, narrow=narrow,
+                             integrations=0, guard=[]))
+
+    def submit(channel, engine):
+        def send(events):
+            return stream.burst(engine, channel["chan"], [(int(rng.integers(0, 64)), event) for event in events])
+        return send
+
+    while any(len(channel["guard"]) < GUARD_WEAK_LENGTH + 5 for channel in channels):
+        for engine, channel in enumerate(channels):
+            chan = channel["chan"]
+            bank = stream.model.active[chan]
+            outcome = channel["tracker"].step(bank, channel["component"], submit(channel, engine))[0]
+            if not outcome.complete:
+                continue
+            channel["integrations"] += 1
+            state = stream.model.states[chan]
+            if channel["integrations"] > GUARD_WEAK_PULL_IN:
+                channel["guard"].append(state.phase_lock)
+            elif channel["integrations"] == GUARD_WEAK_PULL_IN:
+                checks.append((state.phase_lock and state.slips == 0,
+                               f"channel {chan} in phase lock with no slip after {GUARD_WEAK_PULL_IN} integrations "
+                               f"of the pull-in, pli {state.pli / 65536:.4f} cycle"))
+                stream.stage(chan, channel["narrow"])
+                stream.flip(chan)
+
+    for channel in channels:
+        window = channel["guard"][:GUARD_WEAK_LENGTH]
+        passed = all(window)
+        name = "data" if channel["component"] == COMPONENT_DATA else "pilot"
+        checks.append((passed, f"channel {channel['chan']} ({name}, {channel['cn0']} dB-Hz, 20 ms): phase lock in "
+                               f"{sum(window)} of {GUARD_WEAK_LENGTH} guard integrations, guard "
+                               f"{'passes' if passed else 'rolls back'}"))
+        checks.append((all(channel["guard"]) and stream.model.states[channel["chan"]].slips == 0,
+                       f"channel {channel['chan']}: phase lock held with no slip to the end"))
+    return checks
 
 
 def integration_query(stream, rng):
@@ -525,6 +594,7 @@ CASES = {
                 "rate up saturated")),
     "--rate-floor": ("loop_rate_floor", rate_floor, 9000, ("rate up saturated",)),
     "--guard": ("loop_guard", guard, 6000, ("lock lost",)),
+    "--guard-20ms": ("loop_guard_20ms", guard_weak, 6500, ("complete N=20",)),
     "--integ": ("loop_integ_query", integration_query, 7000, ("bit sync found",)),
     "--image": ("loop_image", image, 8000, ("bit sync found", "side peak set", "width switch to two-bit",
                                             "width switch to one-bit", "C/N0 step skipped after a width switch")),

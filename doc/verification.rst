@@ -98,12 +98,13 @@ Simulation tests
      - ``loop_model_exact``, ``loop_accuracy`` (``make accuracy``),
        ``loop_bank_flip``, ``loop_cn0_window``, ``loop_cordic_edge``,
        ``loop_proc_basic``, ``loop_proc_reduced``, ``loop_rate_change``,
-       ``loop_rate_floor``, ``loop_guard``, ``loop_integ_query``,
-       ``loop_image``
+       ``loop_rate_floor``, ``loop_guard``, ``loop_guard_20ms``,
+       ``loop_integ_query``, ``loop_image``
      - Every update, retire and latch record against the model; the
        closed-loop carrier-phase accuracy against the float model's theory;
        integrator saturation, C/N0 range, bit sync, four events per 64
-       cycles; every guard pulse against its dump; chip-rate switch dumps
+       cycles; every guard pulse against its dump, and guarded commits at the
+       weakest 20 ms signals; chip-rate switch dumps
        up and down, with and without a complete integration, and going up
        with the code integrator below a tenth of its negative limit; integration
        queries for each bit source; image reads, full inits from read and
@@ -884,6 +885,36 @@ lock-on.
    * - The 96-channel runs
      -
      - Not changed, for their run time
+
+Lock levels
+~~~~~~~~~~~
+
+The specification's tables of the weakest signal for each integration time
+are checked in the model tests, one case per row and component. Each case
+takes the row's coherent SNR, checks that it gives the row's mean of
+``|e_p|``, and requires the chain at that SNR to reach lock-on in at least
+99% of integrations with a false-loss rate of at most 1.4e-9. It then runs
+the float model at the row's signal for 1,000 integrations after the
+pull-in on seed 1, and requires no slip and a mean of ``pli`` within 0.0015
+cycle of the row's. The float model's own count of integrations at or
+below lock-on, also part of the rule, is taken from the 7,600 integrations
+of ``python3 dv/model/lock_levels.py`` and is not checked in CI, because
+1,000 integrations leave it about one point uncertain. The case at 45
+dB-Hz and 1 ms keeps its own checks of the chain and of the float model.
+
+``loop_guard_20ms`` replays a data channel at 34.5 dB-Hz and a pilot at
+34.75 dB-Hz with 20 ms integrations and the reset lock levels into the loop
+processor, with every sum from the float model closed around the loop
+model. Each channel starts from a loop init with a third-order 2.5 Hz PLL
+and no FLL, and after 100 integrations it commits to a 2 Hz PLL. The
+prepare step fails unless the model shows phase lock after the pull-in and
+in every one of the 20 integrations of the guard window, so the guard
+passes, and held with no slip to the end. The bench compares every guard
+pulse, phase lock included, with the model. Seeds 1 and 2 run in CI. The
+same scenario with the table's 10 Hz FLL rolls the pilot back in two of
+eight seeds, as the loop processor specification states under Lock,
+slips and C/N0, so this test runs without it. The guard's own decision is in the reconfiguration unit, and
+this bench shows only the pulses it decides from.
 
 Core resets under AXI traffic
 -----------------------------

@@ -523,7 +523,9 @@ At those signals the reset levels give:
 The float model closes a third-order PLL with a 10 Hz FLL and a 1 Hz DLL
 around this loop processor, seeds 1 and 2, each over 3,800 integrations
 after a pull-in of 200 (``python3 dv/model/lock_levels.py``). It gives the
-``pli`` figures and its own count of integrations at or below lock-on. The
+``pli`` figures and its own count of integrations at or below lock-on. On
+seed 1 alone seven of the twelve signals came out 0.25 dB weaker, so the
+figures are good to about one step. The
 other figures come from the chain described below, taken at the coherent
 SNR whose indicator has the float model's mean, and we require 99% in both
 counts. The lock-on share decides every row, and the false-loss rate stays

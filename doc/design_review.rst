@@ -614,6 +614,24 @@ R6.
        latch record against the model), ``engine_one_bit_sat`` and
        ``engine_two_bit_sat``, the checker's assertions on the stored
        scale, and the model tests of the rule and of the range table.
+   * - R6-3
+     - A data channel at 32 dB-Hz on 20 ms integrations, the weakest signal
+       the specification then stated for 20 ms. At the reset lock levels
+       the indicator reaches the lock-on level in only 82% of integrations
+       and loses lock on noise about once in 32 hours, and the table gave
+       no pilot figure. The 10 ms row was weak in the same way.
+     - Medium, a stated limit is not met
+     - Each row, data and pilot, is now the weakest signal in steps of
+       0.25 dB at which the indicator is at or below the lock-on level in
+       99% of integrations in both the Markov chain and the float model,
+       with a false-loss rate of at most 1.4e-9 per integration, the worst
+       of the 1 to 5 ms rows. The rows are 45.25 dB-Hz at 1 ms down to
+       34.5 (data) and 34.75 dB-Hz (pilot) at 20 ms, every figure given for
+       both components.
+     - The model test of each of the twelve rows in ``test_lock_levels``,
+       and ``loop_guard_20ms`` (a guarded commit of a data and a pilot
+       channel at the weakest 20 ms signals passing its guard at the reset
+       levels, every output against the model).
 
 
 Third band

@@ -257,11 +257,37 @@ says so.
   power, so a 55 dB-Hz signal at 20 ms integrations reads within the 0.5 dB
   limit on both widths.
 - The reset lock levels are 1/32 cycle on and 1/16 cycle off. The
-  specification states the weakest signal supported at each integration
-  time and derives the levels with their false-loss rate, and 45 dB-Hz
-  channels at 1 ms hold lock at the reset levels through gain steps, width
-  switches and a guarded commit (`top_agc_step_45`, `top_width_switch_45`,
-  `top_rcfg_guard_45`).
+  specification states, for data and pilot at each integration time, the
+  weakest signal at which they reach lock-on in 99% of integrations with a
+  false-loss rate of at most 1.4e-9 per integration, from 45.25 dB-Hz at
+  1 ms to 34.5 (data) and 34.75 dB-Hz (pilot) at 20 ms. 45 dB-Hz channels
+  at 1 ms hold lock at the reset levels through gain steps, width switches
+  and a guarded commit (`top_agc_step_45`, `top_width_switch_45`,
+  `top_rcfg_guard_45`), and a guarded commit at the weakest 20 ms signals
+  passes its guard at the loop processor's bench (`loop_guard_20ms`).
+- A change of a channel's integration length, by a commit or by bit sync
+  found, restarts its C/N0 window at the first integration of the new
+  length, so the estimate and signal present hold their last values instead
+  of reading 15 to 20 dB low for a window (`loop_cn0_length`,
+  `top_rcfg_cn0_length`).
+- Observable records carry prompt I and Q in a block scale, with the shift
+  in beat 0 bits 31:30, so they stay unsaturated on every signal the block
+  supports. The specification states the strongest as 60.6 dB-Hz, set by
+  the 24-bit dump of a 10 ms code period on a two-bit band
+  (`loop_prompt_range`).
+- Every path between `clk` and `smp_clk` is bounded to one core period in
+  the constraints, in place of an asynchronous clock group, and the layout
+  report lists each crossing with its slack at WC and BC.
+- Two bound checkers no longer fire on legal runs: the loop processor's
+  range assertions judge only a valid dump at the front's output
+  (`loop_powerup_state` starts channels from power-up garbage in every RAM
+  of the unit), and the scheduler's service bound compares each wait with
+  the bound owed when it began (`chan_sched_halt_many_overrun`,
+  `chan_sched_halt_many_time_lost`).
+- The interface specification no longer states reset values that the
+  design does not promise, gives the ID and the acquisition record of this
+  RTL, describes the third band only in its own section, and settles seven
+  cases it left open.
 - The specification gives the rule by which software pulls a handed-over
   channel in and narrows its loops. The slip seen after narrowing in release
   1.1 came from the third-order pull-in winding up its frequency-rate
@@ -432,14 +458,24 @@ Failing checks and misses:
 - The engine synthesized alone (`make synth-unit UNIT=corr_engine`) meets
   its estimate with 60 ps to spare (61,963 cells), but its ideal-clock report
   shows -117.5 ps, from the fan-out of the setup's code-word register.
-- Lock levels: at the reset levels the false-loss rate per integration is
-  below 3e-10 up to 5 ms, but 1.7e-7 (data) and 5.8e-7 (pilot) at 20 ms on
-  the weakest signal the specification states for 20 ms (32 dB-Hz), about
-  one false loss in 32 and 10 hours, and lock sets in only about 80% of
-  integrations there. The pilot figure at 20 ms is not in the specification.
-  The weakest signals stated for 10 and 20 ms are probably about 1 dB too
-  weak. The pull-in rule of the specification uses levels of 1/16 and 3/32
+- Lock levels: the weakest signals of the specification (45.25 dB-Hz at
+  1 ms down to 34.5 dB-Hz data and 34.75 dB-Hz pilot at 20 ms) come from
+  two seeds of the float model and are good to about one 0.25 dB step. At
+  20 ms the float model's indicator spreads 5% (data) and 13% (pilot) more
+  than the Markov chain's, so the chain's false-loss rates there are
+  probably optimistic. The float model's own lock-on count is taken from
+  the sweep (`python3 dv/model/lock_levels.py`, outside CI), because the
+  1,000 integrations a model test can afford are too noisy to check it.
+  The 45 dB-Hz case of the accuracy target reaches lock-on in 98.9% (data)
+  and 98.8% (pilot) of integrations, just short of the 99% rule, and holds
+  lock. The pull-in rule of the specification uses levels of 1/16 and 3/32
   cycle rather than the reset levels.
+- A guarded commit of an FLL-assisted pilot at 34.75 dB-Hz on 20 ms
+  integrations lost lock in its guard window on 2 of 8 seeds in the model,
+  also with a flip to an unchanged bank, probably because the flip clears
+  the FLL history while the rate integrator holds a large noisy value. The
+  specification tells software to commit such channels with the FLL off,
+  and `loop_guard_20ms` does so.
 - C/N0 against the float model passes with thin margins: 55 dB-Hz at 1 kHz
   reads +0.49 dB on two-bit samples against the 0.5 dB limit, and the
   16-integration moments window reads about +0.58 dB high on its own. At
@@ -447,9 +483,13 @@ Failing checks and misses:
   prompt drops by a 2.5% step whenever the code loop wanders past one, which
   costs about 0.8 dB that the float model leaves out; the two effects nearly
   cancel in `loop_cn0_width_20ms` (-0.21 and -0.28 dB).
-- Record prompts saturate at 24 bits on a two-bit band above about 54.6
-  dB-Hz with 20 ms integrations (about 60.6 dB-Hz at 10 ms). The loops use
-  their own wider sums and are not affected.
+- At 60 dB-Hz with 20 ms integrations and c = 11 the C/N0 estimate reads
+  51.4 to 52.0 dB-Hz against the float model's 58.0 (one-bit) and 59.45
+  dB-Hz (two-bit) in `loop_prompt_range`, with the power below its
+  saturation. The prompt's amplitude spreads more than thermal noise
+  explains there, and whether the test signal's code step at the sample
+  grid causes it has not been measured. That test checks the estimate at
+  1 ms only (59.9 against 59.45 dB-Hz) and reports the 20 ms figures.
 - The carrier-phase accuracy cases with the 32-phase wipe pass with a worst
   case of 1.22 times the jitter (two-bit, seed 2, 20 Hz) against 1.3 (`make
   accuracy`).
@@ -519,12 +559,20 @@ Weaknesses found by review or by running the model:
 - A lost dump shows up in the top-level bench as missing records, not as a
   wrong dump count, because the dump-count check runs at the next latch and
   a channel that lost a dump delivers none.
-- A commit that lengthens the integration leaves the open C/N0 window mixing
-  powers of both lengths, so the estimate reads about 20 dB low and signal
-  present clears for up to one window (L1 after the commit to 20 ms, epochs
-  234 to 377 of `top_handover_narrow`; L5 after narrowing to 4 ms, epochs 89
-  to 152). The records match the model. A flip that changes the
-  integration length could restart the window as a width switch does.
+- The C/N0 window restarts when a dump's integration length N changes, not
+  when a commit changes the code period at the same N (for example a 1 ms
+  code replaced by a 4 ms one at N = 1). Such a window mixes the powers of
+  both periods until it closes.
+- `loop_cn0_length` holds the first estimate after each length change
+  within 0.5 dB of the floating-point moments formula on the same prompts
+  (within 0.03 dB), and within 6 dB of the float model's mean figure,
+  because one 16-integration estimate spreads by about 1.6 to 2.1 dB. The
+  three first estimates read +0.07, +0.49 and -0.71 dB from the float
+  model's 43.04 dB-Hz, so the last is outside 0.5 dB of the mean figure.
+- With the scheduler's round-robin pointer frozen in a copy of the tree,
+  `chan_sched_basic` still passes; `chan_sched_halt_many_time_lost` fails.
+  No test isolates the one cycle for which the registered ready vector
+  stays set after a halt, which the scheduler checker no longer reads.
 - The handover-then-narrowing tests were run in the simulator with the
   eight-phase wipe; with the 32-phase model both scenarios hold lock with no
   slip, but the simulator runs were not repeated. The L5 window search

@@ -332,12 +332,13 @@ not been repeated on the 32-phase wipe.
 | C/N0 of one signal, two-bit against one-bit | Each width within 0.5 dB of the float model's figure for it | With the 32-phase wipe and the variance form of the estimator, seed 1: 45 dB-Hz at 20 Hz, +0.35 dB one-bit and +0.36 dB two-bit. 55 dB-Hz at 20 Hz, +0.27 and +0.25 dB. 55 dB-Hz at 1 kHz, +0.37 and +0.49 dB. 55 dB-Hz at 2 Hz with 20 ms integrations, -0.21 and -0.28 dB. All within the limit, with thin margins (known issues) | `make accuracy` (`loop_cn0_width`, `loop_cn0_width_20ms`) |
 | Isolation under change | Other channels bit-identical, no slip | `top_iso_modes` (11 channels, 8 changing) in `make test` and `top_iso_small` (6 channels, 3 changing) in the release regression: every record of the other channels identical, the changed channels equal to the model. Release 1.1: at 96 channels with 9 changing, 845 records of the 87 other channels identical | `make test`, `make release-regression`, `make isolation` |
 | Isolation under change, both bands in two-bit mode, gain loops automatic | Other channels bit-identical, no slip | Release 1.1: at 96 channels with 9 changing and input steps of +6 dB on L1 and -6 dB on L5 among the commits, 845 records of the 87 other channels identical and the changed channels equal to the model. The 46 gain word changes at the ports are the same in both runs and equal to the model's in word and tick | `make isolation` |
-| Core clock 450 MHz, full size, slow corner | Timing met | Met by the layout estimate with 21 ps to spare (957,590 cells, 206,036 registers); -136.7 ps in the ideal-clock report, the latest path at the engine setup's code-word multiple. Short of the 25 ps margin aimed for after two attempts (known issues) | `make synth` |
-| Same, reduced build | Timing met | Met by the layout estimate with 54 ps to spare (586,203 cells), on a tree without the DMA's admission adders and the C/N0 estimator's new stages; -157.7 ps in the ideal-clock report | `make synth-reduced` |
-| Size | | Full build 957,590 cells and 206,036 registers; reduced build 586,203 cells and 137,617 registers on a slightly earlier tree (release 1.1: 946,776 and 583,016 cells). By unit in `syn/README.rst` | `make synth`, `make synth-reduced`, `make synth-units` |
-| Layout, reduced build, 450 MHz | Every net routed, no DRC violation, no negative setup slack at WC or hold slack at BC | Release 1.1 netlist assembled from units synthesized alone (579,118 cells, 137,959 registers): routed with 0 DRC violations, setup +51.2 ps at WC (no negative slack), hold +7.6 ps at BC, 662,969 cells with fill and taps, 103 macros, core 356,502 um2 at 41.6%, clock tree skew 23.4 ps on `clk`, GDS merged. One call of `make pnr` on a clean clone, 2,331 s on six cores (release 1.0: +165.2 ps and +8.0 ps) | `make pnr` |
+| Core clock 450 MHz, full size, slow corner | Timing met | Met by the layout estimate with 52 ps to spare (958,798 cells, 206,267 registers), with every crossing between `clk` and `smp_clk` bounded to one core period; -136.6 ps in the ideal-clock report (1,367 endpoints below zero, unbuffered fan-out), the worst from the scheduler's pick register into the reconfiguration unit's target store | `make synth` |
+| Same, reduced build | Timing met | Met by the layout estimate with 40 ps to spare (588,339 cells, 138,511 registers); -165.7 ps in the ideal-clock report | `make synth-reduced` |
+| Size | | Full build 958,798 cells and 206,267 registers; reduced build 588,339 cells and 138,511 registers (release 1.1: 946,776 and 583,016 cells). By unit in `syn/README.rst` | `make synth`, `make synth-reduced`, `make synth-units` |
+| Layout, reduced build, 450 MHz | Every net routed, no DRC violation, no negative setup slack at WC or hold slack at BC | Netlist assembled from units synthesized alone (585,529 cells, 139,618 registers): routed with 0 DRC violations, setup +145.9 ps at WC (no negative slack), hold +1.3 ps at BC, 664,622 cells with fill and taps, 103 macros, core 358,827 um2 at 41.6%, clock tree skew 32.9 ps on `clk` (132,418 sinks) and 4.9 ps on `smp_clk`, GDS merged. One call of `make pnr` on a clean clone of this tree's RTL and constraints, about 25 minutes on eight cores beside a simulator run (release 1.1: +51.2 ps and +7.6 ps) | `make pnr` |
+| Crossings between `clk` and `smp_clk` | Every path bounded, no negative slack, every exception with its reason | Every path bounded to one core period without clock latency: 200 endpoints from `clk` to `smp_clk` (synchronizer first flops and handshake data registers), worst slack +2,064.7 ps at WC and +2,150.1 ps at BC, and 675 from `smp_clk` to `clk` (synchronizer first flops, handshake data and the sample FIFOs' read-side registers), worst +1,892.9 ps at WC and +2,065.2 ps at BC; no crossing endpoint unbounded or of an unknown kind | `make pnr` (`make layout-report`) |
 | Layout, full build | Run once, outside CI | Stopped after 90 minutes in the clock tree step (floorplan, placement and its repair done), no routed figures, see the known issues | `make pnr-full` |
-| Equivalence, routed reduced netlist against the RTL | Proved, unit by unit where needed | Proved as a chain in the same call of `make pnr`: each of the twelve unit instances of the assembled netlist against its RTL with its own synthesis stages (1 s for the register block to 42 s for the loop processor), the glue with the units as boxes, and the routed netlist against the assembled one with 137,140 registers paired, 232 s of checks in all. Table in `syn/README.rst` | `make pnr` (`make equivalence`) |
+| Equivalence, routed reduced netlist against the RTL | Proved, unit by unit where needed | Proved as a chain in the same call of `make pnr`: each of the twelve unit instances of the assembled netlist against its RTL with its own synthesis stages (1 s for the time unit to 43 s for the loop processor), the glue with the units as boxes, and the routed netlist against the assembled one, 194 s of checks in all. Table in `syn/README.rst` | `make pnr` (`make equivalence`) |
 | Gate level, routed reduced netlist from unknown values | One top-level test passes, every control output known after reset | Routed release 1.1 netlist, assembled from units: `top_gate_regs` (identity, reset values, PSLVERR on unmapped addresses, every control output known after reset), `top_gate_windows` (every word of the windows above the last built channel), `top_gate_one_channel` (one channel from the sample port to an epoch record over AXI, against the model, 1,350 s), `top_gate_commit` (a loop bandwidth commit on one tracking channel, the record after it against the model, 1,357 s) and `top_gate_two_bit` (one channel on two-bit bands with both gain loops running and input steps, its record and both gain ports' words and ticks against the model, 1,387 s) pass | `make gate` |
 | Snapshots in a 5 ms AXI stall, 96 channels at 1 kHz | No overrun, drops counted, observable ring whole | Release 1.1: nine requests, seven records written, two dropped and counted as the model predicts, no overrun, every epoch whole | `make snap-stall` |
 | Coverage, every unit | 90% of lines and of branches, every cover point hit | Release 1.1: lines 95.1% (loop processor) to 100%, branches 93.4% (loop processor) to 100%, in every unit, over 254 runs in CI (`.ci/run` on release 1.1); all 74 cover points hit, the new ones of the width switch in each direction, saturation at both limits, the largest product, a late gain word, a replaced send, a halt that keeps its commit and the gain loop's modes and limits at a window end among them. 42 top-level traffic tests are not run under coverage (known issues). On this tree the three full-size register tests no longer run under coverage, and the coverage figures have not been measured again | `make coverage` |
@@ -369,15 +370,16 @@ Failing checks and misses:
   the estimate are small, the ideal-clock report moves by up to 260 ps from
   run to run, and the full build's layout did not finish (below).
 - Units synthesized alone for layout (`make synth-pnr`, each with its
-  border budgets) miss their own estimate on the first timing attempt's
-  tree: the code generator by 121 ps and the loop processor by 40 ps, at
-  port paths under their border budgets, as on release 1.1. The engines now
-  meet with 60 ps to spare. The assembled netlist of release 1.1 met every
+  border budgets) miss their own estimate: the code generator by 121 ps and
+  the loop processor by 41 ps, at port paths under their border budgets, as
+  on release 1.1. The engines meet with 65 ps to spare. The assembled netlist of release 1.1 met every
   layout target all the same, because the budgets at the borders are a
   split of the period and not the paths' real delays.
-- Layout: the reduced build's hold margin at BC is thin (+7.6 ps after
-  route on release 1.1, +8.0 ps on release 1.0, `make pnr`), and its setup
-  margin at WC fell from +165.2 ps to +51.2 ps with the two-bit units.
+- Layout: the reduced build's hold margin at BC is thin, +1.3 ps after
+  route on this tree (+7.6 ps on release 1.1, +8.0 ps on release 1.0, `make
+  pnr`). Setup at WC has +145.9 ps. A first layout with the crossing
+  bounds, on the tree before the loop processor's two changes, gave +120.4
+  ps and +10.4 ps.
 - The full build does not route cleanly. `make pnr-full` on release 1.1
   (954,153 cells, 204,599 registers, flat, 586,038 um2 of core at 40%
   utilization) went through placement, the clock tree (197,763 sinks on
@@ -438,23 +440,16 @@ Failing checks and misses:
   before the target (`chan_sched_commit_bit_start_ahead`, a known failure on
   that release). Fixed in release 1.1, whose RTL has been through `make
   pnr`.
-- Synthesis at 450 MHz misses the 25 ps margin aimed for after two
-  attempts. The first (the width mode's block count formed a cycle ahead,
-  the rings' slot width indexed, the engines' code-word multiples picked
-  after their adds and their ready from a register) meets the layout
-  estimate with 3 ps to spare at full size (`make synth`, 954,870 cells) and
-  54 ps reduced (`make synth-reduced`, 586,203 cells). With the DMA's
-  admission adders and the C/N0 estimator's new stages the full build meets
-  it with 21 ps to spare (957,590 cells), and the reduced build has not been
-  synthesized again. The
-  second attempt split the engines' multiple adds over two stages and formed
-  the commit arming's secondary value by an add. It gave -18 ps at full size
-  and +13 ps reduced, with the latest paths moved to the engine front's
-  latch cycle count and the scheduler's distance update, and was not kept.
-  The ideal-clock report's worst path at full size is the acquisition
-  handover's ratio products (-213.2 ps, one ratio bit driving 32 loads).
-  The routed reduced build of release 1.1 met the clock at WC with 51.2 ps
-  to spare (`make pnr`), and this RTL has not been laid out.
+- Synthesis at 450 MHz: on this tree the layout estimate leaves 52 ps at
+  full size and 40 ps reduced (`make synth`, `make synth-reduced`), above
+  the 25 ps margin aimed for, but the margin moves between runs: the same
+  constraints on the tree before the loop processor's two changes gave 37
+  ps and 7 ps. Two earlier attempts at the margin (a block count formed a
+  cycle ahead, the rings' slot width indexed and the engines' multiples
+  picked after their adds, then the engines' adds split over two stages)
+  gave 3 to 21 ps at full size and -18 to +54 ps reduced. The ideal-clock
+  report, with unbuffered fan-out, shows -136.6 ps at full size on 1,367
+  endpoints and moves by up to 260 ps from run to run.
 - The engine synthesized alone (`make synth-unit UNIT=corr_engine`) meets
   its estimate with 60 ps to spare (61,963 cells), but its ideal-clock report
   shows -117.5 ps, from the fan-out of the setup's code-word register.

@@ -101,13 +101,10 @@ largest jobs (`doc/verification.rst`, CPU time of CI). Every test folder is
 in exactly one of two lists: `dv/tests/ci_tests.txt`, run by the check, and
 `dv/tests/release_tests.txt`, run in full by `make release-regression` at a
 release closure. A test in neither list, or in both, fails the check. On a
-clean clone of release 1.1 on two cores (`taskset -c 0,1`) `.ci/run` passed
-in 97.9 minutes (5,875 s) and 11,679 CPU seconds (3.24 hours). With six long
-top-level tests moved to the release list and the full-size coverage build
-dropped, the check was estimated from per-job figures at 2.6 to 2.7
-CPU-hours. On a clean clone of this tree on 8 cores, at a load of about 11,
-`.ci/run` passed in 44.9 minutes (2,696 s) and 20,082 CPU seconds (5.58
-hours), far above that estimate (known issues).
+clean clone of this tree on 8 cores, with nothing else running, `.ci/run`
+passed in 18.8 minutes (1,126 s of wall clock) and 8,691 CPU seconds (2.41
+hours): 440 simulator jobs took 3,566 CPU seconds, 367 coverage jobs 3,966,
+the planted faults 530, the proofs 391 and the model tests 153.
 
 | Target | What it does |
 |---|---|
@@ -341,8 +338,8 @@ not been repeated on the 32-phase wipe.
 | Equivalence, routed reduced netlist against the RTL | Proved, unit by unit where needed | Proved as a chain in the same call of `make pnr`: each of the twelve unit instances of the assembled netlist against its RTL with its own synthesis stages (1 s for the time unit to 43 s for the loop processor), the glue with the units as boxes, and the routed netlist against the assembled one, 194 s of checks in all. Table in `syn/README.rst` | `make pnr` (`make equivalence`) |
 | Gate level, routed reduced netlist from unknown values | One top-level test passes, every control output known after reset | Routed release 1.1 netlist, assembled from units: `top_gate_regs` (identity, reset values, PSLVERR on unmapped addresses, every control output known after reset), `top_gate_windows` (every word of the windows above the last built channel), `top_gate_one_channel` (one channel from the sample port to an epoch record over AXI, against the model, 1,350 s), `top_gate_commit` (a loop bandwidth commit on one tracking channel, the record after it against the model, 1,357 s) and `top_gate_two_bit` (one channel on two-bit bands with both gain loops running and input steps, its record and both gain ports' words and ticks against the model, 1,387 s) pass | `make gate` |
 | Snapshots in a 5 ms AXI stall, 96 channels at 1 kHz | No overrun, drops counted, observable ring whole | Release 1.1: nine requests, seven records written, two dropped and counted as the model predicts, no overrun, every epoch whole | `make snap-stall` |
-| Coverage, every unit | 90% of lines and of branches, every cover point hit | Release 1.1: lines 95.1% (loop processor) to 100%, branches 93.4% (loop processor) to 100%, in every unit, over 254 runs in CI (`.ci/run` on release 1.1); all 74 cover points hit, the new ones of the width switch in each direction, saturation at both limits, the largest product, a late gain word, a replaced send, a halt that keeps its commit and the gain loop's modes and limits at a window end among them. On this tree 39 top-level traffic tests and the three full-size register tests are not run under coverage (known issues) | `make coverage` |
-| Planted faults | Each killed by its test, at most two waived | 79 rows across every unit: 77 killed by their tests, 2 waived with their reasons (m36, m51). Twelve rows were drawn since release 1.1, each committed before any run: nine over the changed lines of the wipe, the DMA admission, the width mode and the C/N0 estimator (m86 to m92, m94, m95), and three in place of rows whose lines went (m85, m93, m96). Four survived their first test: m86 and m91 are killed by new checks (the width status read before the first block, a DMA answer held while the read pointer moves) and m93 by the bit-exact loop run, while the line of m85 was a dead write, which was removed, so m85 left the table with its line | `make mutants` |
+| Coverage, every unit | 90% of lines and of branches, every cover point hit | Lines 95.3% (acquisition and loop processor) to 100%, branches 93.5% (loop processor) to 100%, in every unit, over 265 runs in CI (`.ci/run` on this tree); all 76 cover points hit, the restart of an open C/N0 window by a length change and a record prompt scale above 0 among them. 39 top-level traffic tests and the three full-size register tests are not run under coverage (known issues) | `make coverage` |
+| Planted faults | Each killed by its test, at most two waived | 80 rows across every unit: 78 killed by their tests, 2 waived with their reasons (m36, m51), in `.ci/run` on this tree. m97, on the line that empties the C/N0 window on a change of integration length, is killed by `loop_cn0_length`; it was placed on that line, with its fault picked by the drawing script's rule for the line. Twelve rows were drawn since release 1.1, each committed before any run. Four survived their first test: m86 and m91 are killed by new checks (the width status read before the first block, a DMA answer held while the read pointer moves) and m93 by the bit-exact loop run, while the line of m85 was a dead write, which was removed, so m85 left the table with its line | `make mutants` |
 | Proofs | Complete where possible, a bounded proof states its depth | Complete by k-induction: the ring writer with its word tick and restart outputs (k = 12), the width mode against a cycle-level mirror of its rules (k = 4), the scheduler service bound (k = 6) and commit state with the halt rule (k = 8), the epoch latch with halts (k = 2) and its record stream (k = 2), the engine half of "no dump mixes configurations" on the engine's selection logic with its arithmetic cut out, chip-rate changes, spacing and BOC included (k = 2, taps and replicas at k = 1 on its invariants), and the engine's setup constants from each bank's own fields (k = 2). Bounded: the sample FIFO at any clock ratio (32 steps), DMA records neither lost nor duplicated with three rings (38 cycles), the engine's prompt walk over the first three groups of a burst (11 steps). Every proof passes at its depth | `make formal` |
 
 Bit-exact agreement with the transaction model is checked end to end in the
@@ -412,16 +409,12 @@ Failing checks and misses:
   functions, so 49 lines of the loop processor's register functions count
   as missed although they run, and the default arms of 16 state machines
   that no state reaches count as missed too.
-- CI cost: `.ci/run` on a clean clone of this tree took 44.9 minutes and
-  20,082 CPU seconds on 8 cores at a load of about 11, against an estimate
-  of 2.6 to 2.7 CPU-hours and the requirements' aim of half an hour. The
-  simulator runs took 9,569 CPU seconds and coverage 7,936, about twice the
-  release 1.1 figures, and the cause (load, the new tests, or the new RTL)
-  has not been found. At that CPU time the check would not fit two cores
-  within 120 minutes; it has not been run on two cores. At the top level, the 96-channel AXI stall and error
-  response (`top_axi_stress`) and the full-size handover through tracking
-  (`top_handover`) now run only in `make release-regression`, which has not
-  been run on this tree.
+- CI cost: the 44.9 minutes and 20,082 CPU seconds measured on the tree
+  before this one were taken beside other work on the machine. On a quiet
+  machine `.ci/run` took 18.8 minutes and 2.41 CPU-hours on 8 cores. At the
+  top level, the 96-channel AXI stall and error response (`top_axi_stress`)
+  and the full-size handover through tracking (`top_handover`) run only in
+  `make release-regression`, which has not been run on this tree.
 - Proofs: the sample FIFO proof (32 steps, PDR did not converge in 18
   minutes), the DMA no-loss proof with three rings (38 cycles) and the
   engine's prompt walk (11 steps) stay bounded. The engine half of "no dump

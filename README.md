@@ -236,11 +236,11 @@ are in the known issues.
 ## Since release 1.1
 
 `main` carries the work planned for release 1.2. It is not tagged yet,
-because the release's closure runs (`make pnr` with equivalence, `make
-gate`, `make release-regression` and the full-load runs) have not been made
-on this RTL. Every record changed with the new wipe table, so the figures of
-those runs in the table below are still release 1.1's, and each such row
-says so.
+because the rest of the release's closure (`make gate`, `make
+release-regression` and the full-load runs) has not been made on this RTL.
+`make pnr` with equivalence has, with the crossings bounded. Every record
+changed with the new wipe table, so the figures of the other runs in the
+table below are still release 1.1's, and each such row says so.
 
 - The engines wipe the carrier with 32 phases instead of eight, from a
   table of integer pairs near 48 times the cosine and sine of each bin's

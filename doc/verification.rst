@@ -2578,3 +2578,56 @@ CPU time than the same class in the two-core run (7,393 s against 4,962 s,
 the reduced top-level build 1,212 s against 668 s) on a machine at a load
 of about 20, so on a loaded runner the check will take longer than the
 estimate.
+
+This tree
+~~~~~~~~~
+
+``.ci/run`` ran on two clean clones of commit fe332eb, one after the other,
+with nothing else running on the machine. Both passed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class
+     - Jobs
+     - CPU s, 8 cores
+     - CPU s, two cores
+   * - Simulator runs (``make test``)
+     - 440
+     - 3,566
+     - 4,377
+   * - Coverage (``make coverage``)
+     - 367
+     - 3,966
+     - 4,029
+   * - Planted faults (``make mutants``)
+     - 319
+     - 530
+     - 505
+   * - Proofs (``make formal``)
+     - 15
+     - 391
+     - 453
+   * - Model tests (pytest)
+     - 1
+     - 153
+     - 96
+   * - Lint and elaboration
+     - 2
+     - 18
+     - 17
+   * - Total, with make and the runners
+     - 1,144
+     - 8,691 (2.41 h)
+     - 9,547 (2.65 h)
+   * - Wall clock
+     -
+     - 1,126 s (18.8 minutes)
+     - 4,808 s (80.1 minutes)
+
+The check came in at the estimate above, and the 20,082 CPU seconds of
+the run before were taken beside other work. The largest jobs on 8 cores
+were the coverage build of the reduced top-level bench (480 s) and the
+coverage run of ``top_rcfg_dump_cycle_reduced`` (382 s). The top-level
+C/N0 length test runs in the simulator only (127 s), because its 14.5
+million cycles would take about 54 minutes under coverage.

@@ -101,10 +101,10 @@ largest jobs (`doc/verification.rst`, CPU time of CI). Every test folder is
 in exactly one of two lists: `dv/tests/ci_tests.txt`, run by the check, and
 `dv/tests/release_tests.txt`, run in full by `make release-regression` at a
 release closure. A test in neither list, or in both, fails the check. On a
-clean clone of this tree on 8 cores, with nothing else running, `.ci/run`
+clean clone of this tree (fe332eb), with nothing else running, `.ci/run`
 passed in 18.8 minutes (1,126 s of wall clock) and 8,691 CPU seconds (2.41
-hours): 440 simulator jobs took 3,566 CPU seconds, 367 coverage jobs 3,966,
-the planted faults 530, the proofs 391 and the model tests 153.
+hours) on 8 cores, and in 80.1 minutes (4,808 s) and 9,547 CPU seconds
+(2.65 hours) on two (`taskset -c 0,1`), against the 120 minutes CI has.
 
 | Target | What it does |
 |---|---|
@@ -411,7 +411,10 @@ Failing checks and misses:
   that no state reaches count as missed too.
 - CI cost: the 44.9 minutes and 20,082 CPU seconds measured on the tree
   before this one were taken beside other work on the machine. On a quiet
-  machine `.ci/run` took 18.8 minutes and 2.41 CPU-hours on 8 cores. At the
+  machine `.ci/run` took 18.8 minutes and 2.41 CPU-hours on 8 cores and
+  80.1 minutes and 2.65 CPU-hours on two, above the half hour the
+  requirements aim at for two cores' worth of CI but within CI's 120
+  minutes. At the
   top level, the 96-channel AXI stall and error response (`top_axi_stress`)
   and the full-size handover through tracking (`top_handover`) run only in
   `make release-regression`, which has not been run on this tree.
